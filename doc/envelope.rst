@@ -1,0 +1,182 @@
+Rated envelope
+==============
+
+An event is at a *rated point* when its parameters lie inside the ranges
+below, it meets the cost rule, its output fits the bus and its channel memory
+lag stays within bound. At a rated point the block loses no input sample with
+bus latency up to 480 cycles. The sequencer checks only the cost rule. An
+event that breaks one of the other two limits is not refused. It falls behind
+and ends in an overrun (see ``interface.rst``), and the next event is clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large build
+     - small build
+   * - channels
+     - 16 to 256 in groups of 16
+     - 8 to 64 in groups of 8
+   * - beams
+     - 1 to 32
+     - 1 to 16
+   * - sample rate fs
+     - 10 to 60 MSPS
+     - 10 to 60 MSPS
+   * - output samples per line
+     - up to 16,384
+     - up to 16,384
+   * - steering, transmit and receive
+     - up to 45 degrees
+     - up to 45 degrees
+   * - f-number
+     - 0.5 to 4
+     - 0.5 to 4
+   * - sound speed
+     - 1,350 to 1,700 m/s
+     - 1,350 to 1,700 m/s
+
+Cost rule
+---------
+
+Every output sample of every beam takes ``G x P`` engine cycles, with ``G``
+channel groups and ``P = ceil(B / UNITS)`` beam passes. One output must be
+produced per input sample period, so
+
+.. code-block:: text
+
+   G x P x fs <= 480 MHz,   checked as   G x P <= C
+
+where ``C`` is the TIMING field (core cycles per input sample). A descriptor
+that breaks it completes INVALID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - point
+     - G
+     - P
+     - C
+   * - large
+     - 128 channels x 8 beams at 60 MSPS
+     - 8
+     - 1
+     - 8
+   * - large
+     - 256 channels x 8 beams at 30 MSPS
+     - 16
+     - 1
+     - 16
+   * - large
+     - 64 channels x 16 beams at 60 MSPS
+     - 4
+     - 2
+     - 8
+   * - small
+     - 64 channels x 4 beams at 60 MSPS
+     - 8
+     - 1
+     - 8
+
+All four sit exactly at the cost limit.
+
+Output bandwidth
+----------------
+
+Frame memory receives ``B x fs / D`` values per second, 4 bytes each in RF
+(``D = 1``) and 8 bytes each in IQ. The 128-bit master carries at most 16
+bytes per cycle at 480 MHz (7.68 GB/s), so
+
+.. code-block:: text
+
+   B x bytes / (D x C) <= 16
+
+In accumulate mode the same amount is also read, on the separate read channel.
+The examples above need 4, 2, 8 and 2 bytes per cycle in RF, and twice that in
+IQ with ``D = 1``. A point such as 16 channels x 32 beams at 60 MSPS meets the
+cost rule (``G x P = 4``) but needs 32 bytes per cycle in IQ with ``D = 1``.
+No master of this width can carry it, so it is outside the rating. The
+hardware does not check this limit.
+
+Channel memory lag
+------------------
+
+Each channel keeps its last 2,048 samples. The *lag* is the distance from the
+newest arrived sample back to the oldest sample that the engine still needs.
+It must stay within
+
+.. code-block:: text
+
+   lag <= 2048 - 64 = 1984 samples
+
+The margin of 64 samples covers the partly packed word, the bank write queue
+and refills in flight. The lag bound of an event is
+
+.. code-block:: text
+
+   lag = H + S + 64 + growth
+   growth = (1 - s / r) x R     when r > s, else 0
+   r = G x P / C
+
+with these terms:
+
+* ``H``, the start hold of the TIMING field in samples,
+* ``S``, the largest delay spread in samples across the active channels of
+  the event at one output,
+* 64, one tile, because the oldest sample of a tile is kept until every group
+  of the tile has used it,
+* ``r``, the engine time per output in input sample periods (1 at the cost
+  limit),
+* ``s``, the slowest advance per output of the oldest needed sample (the
+  smallest delay among the active pairs), anywhere in the event,
+* ``R``, the samples captured after the event's first block starts, about
+  ``s x N`` for a line that starts near the array.
+
+The growth term is there because, while ``r`` exceeds ``s``, the engine moves
+through the capture more slowly than samples arrive. It stops when the
+capture ends. An output stall adds to the lag as well, since capture goes on
+while the engine waits for a free accumulator.
+
+Example
+~~~~~~~
+
+Take 128 channels x 8 beams at 60 MSPS (``r = 1``), a 45-degree plane wave and
+straight receive lines, with a typical spread ``S = 700`` and ``H = 0``. An
+output step of half a sample length adds ``cos 45 / 2`` to the transmit
+distance and ``1/2`` to the receive distance of the channel under the line, so
+``s = (1 + 0.7071) / 2 = 0.854``. Then
+
+.. code-block:: text
+
+   growth = (1 - 0.854) x 0.854 N = 0.125 N
+   700 + 64 + 0.125 N <= 1984   gives   N <= 9,760
+
+The event fits lines of about 9,700 outputs, not 16,384, where the growth
+alone would be 2,048 samples. The same point with an unsteered transmit has
+``s = 1`` and no growth, so it fits every line length. With fewer channels
+(``G = 6``, ``r = 0.75``, below ``s``) the 45-degree plane wave also has no
+growth.
+
+Excluded points
+---------------
+
+These points of the ranges above are outside the rating:
+
+* points that break the cost rule (refused as INVALID),
+* points above 16 bytes per cycle of output, such as 16 channels x 32 beams
+  at 60 MSPS in IQ with ``D = 1``,
+* events whose lag bound exceeds 1,984 samples, which are mainly steered
+  plane and diverging waves near the cost limit on long lines.
+
+The last group is a conflict between the block's own figures. At the cost
+limit, 2,048 samples per channel cannot hold lines of 16,384 outputs when the
+delays advance more slowly than one sample per output. Every example of the
+cost rule table is rated for focused and plane-wave imaging with an
+unsteered transmit.
+
+A further rule concerns beams that share a pass. For every channel, the delays
+of the active beams of a pass must lie within 24 samples of each other (the
+tap offset in ``arithmetic.rst``), or the contributions beyond it are removed
+and flagged SPREAD. Parallel beams that are steered far apart should therefore
+go into different passes or events.
