@@ -1,0 +1,63 @@
+# Dwight-DAS build and test targets
+
+include tools/tools.mk
+
+BUILD_DIR   ?= build
+BUILDS      := large small
+LANES_large := 16
+UNITS_large := 8
+LANES_small := 8
+UNITS_small := 4
+TOP         := dwd_top
+RTL_LIST    := rtl/dwd.f
+SEED        ?= 1
+
+.PHONY: all lint elab test test-unit test-top coverage formal mutants synth pnr clean
+all: lint elab test
+
+# Lint on both builds
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%:
+	verilator --lint-only -Wall -Irtl/include lint/verilator.vlt -F $(RTL_LIST) \
+	  --top-module $(TOP) -GLANES=$(LANES_$*) -GUNITS=$(UNITS_$*)
+
+lint-slang-%:
+	slang -q --top $(TOP) -Irtl/include -F $(RTL_LIST) -GLANES=$(LANES_$*) -GUNITS=$(UNITS_$*)
+
+# Elaboration by synthesis: latches, loops, undriven and multiply driven nets
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%:
+	$(call SYNTH_ELAB,$(TOP)) -Irtl/include -F $(RTL_LIST) -GLANES=$(LANES_$*) -GUNITS=$(UNITS_$*)
+
+# Tests. A test target runs its command through run_test, which leaves a
+# pass or fail mark for the summary and keeps the log.
+define run_test
+	@mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/logs
+	@rm -f $(BUILD_DIR)/results/$(1).pass $(BUILD_DIR)/results/$(1).fail
+	@echo "test $(1)"
+	@if ( $(2) ) > $(BUILD_DIR)/logs/$(1).log 2>&1; then touch $(BUILD_DIR)/results/$(1).pass; \
+	  else tail -n 40 $(BUILD_DIR)/logs/$(1).log; touch $(BUILD_DIR)/results/$(1).fail; fi
+endef
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+-include dv/tb/*/test.mk
+-include dv/harness/test.mk
+
+test: test-unit test-top
+	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
+
+test-unit:
+	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(UNIT_TESTS))
+
+test-top:
+	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(TOP_TESTS))
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# Tools the targets need must be present, or the run fails
+tools-check:
+	@for t in $(TOOLS_NEEDED); do command -v $$t >/dev/null 2>&1 || { echo "missing $$t"; exit 1; }; done
