@@ -1,0 +1,432 @@
+// Output DMA testbench: random unit drains, AXI slave with latency, compounding
+module tb_dma #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+);
+
+  localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
+  localparam integer BEAMS_MAX = UNITS * 4;
+  localparam integer EVENTS = 6;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Unit streams
+  reg  [        UNITS-1:0] ot_valid;
+  wire [        UNITS-1:0] ot_ready;
+  reg  [      2*UNITS-1:0] ot_tag;
+  reg  [ BEAM_W*UNITS-1:0] ot_beam;
+  reg  [     14*UNITS-1:0] ot_sample;
+  reg  [        UNITS-1:0] ot_line_last;
+  reg  [     64*UNITS-1:0] ot_data;
+
+  reg                      evt_accept;
+  reg  [              1:0] evt_accept_tag;
+  wire [              1:0] hdr_tag;
+  reg  [          511:0] hdr_table [0:3];
+  wire [              1:0] line_tag;
+  wire [       BEAM_W-1:0] line_beam;
+  reg  [             39:0] line_table[0:3][0:BEAMS_MAX-1];
+  reg                      drop_valid;
+  reg  [              1:0] drop_tag;
+
+  wire                     wq_valid;
+  reg                      wq_ready;
+  wire [             39:0] wq_addr;
+  wire [              7:0] wq_len;
+  wire                     wd_valid;
+  reg                      wd_ready;
+  wire [            127:0] wd_data;
+  wire [             15:0] wd_strb;
+  wire                     wd_last;
+  reg                      wb_valid;
+  reg                      wb_err;
+  wire                     rq_valid;
+  reg                      rq_ready;
+  wire [             39:0] rq_addr;
+  wire [              7:0] rq_len;
+  reg                      rd_valid;
+  reg  [            127:0] rd_data;
+  reg                      rd_last;
+  reg                      rd_err;
+  wire                     lines_done;
+  wire [              1:0] lines_done_tag;
+  wire                     lines_done_err;
+  wire                     flag_valid;
+  wire [              1:0] flag_tag;
+  wire [             10:0] flag_bits;
+
+  dwd_dma #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_ot_valid    (ot_valid),
+      .s_ot_ready    (ot_ready),
+      .s_ot_tag      (ot_tag),
+      .s_ot_beam     (ot_beam),
+      .s_ot_sample   (ot_sample),
+      .s_ot_line_last(ot_line_last),
+      .s_ot_data     (ot_data),
+      .evt_accept    (evt_accept),
+      .evt_accept_tag(evt_accept_tag),
+      .hdr_tag       (hdr_tag),
+      .hdr           (hdr_table[hdr_tag]),
+      .line_tag      (line_tag),
+      .line_beam     (line_beam),
+      .line_addr     (line_table[line_tag][line_beam]),
+      .drop_valid    (drop_valid),
+      .drop_tag      (drop_tag),
+      .m_wq_valid    (wq_valid),
+      .m_wq_ready    (wq_ready),
+      .m_wq_addr     (wq_addr),
+      .m_wq_len      (wq_len),
+      .m_wd_valid    (wd_valid),
+      .m_wd_ready    (wd_ready),
+      .m_wd_data     (wd_data),
+      .m_wd_strb     (wd_strb),
+      .m_wd_last     (wd_last),
+      .m_wb_valid    (wb_valid),
+      .m_wb_err      (wb_err),
+      .m_rq_valid    (rq_valid),
+      .m_rq_ready    (rq_ready),
+      .m_rq_addr     (rq_addr),
+      .m_rq_len      (rq_len),
+      .m_rd_valid    (rd_valid),
+      .m_rd_data     (rd_data),
+      .m_rd_last     (rd_last),
+      .m_rd_err      (rd_err),
+      .lines_done    (lines_done),
+      .lines_done_tag(lines_done_tag),
+      .lines_done_err(lines_done_err),
+      .flag_valid    (flag_valid),
+      .flag_tag      (flag_tag),
+      .flag_bits     (flag_bits)
+  );
+
+  // Frame memory, 32-bit words; writes become visible at their response
+  int unsigned memory [longint unsigned];
+  int unsigned expected [longint unsigned];
+  int errors = 0;
+  int latency_max = 64;
+
+  function automatic int unsigned mem_read(longint unsigned address);
+    if (memory.exists(address)) return memory[address];
+    return 32'h0;
+  endfunction
+
+  function automatic int unsigned sat_add(int unsigned a, int unsigned b);
+    longint signed sum;
+    sum = longint'(signed'(a)) + longint'(signed'(b));
+    if (sum > 64'sh7fffffff) return 32'h7fffffff;
+    if (sum < -64'sh80000000) return 32'h80000000;
+    return int'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------
+  // AXI slave
+  // ---------------------------------------------------------------
+  typedef struct {
+    longint unsigned address;
+    int beats;
+  } burst_t;
+  burst_t aw_queue[$];
+  typedef struct {
+    longint unsigned address;
+    int unsigned words[$];
+    int due;
+  } pending_write_t;
+  pending_write_t responses[$];
+  typedef struct {
+    longint unsigned address;
+    int beats;
+    int due;
+  } pending_read_t;
+  pending_read_t reads[$];
+  int cycle = 0;
+  int unsigned w_words[$];
+  int w_beats = 0;
+  int outstanding_writes = 0;
+  int outstanding_reads = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_ready <= 1'b0;
+      wd_ready <= 1'b0;
+      wb_valid <= 1'b0;
+      wb_err   <= 1'b0;
+      rq_ready <= 1'b0;
+      rd_valid <= 1'b0;
+      rd_last  <= 1'b0;
+      rd_err   <= 1'b0;
+    end else begin
+      // Address channels
+      if (wq_valid && wq_ready) begin
+        burst_t b;
+        b.address = wq_addr;
+        b.beats = wq_len + 1;
+        if ((wq_addr & 40'hfff) + 16 * (wq_len + 1) > 40'h1000) begin
+          $error("write burst crosses 4 KiB at %h len %0d", wq_addr, wq_len);
+          errors++;
+        end
+        if (wq_len > 127) begin
+          $error("write burst longer than 128 beats");
+          errors++;
+        end
+        aw_queue.push_back(b);
+        outstanding_writes++;
+      end
+      wq_ready <= ($urandom % 4 != 0) && (outstanding_writes < 8);
+
+      // Write data
+      if (wd_valid && wd_ready) begin
+        if (aw_queue.size() == 0) begin
+          $error("write data before its address");
+          errors++;
+        end else begin
+          for (int k = 0; k < 4; k++) begin
+            if (wd_strb[4*k+:4] == 4'hf) w_words.push_back(wd_data[32*k+:32]);
+            else if (wd_strb[4*k+:4] == 4'h0) w_words.push_back(32'hdead_0000);
+            else begin
+              $error("partial word strobe %h", wd_strb);
+              errors++;
+            end
+          end
+          w_beats++;
+          if (wd_last != (w_beats == aw_queue[0].beats)) begin
+            $error("WLAST wrong at beat %0d of %0d", w_beats, aw_queue[0].beats);
+            errors++;
+          end
+          if (wd_last) begin
+            pending_write_t p;
+            p.address = aw_queue[0].address;
+            p.words = w_words;
+            p.due = cycle + ($urandom % latency_max);
+            responses.push_back(p);
+            void'(aw_queue.pop_front());
+            w_words.delete();
+            w_beats = 0;
+          end
+        end
+      end
+      wd_ready <= ($urandom % 4 != 0);
+
+      // Write responses in order; data lands now
+      wb_valid <= 1'b0;
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        for (int k = 0; k < responses[0].words.size(); k++) begin
+          if (responses[0].words[k] != 32'hdead_0000)
+            memory[responses[0].address + 4 * k] = responses[0].words[k];
+        end
+        void'(responses.pop_front());
+        wb_valid <= 1'b1;
+        outstanding_writes--;
+      end
+
+      // Reads
+      if (rq_valid && rq_ready) begin
+        pending_read_t r;
+        r.address = rq_addr;
+        r.beats = rq_len + 1;
+        r.due = cycle + ($urandom % latency_max);
+        if ((rq_addr & 40'hfff) + 16 * (rq_len + 1) > 40'h1000) begin
+          $error("read burst crosses 4 KiB");
+          errors++;
+        end
+        reads.push_back(r);
+        outstanding_reads++;
+      end
+      rq_ready <= ($urandom % 3 != 0) && (outstanding_reads < 8);
+      rd_valid <= 1'b0;
+      rd_last  <= 1'b0;
+      if (reads.size() > 0 && reads[0].due <= cycle) begin
+        for (int k = 0; k < 4; k++) rd_data[32*k+:32] <= mem_read(reads[0].address + 4 * k);
+        rd_valid <= 1'b1;
+        reads[0].address += 16;
+        reads[0].beats--;
+        if (reads[0].beats == 0) begin
+          rd_last <= 1'b1;
+          void'(reads.pop_front());
+          outstanding_reads--;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Events and unit drains
+  // ---------------------------------------------------------------
+  typedef struct {
+    int tag;
+    int beams;
+    int count;
+    int iq;
+    int decimation;
+    int compound;
+  } event_t;
+  event_t events[EVENTS];
+  int done_count = 0;
+  int done_seen[4];
+
+  task automatic drain_unit(input int unit, input int ev);
+    int beams = events[ev].beams;
+    int count = events[ev].count;
+    int passes = (beams + UNITS - 1) / UNITS;
+    int tiles = (count + 63) / 64;
+    int d = events[ev].decimation;
+    int outputs = events[ev].iq ? (count + d - 1) / d : count;
+    for (int tile = 0; tile < tiles; tile++) begin
+      for (int pass = 0; pass < passes; pass++) begin
+        int beam = pass * UNITS + unit;
+        if (beam < beams) begin
+          for (int n = 64 * tile; n < 64 * tile + 64 && n < count; n++) begin
+            int m;
+            longint unsigned address;
+            int unsigned i_value, q_value;
+            if (events[ev].iq && (n % d != 0)) continue;
+            m = events[ev].iq ? n / d : n;
+            i_value = $urandom;
+            i_value = {{8{i_value[23]}}, i_value[23:0]};
+            q_value = $urandom;
+            q_value = {{8{q_value[23]}}, q_value[23:0]};
+            while ($urandom % 3 == 0) @(posedge clk);
+            ot_valid[unit] <= 1'b1;
+            ot_tag[2*unit+:2] <= events[ev].tag;
+            ot_beam[BEAM_W*unit+:BEAM_W] <= beam;
+            ot_sample[14*unit+:14] <= m;
+            ot_line_last[unit] <= (m == outputs - 1);
+            ot_data[64*unit+:64] <= {q_value, i_value};
+            @(posedge clk);
+            while (!ot_ready[unit]) @(posedge clk);
+            ot_valid[unit] <= 1'b0;
+            address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
+            if (events[ev].compound != 0) begin
+              expected[address] = sat_add(expected.exists(address) ? expected[address] : 0, i_value);
+              if (events[ev].iq)
+                expected[address+4] = sat_add(expected.exists(address + 4) ? expected[address+4] : 0, q_value);
+            end else begin
+              expected[address] = i_value;
+              if (events[ev].iq) expected[address+4] = q_value;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (lines_done) begin
+      done_count++;
+      done_seen[lines_done_tag]++;
+      if (lines_done_err) begin
+        $error("unexpected bus error on tag %0d", lines_done_tag);
+        errors++;
+      end
+    end
+  end
+
+  int watchdog;
+  int drains_left;
+
+  initial begin
+    if (!$value$plusargs("latency=%d", latency_max)) latency_max = 64;
+    ot_valid = '0;
+    ot_tag = '0;
+    ot_beam = '0;
+    ot_sample = '0;
+    ot_line_last = '0;
+    ot_data = '0;
+    evt_accept = 1'b0;
+    evt_accept_tag = 2'd0;
+    drop_valid = 1'b0;
+    drop_tag = 2'd0;
+
+    // Events: write, write, compounding onto the first lines, IQ, short
+    for (int ev = 0; ev < EVENTS; ev++) begin
+      events[ev].tag = ev % 4;
+      events[ev].iq = (ev == 3 || ev == 5);
+      events[ev].decimation = (ev == 3) ? 3 : (ev == 5) ? 2 : 1;
+      events[ev].beams = (ev == 0) ? BEAMS_MAX : (ev == 1) ? 8 : (ev == 2) ? BEAMS_MAX : (ev == 3) ? 5 :
+          (ev == 4) ? 3 : 5;
+      events[ev].count = (ev == 0) ? 700 : (ev == 1) ? 130 : (ev == 2) ? 700 : (ev == 3) ? 301 : (ev == 4) ? 3 : 129;
+      events[ev].compound = (ev == 2 || ev == 5) ? 1 : 0;
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    for (int ev = 0; ev < EVENTS; ev++) begin
+      int tag = events[ev].tag;
+      // Header words used by the DMA
+      hdr_table[tag] = '0;
+      hdr_table[tag][5:0] = events[ev].beams;
+      hdr_table[tag][13] = events[ev].iq;
+      hdr_table[tag][18:16] = events[ev].decimation - 1;
+      hdr_table[tag][31:24] = events[ev].compound;
+      hdr_table[tag][64+:14] = events[ev].count - 1;
+      for (int b = 0; b < BEAMS_MAX; b++) begin
+        if (ev == 2) line_table[tag][b] = line_table[0][b];
+        else if (ev == 5) line_table[tag][b] = line_table[3][b % 5];
+        else line_table[tag][b] = 40'h10_0000_0000 + 40'h40000 * ev + 40'h1200 * b + 16 * ($urandom % 64);
+      end
+      // Lines of one event must not overlap one another
+      @(posedge clk);
+      evt_accept <= 1'b1;
+      evt_accept_tag <= tag;
+      @(posedge clk);
+      evt_accept <= 1'b0;
+      @(posedge clk);
+      drains_left = UNITS;
+      for (int u = 0; u < UNITS; u++) begin
+        automatic int unit = u;
+        automatic int event_index = ev;
+        fork
+          begin
+            drain_unit(unit, event_index);
+            drains_left--;
+          end
+        join_none
+      end
+      while (drains_left != 0) @(posedge clk);
+      // Keep at most four events in the DMA
+      if (ev >= 3) begin
+        watchdog = 0;
+        while (done_count < ev - 2 && watchdog < 20000) begin
+          @(posedge clk);
+          watchdog++;
+        end
+      end
+    end
+
+    watchdog = 0;
+    while (done_count < EVENTS && watchdog < 20000) begin
+      @(posedge clk);
+      watchdog++;
+    end
+    if (done_count != EVENTS) begin
+      for (int t = 0; t < 4; t++)
+        $display("tag %0d open %0d lines %0d beams %0d slots %0d writes %0d reads %0d dropped %0d", t,
+                 dut.event_open_reg[t], dut.event_lines_reg[t], dut.event_beams_reg[t], dut.event_slots_reg[t],
+                 dut.event_writes_reg[t], dut.event_reads_reg[t], dut.event_dropped_reg[t]);
+      $error("only %0d of %0d events completed", done_count, EVENTS);
+      errors++;
+    end
+    repeat (10) @(posedge clk);
+
+    foreach (expected[address]) begin
+      if (mem_read(address) !== expected[address]) begin
+        if (errors < 20) $error("word at %h: expected %h, seen %h", address, expected[address], mem_read(address));
+        errors++;
+      end
+    end
+    $display("checked %0d words, %0d errors", expected.num(), errors);
+    if (errors != 0) $error("dma test failed");
+    $finish;
+  end
+
+endmodule

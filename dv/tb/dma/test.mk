@@ -1,0 +1,17 @@
+# Output DMA testbench: both builds, short and long bus latency
+
+DMA_SOURCES := rtl/dwd_dma.v rtl/dwd_dma_stage.v rtl/dwd_fifo.v rtl/dwd_ram_1r1w.v dv/tb/dma/tb_dma.sv
+
+UNIT_TESTS += dma_large dma_small dma_large_slow
+
+DMA_SIM = $(SIM) $(call SIM_SEED,$(SEED)) -Irtl/include $(DMA_SOURCES) --top tb_dma \
+  -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) +latency=$(2)
+
+run-dma_large:
+	$(call run_test,dma_large,$(call DMA_SIM,large,64))
+
+run-dma_small:
+	$(call run_test,dma_small,$(call DMA_SIM,small,64))
+
+run-dma_large_slow:
+	$(call run_test,dma_large_slow,$(call DMA_SIM,large,480))

@@ -1,0 +1,886 @@
+// Output DMA with compounding
+//
+// Each beam unit's samples are packed into 16-byte words, which an arbiter
+// takes one per cycle into staging slots of 2 KiB. A slot holds one segment
+// of a line, ending on a 2 KiB address boundary, and goes out as one burst
+// once it is complete. In accumulate mode every slot first reads its bytes
+// back from frame memory. That read waits until every earlier event has
+// delivered its last output to staging and no staged or outstanding write
+// of an earlier event touches the same 2 KiB block, which keeps compounding
+// reads behind the writes they depend on.
+`include "dwd_defs.vh"
+
+module dwd_dma #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Samples from the IQ demodulators
+    input  wire [                   UNITS-1:0] s_ot_valid,
+    output wire [                   UNITS-1:0] s_ot_ready,
+    input  wire [                 2*UNITS-1:0] s_ot_tag,
+    input  wire [`DWD_BEAM_W(UNITS)*UNITS-1:0] s_ot_beam,
+    input  wire [                14*UNITS-1:0] s_ot_sample,
+    input  wire [                   UNITS-1:0] s_ot_line_last,
+    input  wire [                64*UNITS-1:0] s_ot_data,
+
+    // Event handed to the engine
+    input wire       evt_accept,
+    input wire [1:0] evt_accept_tag,
+
+    // Event header and line addresses
+    output wire [                   1:0] hdr_tag,
+    input  wire [             16*32-1:0] hdr,
+    output wire [                   1:0] line_tag,
+    output wire [`DWD_BEAM_W(UNITS)-1:0] line_beam,
+    input  wire [                  39:0] line_addr,
+
+    // Abort of one event
+    input wire       drop_valid,
+    input wire [1:0] drop_tag,
+
+    // Write client
+    output wire         m_wq_valid,
+    input  wire         m_wq_ready,
+    output wire [ 39:0] m_wq_addr,
+    output wire [  7:0] m_wq_len,
+    output wire         m_wd_valid,
+    input  wire         m_wd_ready,
+    output wire [127:0] m_wd_data,
+    output wire [ 15:0] m_wd_strb,
+    output wire         m_wd_last,
+    input  wire         m_wb_valid,
+    input  wire         m_wb_err,
+
+    // Read client
+    output wire         m_rq_valid,
+    input  wire         m_rq_ready,
+    output wire [ 39:0] m_rq_addr,
+    output wire [  7:0] m_rq_len,
+    input  wire         m_rd_valid,
+    input  wire [127:0] m_rd_data,
+    input  wire         m_rd_last,
+    input  wire         m_rd_err,
+
+    // Completion and flags to the sequencer
+    output wire                       lines_done,
+    output wire [                1:0] lines_done_tag,
+    output wire                       lines_done_err,
+    output wire                       flag_valid,
+    output wire [                1:0] flag_tag,
+    output wire [`DWD_ST_FLAGS_W-1:0] flag_bits
+);
+
+  `include "dwd_build.vh"
+
+  localparam integer SLOTS = STAGE_SLOTS;
+  localparam integer SLOT_W = (SLOTS == 64) ? 6 : 5;
+  localparam integer BLOCK_W = 29;
+  localparam integer WORD_INFO_W = 2 + BEAM_W + 13 + 128 + 16 + 1;
+  localparam integer OUT_FIFO_DEPTH = 2;
+  localparam integer WRITES_MAX = 8;
+
+  // Reciprocals for ceil(N / D), exact for N up to 16,384
+  function [17:0] decimation_reciprocal;
+    input [2:0] decimation_minus_one;
+    begin
+      case (decimation_minus_one)
+        3'd0: decimation_reciprocal = 18'd131072;
+        3'd1: decimation_reciprocal = 18'd65536;
+        3'd2: decimation_reciprocal = 18'd43691;
+        3'd3: decimation_reciprocal = 18'd32768;
+        3'd4: decimation_reciprocal = 18'd26215;
+        3'd5: decimation_reciprocal = 18'd21846;
+        3'd6: decimation_reciprocal = 18'd18725;
+        default: decimation_reciprocal = 18'd16384;
+      endcase
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Per-event state
+  // ------------------------------------------------------------------
+  reg  [                  3:0] event_open_reg;
+  reg  [                  3:0] event_dropped_reg;
+  reg  [                  3:0] event_error_reg;
+  reg  [                  3:0] event_accumulate_reg;
+  reg  [                  3:0] event_iq_reg;
+  reg  [                  5:0] event_beams_reg      [0:3];
+  reg  [                  5:0] event_lines_reg      [0:3];
+  reg  [                 12:0] event_words_m1_reg   [0:3];
+  reg  [                  2:0] event_age_reg        [0:3];
+  reg  [             SLOT_W:0] event_slots_reg      [0:3];
+  reg  [                  3:0] event_writes_reg     [0:3];
+  reg  [                  3:0] event_reads_reg      [0:3];
+  reg  [                  2:0] accept_count_reg;
+
+  reg                          accept_pending_reg;
+  reg  [                  1:0] accept_tag_reg;
+
+  wire [                  3:0] event_delivered;
+  wire [                  3:0] event_finished;
+
+  // ------------------------------------------------------------------
+  // Per-unit word assembly
+  // ------------------------------------------------------------------
+  wire [            UNITS-1:0] out_valid;
+  wire [            UNITS-1:0] out_ready;
+  wire [WORD_INFO_W*UNITS-1:0] out_info;
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
+      wire [       1:0] tag = s_ot_tag[2*unit+:2];
+      wire [BEAM_W-1:0] beam = s_ot_beam[BEAM_W*unit+:BEAM_W];
+      wire [      13:0] sample = s_ot_sample[14*unit+:14];
+      wire              line_last = s_ot_line_last[unit];
+      wire [      63:0] data = s_ot_data[64*unit+:64];
+      wire [       1:0] pass = beam[BEAM_W-1:UNIT_W];
+      wire              iq = event_iq_reg[tag];
+      wire              accept = s_ot_valid[unit] && s_ot_ready[unit];
+
+      reg  [      95:0] rf_hold_reg;
+      reg  [      63:0] iq_hold_reg                                   [0:3];
+
+      reg               word_complete;
+      reg  [     127:0] word_data;
+      reg  [      15:0] word_strb;
+      reg  [      12:0] word_offset;
+
+      wire              fifo_s_ready;
+
+      always @(*) begin
+        word_complete = 1'b0;
+        word_data     = 128'd0;
+        word_strb     = 16'd0;
+        word_offset   = 13'd0;
+        if (iq) begin
+          word_offset = sample[13:1];
+          if (sample[0]) begin
+            word_complete = 1'b1;
+            word_data     = {data, iq_hold_reg[pass]};
+            word_strb     = 16'hffff;
+          end else begin
+            word_complete = line_last;
+            word_data     = {64'd0, data};
+            word_strb     = 16'h00ff;
+          end
+        end else begin
+          word_offset   = {1'b0, sample[13:2]};
+          word_complete = (sample[1:0] == 2'd3) || line_last;
+          case (sample[1:0])
+            2'd0: begin
+              word_data = {96'd0, data[31:0]};
+              word_strb = 16'h000f;
+            end
+            2'd1: begin
+              word_data = {64'd0, data[31:0], rf_hold_reg[31:0]};
+              word_strb = 16'h00ff;
+            end
+            2'd2: begin
+              word_data = {32'd0, data[31:0], rf_hold_reg[63:0]};
+              word_strb = 16'h0fff;
+            end
+            default: begin
+              word_data = {data[31:0], rf_hold_reg};
+              word_strb = 16'hffff;
+            end
+          endcase
+        end
+      end
+
+      always @(posedge clk) begin
+        if (accept && !iq && (sample[1:0] != 2'd3)) begin
+          rf_hold_reg[32*sample[1:0]+:32] <= data[31:0];
+        end
+        if (accept && iq && !sample[0]) begin
+          iq_hold_reg[pass] <= data;
+        end
+      end
+
+      // A sample is taken only when its word, if it completes one, has room
+      assign s_ot_ready[unit] = fifo_s_ready;
+
+      dwd_fifo #(
+          .WIDTH  (WORD_INFO_W),
+          .DEPTH  (OUT_FIFO_DEPTH),
+          .LEVEL_W(2)
+      ) u_word_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(accept && word_complete),
+          .s_ready(fifo_s_ready),
+          .s_data ({line_last, word_strb, word_data, word_offset, beam, tag}),
+          .m_valid(out_valid[unit]),
+          .m_ready(out_ready[unit]),
+          .m_data (out_info[WORD_INFO_W*unit+:WORD_INFO_W]),
+          .level  ()
+      );
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------
+  // Round-robin pick of one word per cycle
+  // ------------------------------------------------------------------
+  reg     [     UNIT_W-1:0] rr_last_reg;
+  reg     [     UNIT_W-1:0] pick;
+  reg     [     UNIT_W-1:0] candidate;
+  reg                       pick_valid;
+  integer                   scan;
+
+  // Stage A: line lookup, stage B: slot and staging write
+  reg                       a_valid_reg;
+  reg     [WORD_INFO_W-1:0] a_info_reg;
+  reg                       b_valid_reg;
+  reg     [WORD_INFO_W-1:0] b_info_reg;
+  reg     [           35:0] b_word_addr_reg;
+  reg     [           35:0] b_line_end_reg;
+  wire                      b_advance;
+  wire                      a_ready;
+
+  always @(*) begin
+    pick       = rr_last_reg;
+    pick_valid = 1'b0;
+    for (scan = UNITS; scan >= 1; scan = scan - 1) begin
+      candidate = rr_last_reg + scan[UNIT_W-1:0];
+      if (out_valid[candidate]) begin
+        pick       = candidate;
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign a_ready = !a_valid_reg || !b_valid_reg || b_advance;
+
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_pick
+      assign out_ready[unit] = a_ready && pick_valid && (pick == unit);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_last_reg <= {UNIT_W{1'b0}};
+      a_valid_reg <= 1'b0;
+    end else if (a_ready) begin
+      a_valid_reg <= pick_valid;
+      if (pick_valid) begin
+        rr_last_reg <= pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_ready && pick_valid) begin
+      a_info_reg <= out_info[WORD_INFO_W*pick+:WORD_INFO_W];
+    end
+  end
+
+  // Fields of the stage A word
+  wire [       1:0] a_tag = a_info_reg[1:0];
+  wire [BEAM_W-1:0] a_beam = a_info_reg[2+:BEAM_W];
+  wire [      12:0] a_offset = a_info_reg[2+BEAM_W+:13];
+
+  assign line_tag  = a_tag;
+  assign line_beam = a_beam;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else if (!b_valid_reg || b_advance) begin
+      b_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_valid_reg && (!b_valid_reg || b_advance)) begin
+      b_info_reg      <= a_info_reg;
+      b_word_addr_reg <= line_addr[39:4] + {23'd0, a_offset};
+      b_line_end_reg  <= line_addr[39:4] + {23'd0, event_words_m1_reg[a_tag]};
+    end
+  end
+
+  // Fields of the stage B word
+  wire [        1:0] b_tag = b_info_reg[1:0];
+  wire [ BEAM_W-1:0] b_beam = b_info_reg[2+:BEAM_W];
+  wire [      127:0] b_data = b_info_reg[2+BEAM_W+13+:128];
+  wire [       15:0] b_strb = b_info_reg[2+BEAM_W+13+128+:16];
+  wire               b_line_last = b_info_reg[WORD_INFO_W-1];
+  wire [BLOCK_W-1:0] b_block = b_word_addr_reg[35:7];
+  wire [        6:0] b_word = b_word_addr_reg[6:0];
+
+  // ------------------------------------------------------------------
+  // Slot table
+  // ------------------------------------------------------------------
+  localparam [1:0] READ_NONE = 2'd0;
+  localparam [1:0] READ_QUEUED = 2'd1;
+  localparam [1:0] READ_ISSUED = 2'd2;
+  localparam [1:0] READ_LANDED = 2'd3;
+
+  reg     [    SLOTS-1:0] slot_used_reg;
+  reg     [    SLOTS-1:0] slot_complete_reg;
+  reg     [    SLOTS-1:0] slot_accumulate_reg;
+  reg     [          1:0] slot_tag_reg        [    0:SLOTS-1];
+  reg     [  BLOCK_W-1:0] slot_block_reg      [    0:SLOTS-1];
+  reg     [          6:0] slot_first_reg      [    0:SLOTS-1];
+  reg     [          6:0] slot_end_reg        [    0:SLOTS-1];
+  reg     [          6:0] slot_last_reg       [    0:SLOTS-1];
+  reg     [         15:0] slot_last_strb_reg  [    0:SLOTS-1];
+  reg     [          1:0] slot_read_reg       [    0:SLOTS-1];
+
+  // Current slot of each beam
+  reg     [BEAMS_MAX-1:0] beam_open_reg;
+  reg     [   SLOT_W-1:0] beam_slot_reg       [0:BEAMS_MAX-1];
+
+  reg     [   SLOT_W-1:0] free_slot;
+  reg                     free_found;
+  integer                 slot_scan;
+
+  always @(*) begin
+    free_slot  = {SLOT_W{1'b0}};
+    free_found = 1'b0;
+    for (slot_scan = SLOTS - 1; slot_scan >= 0; slot_scan = slot_scan - 1) begin
+      if (!slot_used_reg[slot_scan]) begin
+        free_slot  = slot_scan[SLOT_W-1:0];
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  wire b_dropped = event_dropped_reg[b_tag];
+  wire               b_hit = beam_open_reg[b_beam] && (slot_tag_reg[beam_slot_reg[b_beam]] == b_tag) &&
+      (slot_block_reg[beam_slot_reg[b_beam]] == b_block);
+  wire b_allocate = b_valid_reg && !b_dropped && !b_hit;
+  wire [SLOT_W-1:0] b_slot = b_hit ? beam_slot_reg[b_beam] : free_slot;
+  wire read_queue_ready;
+  wire send_queue_ready;
+  wire b_complete = b_line_last || (b_word == 7'd127);
+
+  assign b_advance = b_valid_reg && (b_dropped || ((b_hit || free_found) && read_queue_ready &&
+      send_queue_ready));
+
+  wire              b_write = b_advance && !b_dropped;
+  wire              b_end_here = (b_line_end_reg[35:7] == b_block);
+
+  // ------------------------------------------------------------------
+  // Read-back queue (accumulate mode)
+  // ------------------------------------------------------------------
+  wire              read_push = b_write && b_allocate && event_accumulate_reg[b_tag];
+  wire              read_head_valid;
+  wire [SLOT_W-1:0] read_head;
+  wire              read_pop;
+
+  dwd_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (SLOTS),
+      .LEVEL_W(7)
+  ) u_read_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(read_push),
+      .s_ready(read_queue_ready),
+      .s_data (b_slot),
+      .m_valid(read_head_valid),
+      .m_ready(read_pop),
+      .m_data (read_head),
+      .level  ()
+  );
+
+  // Send queue of complete slots
+  wire              send_push = b_write && b_complete;
+  wire              send_head_valid;
+  wire [SLOT_W-1:0] send_head;
+  wire              send_pop;
+
+  dwd_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (SLOTS),
+      .LEVEL_W(7)
+  ) u_send_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(send_push),
+      .s_ready(send_queue_ready),
+      .s_data (b_slot),
+      .m_valid(send_head_valid),
+      .m_ready(send_pop),
+      .m_data (send_head),
+      .level  ()
+  );
+
+  // ------------------------------------------------------------------
+  // Read-back issue
+  // ------------------------------------------------------------------
+  wire    [        1:0] read_tag = slot_tag_reg[read_head];
+  wire    [BLOCK_W-1:0] read_block = slot_block_reg[read_head];
+  reg                   read_blocked;
+  integer               older_scan;
+
+  // An earlier event still owes outputs, or holds a write on the same block
+  function is_older;
+    input [2:0] age_a;
+    input [2:0] age_b;
+    reg [2:0] difference;
+    begin
+      difference = age_b - age_a;
+      is_older   = (difference != 3'd0) && !difference[2];
+    end
+  endfunction
+
+  // Reads in flight
+  wire [    SLOT_W-1:0] in_read_slot;
+  wire [           6:0] in_read_first;
+  wire                  in_read_valid;
+  wire [           3:0] in_reads_level;
+
+  // Burst whose address is not yet accepted
+  reg                   sending_reg;
+  reg  [   BLOCK_W-1:0] aw_block_reg;
+  reg  [           1:0] aw_tag_reg;
+  reg  [           6:0] aw_first_reg;
+  reg  [           7:0] aw_len_reg;
+
+  // Outstanding write bursts, in response order
+  reg  [   BLOCK_W-1:0] write_block_reg[0:WRITES_MAX-1];
+  reg  [           1:0] write_tag_reg  [0:WRITES_MAX-1];
+  reg  [WRITES_MAX-1:0] write_used_reg;
+  reg  [           2:0] write_head_reg;
+  reg  [           2:0] write_tail_reg;
+
+  always @(*) begin
+    read_blocked = 1'b0;
+    for (older_scan = 0; older_scan < 4; older_scan = older_scan + 1) begin
+      if (event_open_reg[older_scan] && is_older(
+              event_age_reg[older_scan], event_age_reg[read_tag]
+          ) && !event_delivered[older_scan]) begin
+        read_blocked = 1'b1;
+      end
+    end
+    for (slot_scan = 0; slot_scan < SLOTS; slot_scan = slot_scan + 1) begin
+      if (slot_used_reg[slot_scan] && (slot_block_reg[slot_scan] == read_block) && is_older(
+              event_age_reg[slot_tag_reg[slot_scan]], event_age_reg[read_tag]
+          )) begin
+        read_blocked = 1'b1;
+      end
+    end
+    for (older_scan = 0; older_scan < WRITES_MAX; older_scan = older_scan + 1) begin
+      if (write_used_reg[older_scan] && (write_block_reg[older_scan] == read_block) && is_older(
+              event_age_reg[write_tag_reg[older_scan]], event_age_reg[read_tag]
+          )) begin
+        read_blocked = 1'b1;
+      end
+    end
+    if (sending_reg && (aw_block_reg == read_block) && is_older(
+            event_age_reg[aw_tag_reg], event_age_reg[read_tag]
+        )) begin
+      read_blocked = 1'b1;
+    end
+  end
+
+  wire read_skip = read_head_valid && event_dropped_reg[read_tag];
+  assign m_rq_valid = read_head_valid && !event_dropped_reg[read_tag] && !read_blocked &&
+      (in_reads_level != 4'd8);
+  assign m_rq_addr = {read_block, slot_first_reg[read_head], 4'd0};
+  assign m_rq_len = {1'b0, slot_end_reg[read_head] - slot_first_reg[read_head]};
+  assign read_pop = read_skip || (m_rq_valid && m_rq_ready);
+
+  // Reads in flight, in order
+  reg [6:0] read_beat_reg;
+
+  dwd_fifo #(
+      .WIDTH  (SLOT_W + 7),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_reads_in_flight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(m_rq_valid && m_rq_ready),
+      .s_ready(),
+      .s_data ({slot_first_reg[read_head], read_head}),
+      .m_valid(in_read_valid),
+      .m_ready(m_rd_valid && m_rd_last),
+      .m_data ({in_read_first, in_read_slot}),
+      .level  (in_reads_level)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_beat_reg <= 7'd0;
+    end else if (m_rd_valid) begin
+      read_beat_reg <= m_rd_last ? 7'd0 : read_beat_reg + 7'd1;
+    end
+  end
+
+  wire old_write = m_rd_valid && in_read_valid;
+  wire [6:0] old_word = in_read_first + read_beat_reg;
+  wire [1:0] landed_tag = slot_tag_reg[in_read_slot];
+
+  // ------------------------------------------------------------------
+  // Burst send
+  // ------------------------------------------------------------------
+  wire [1:0] send_tag = slot_tag_reg[send_head];
+  wire               send_read_ok = !slot_accumulate_reg[send_head] ||
+      (slot_read_reg[send_head] == READ_LANDED) || (slot_read_reg[send_head] == READ_NONE);
+  wire send_discard = send_head_valid && send_read_ok && event_dropped_reg[send_tag];
+  wire stage_send_ready;
+  wire stage_wd_valid;
+  wire stage_wd_ready;
+  wire send_slot_read;
+
+  wire writes_room = !write_used_reg[write_tail_reg];
+  wire               send_start = send_head_valid && send_read_ok && !event_dropped_reg[send_tag] &&
+      stage_send_ready && !sending_reg && writes_room;
+
+  // The address is latched, because a short burst may free its slot before
+  // the address is accepted
+  assign m_wq_valid = sending_reg;
+  assign m_wq_addr  = {aw_block_reg, aw_first_reg, 4'd0};
+  assign m_wq_len   = aw_len_reg;
+  assign send_pop   = send_discard || send_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sending_reg <= 1'b0;
+    end else if (send_start) begin
+      sending_reg <= 1'b1;
+    end else if (m_wq_valid && m_wq_ready) begin
+      sending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_start) begin
+      aw_block_reg <= slot_block_reg[send_head];
+      aw_tag_reg   <= send_tag;
+      aw_first_reg <= slot_first_reg[send_head];
+      aw_len_reg   <= {1'b0, slot_last_reg[send_head] - slot_first_reg[send_head]};
+    end
+  end
+
+  dwd_dma_stage #(
+      .SLOT_W(SLOT_W)
+  ) u_stage (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .new_write      (b_write),
+      .new_slot       (b_slot),
+      .new_word       (b_word),
+      .new_data       (b_data),
+      .old_write      (old_write),
+      .old_slot       (in_read_slot),
+      .old_word       (old_word),
+      .old_data       (m_rd_data),
+      .send_valid     (send_start),
+      .send_ready     (stage_send_ready),
+      .send_slot      (send_head),
+      .send_first     (slot_first_reg[send_head]),
+      .send_last      (slot_last_reg[send_head]),
+      .send_last_strb (slot_last_strb_reg[send_head]),
+      .send_accumulate(slot_accumulate_reg[send_head]),
+      .send_slot_read (send_slot_read),
+      .m_wd_valid     (stage_wd_valid),
+      .m_wd_ready     (stage_wd_ready),
+      .m_wd_data      (m_wd_data),
+      .m_wd_strb      (m_wd_strb),
+      .m_wd_last      (m_wd_last)
+  );
+
+  // Write data of a burst waits for its address
+  reg  [3:0] aw_credit_reg;
+  wire       wd_last_beat = m_wd_valid && m_wd_ready && m_wd_last;
+
+  assign m_wd_valid = stage_wd_valid && (aw_credit_reg != 4'd0);
+  assign stage_wd_ready = m_wd_ready && (aw_credit_reg != 4'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_credit_reg <= 4'd0;
+    end else if ((m_wq_valid && m_wq_ready) && !wd_last_beat) begin
+      aw_credit_reg <= aw_credit_reg + 4'd1;
+    end else if (!(m_wq_valid && m_wq_ready) && wd_last_beat) begin
+      aw_credit_reg <= aw_credit_reg - 4'd1;
+    end
+  end
+
+  // Slot being read by the sender, freed after its last word
+  reg [SLOT_W-1:0] reading_slot_reg;
+  always @(posedge clk) begin
+    if (send_start) begin
+      reading_slot_reg <= send_head;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Slot table updates
+  // ------------------------------------------------------------------
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_used_reg       <= {SLOTS{1'b0}};
+      slot_complete_reg   <= {SLOTS{1'b0}};
+      slot_accumulate_reg <= {SLOTS{1'b0}};
+      beam_open_reg       <= {BEAMS_MAX{1'b0}};
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        slot_read_reg[index] <= READ_NONE;
+      end
+    end else begin
+      // Allocate and fill
+      if (b_write && b_allocate) begin
+        slot_used_reg[b_slot]       <= 1'b1;
+        slot_complete_reg[b_slot]   <= 1'b0;
+        slot_accumulate_reg[b_slot] <= event_accumulate_reg[b_tag];
+        slot_tag_reg[b_slot]        <= b_tag;
+        slot_block_reg[b_slot]      <= b_block;
+        slot_first_reg[b_slot]      <= b_word;
+        slot_end_reg[b_slot]        <= b_end_here ? b_line_end_reg[6:0] : 7'd127;
+        slot_read_reg[b_slot]       <= event_accumulate_reg[b_tag] ? READ_QUEUED : READ_NONE;
+      end
+      if (b_write) begin
+        slot_last_reg[b_slot]      <= b_word;
+        slot_last_strb_reg[b_slot] <= b_strb;
+        if (b_complete) begin
+          slot_complete_reg[b_slot] <= 1'b1;
+          beam_open_reg[b_beam]     <= 1'b0;
+        end else begin
+          beam_open_reg[b_beam] <= 1'b1;
+          beam_slot_reg[b_beam] <= b_slot;
+        end
+      end
+
+      // Read-back progress
+      if (m_rq_valid && m_rq_ready) begin
+        slot_read_reg[read_head] <= READ_ISSUED;
+      end
+      if (read_skip) begin
+        slot_read_reg[read_head] <= READ_NONE;
+      end
+      if (m_rd_valid && m_rd_last && in_read_valid) begin
+        slot_read_reg[in_read_slot] <= READ_LANDED;
+      end
+
+      // Free after the last word is read, or when discarded
+      if (send_slot_read) begin
+        slot_used_reg[reading_slot_reg] <= 1'b0;
+      end
+      if (send_discard) begin
+        slot_used_reg[send_head] <= 1'b0;
+      end
+
+      // Drop: open slots of the event that wait for nothing are freed
+      if (drop_valid) begin
+        for (index = 0; index < SLOTS; index = index + 1) begin
+          if (slot_used_reg[index] && !slot_complete_reg[index] && (slot_tag_reg[index] == drop_tag) &&
+              (slot_read_reg[index] != READ_ISSUED)) begin
+            slot_used_reg[index] <= 1'b0;
+          end
+        end
+        for (index = 0; index < BEAMS_MAX; index = index + 1) begin
+          if (slot_tag_reg[beam_slot_reg[index]] == drop_tag) begin
+            beam_open_reg[index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Outstanding writes
+  // ------------------------------------------------------------------
+  wire aw_accept = m_wq_valid && m_wq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_used_reg <= {WRITES_MAX{1'b0}};
+      write_head_reg <= 3'd0;
+      write_tail_reg <= 3'd0;
+    end else begin
+      if (aw_accept) begin
+        write_used_reg[write_tail_reg]  <= 1'b1;
+        write_block_reg[write_tail_reg] <= aw_block_reg;
+        write_tag_reg[write_tail_reg]   <= aw_tag_reg;
+        write_tail_reg                  <= write_tail_reg + 3'd1;
+      end
+      if (m_wb_valid) begin
+        write_used_reg[write_head_reg] <= 1'b0;
+        write_head_reg                 <= write_head_reg + 3'd1;
+      end
+    end
+  end
+
+  wire [ 1:0] response_tag = write_tag_reg[write_head_reg];
+
+  // ------------------------------------------------------------------
+  // Event bookkeeping
+  // ------------------------------------------------------------------
+  wire [ 5:0] header_beams = hdr[`DWD_CTL_BEAMS];
+  wire        header_iq = hdr[`DWD_CTL_IQ];
+  wire [ 2:0] header_decimation = hdr[`DWD_CTL_DECIMATION];
+  wire [ 7:0] header_compound = hdr[`DWD_CTL_COMPOUND];
+  wire [13:0] header_count_m1 = hdr[32*`DWD_HDR_OUTPUT+:14];
+  wire [ 2:0] header_step = header_iq ? header_decimation : 3'd0;
+  wire [14:0] count_rounded = {1'b0, header_count_m1} + 15'd1 + {12'd0, header_step};
+  wire [32:0] count_product = {18'd0, count_rounded} * {15'd0, decimation_reciprocal(header_step)};
+  wire [15:0] output_count = count_product[32:17];
+  wire [15:0] output_count_m1 = output_count - 16'd1;
+
+  assign hdr_tag = accept_tag_reg;
+
+  genvar tag_index;
+  generate
+    for (tag_index = 0; tag_index < 4; tag_index = tag_index + 1) begin : g_event
+      assign event_delivered[tag_index] = event_dropped_reg[tag_index] ||
+          (event_lines_reg[tag_index] == event_beams_reg[tag_index]);
+      assign event_finished[tag_index] = event_open_reg[tag_index] &&
+          !(accept_pending_reg && (accept_tag_reg == tag_index)) &&
+          event_delivered[tag_index] && (event_slots_reg[tag_index] == {(SLOT_W + 1) {1'b0}}) &&
+          (event_writes_reg[tag_index] == 4'd0) && (event_reads_reg[tag_index] == 4'd0);
+    end
+  endgenerate
+
+  reg     [1:0] done_tag;
+  reg           done_found;
+  integer       done_scan;
+
+  always @(*) begin
+    done_tag   = 2'd0;
+    done_found = 1'b0;
+    for (done_scan = 3; done_scan >= 0; done_scan = done_scan - 1) begin
+      if (event_finished[done_scan]) begin
+        done_tag   = done_scan[1:0];
+        done_found = 1'b1;
+      end
+    end
+  end
+
+  reg       lines_done_reg;
+  reg [1:0] lines_done_tag_reg;
+  reg       lines_done_err_reg;
+
+  assign lines_done = lines_done_reg;
+  assign lines_done_tag = lines_done_tag_reg;
+  assign lines_done_err = lines_done_err_reg;
+
+  // Slot counts per event
+  wire [1:0] freed_tag_read = slot_tag_reg[reading_slot_reg];
+  integer    tag_scan;
+  reg  [SLOT_W:0] drop_freed;
+
+  always @(*) begin
+    drop_freed = {(SLOT_W + 1) {1'b0}};
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      if (drop_valid && slot_used_reg[index] && !slot_complete_reg[index] &&
+          (slot_tag_reg[index] == drop_tag) && (slot_read_reg[index] != READ_ISSUED)) begin
+        drop_freed = drop_freed + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_open_reg       <= 4'd0;
+      event_dropped_reg    <= 4'd0;
+      event_error_reg      <= 4'd0;
+      event_accumulate_reg <= 4'd0;
+      event_iq_reg         <= 4'd0;
+      accept_count_reg     <= 3'd0;
+      accept_pending_reg   <= 1'b0;
+      accept_tag_reg       <= 2'd0;
+      lines_done_reg       <= 1'b0;
+      lines_done_tag_reg   <= 2'd0;
+      lines_done_err_reg   <= 1'b0;
+      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+        event_beams_reg[tag_scan]    <= 6'd0;
+        event_lines_reg[tag_scan]    <= 6'd0;
+        event_words_m1_reg[tag_scan] <= 13'd0;
+        event_age_reg[tag_scan]      <= 3'd0;
+        event_slots_reg[tag_scan]    <= {(SLOT_W + 1) {1'b0}};
+        event_writes_reg[tag_scan]   <= 4'd0;
+        event_reads_reg[tag_scan]    <= 4'd0;
+      end
+    end else begin
+      // Latch the header one cycle after the hand-off
+      accept_pending_reg <= evt_accept;
+      if (evt_accept) begin
+        accept_tag_reg                    <= evt_accept_tag;
+        event_open_reg[evt_accept_tag]    <= 1'b1;
+        event_dropped_reg[evt_accept_tag] <= 1'b0;
+        event_error_reg[evt_accept_tag]   <= 1'b0;
+        event_lines_reg[evt_accept_tag]   <= 6'd0;
+        event_age_reg[evt_accept_tag]     <= accept_count_reg;
+        accept_count_reg                  <= accept_count_reg + 3'd1;
+      end
+      if (accept_pending_reg) begin
+        event_beams_reg[accept_tag_reg] <= header_beams;
+        event_iq_reg[accept_tag_reg] <= header_iq;
+        event_accumulate_reg[accept_tag_reg] <= (header_compound != 8'd0);
+        event_words_m1_reg[accept_tag_reg]   <= header_iq ? output_count_m1[13:1] :
+            {1'b0, output_count_m1[13:2]};
+      end
+
+      // Lines delivered to staging
+      if (b_write && b_line_last) begin
+        event_lines_reg[b_tag] <= event_lines_reg[b_tag] + 6'd1;
+      end
+
+      // Slot, write and read counts
+      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+        event_slots_reg[tag_scan] <= event_slots_reg[tag_scan] +
+            {{SLOT_W{1'b0}}, (b_write && b_allocate && (b_tag == tag_scan[1:0]))} -
+            {{SLOT_W{1'b0}}, (send_slot_read && (freed_tag_read == tag_scan[1:0]))} -
+            {{SLOT_W{1'b0}}, (send_discard && (send_tag == tag_scan[1:0]))} -
+            ((drop_valid && (drop_tag == tag_scan[1:0])) ? drop_freed : {(SLOT_W + 1) {1'b0}});
+        event_writes_reg[tag_scan] <= event_writes_reg[tag_scan] +
+            ((aw_accept && (aw_tag_reg == tag_scan[1:0])) ? 4'd1 : 4'd0) -
+            ((m_wb_valid && (response_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
+        event_reads_reg[tag_scan] <= event_reads_reg[tag_scan] +
+            ((m_rq_valid && m_rq_ready && (read_tag == tag_scan[1:0])) ? 4'd1 : 4'd0) -
+            ((m_rd_valid && m_rd_last && in_read_valid && (landed_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
+      end
+
+      // Errors
+      if (m_wb_valid && m_wb_err) begin
+        event_error_reg[response_tag] <= 1'b1;
+      end
+      if (m_rd_valid && m_rd_err && in_read_valid) begin
+        event_error_reg[landed_tag] <= 1'b1;
+      end
+
+      if (drop_valid) begin
+        event_dropped_reg[drop_tag] <= 1'b1;
+      end
+
+      // Completion, one event per cycle
+      lines_done_reg <= 1'b0;
+      if (done_found && !lines_done_reg) begin
+        lines_done_reg           <= 1'b1;
+        lines_done_tag_reg       <= done_tag;
+        lines_done_err_reg       <= event_error_reg[done_tag];
+        event_open_reg[done_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Bus errors go to the sequencer as they happen
+  reg       flag_valid_reg;
+  reg [1:0] flag_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flag_valid_reg <= 1'b0;
+      flag_tag_reg   <= 2'd0;
+    end else begin
+      flag_valid_reg <= (m_wb_valid && m_wb_err) || (m_rd_valid && m_rd_err && in_read_valid);
+      flag_tag_reg   <= (m_wb_valid && m_wb_err) ? response_tag : landed_tag;
+    end
+  end
+
+  assign flag_valid = flag_valid_reg;
+  assign flag_tag = flag_tag_reg;
+  assign flag_bits = {
+    {(`DWD_ST_FLAGS_W - `DWD_ST_BUS_ERROR - 1) {1'b0}}, 1'b1, {`DWD_ST_BUS_ERROR{1'b0}}
+  };
+
+endmodule
