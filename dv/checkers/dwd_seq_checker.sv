@@ -1,0 +1,198 @@
+// Fire binding, event table order and status writes, bound into every dwd_seq
+`include "dwd_defs.vh"
+
+module dwd_seq_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctrl_enable,
+    input logic         ctrl_abort,
+    input logic         ring_clear,
+    input logic [ 39:0] ring_base,
+    input logic [ 11:0] ring_head,
+    input logic         tx_fire,
+    input logic         cap_valid,
+    input logic         cap_start,
+    input logic         fire_bind,
+    input logic         fire_owe,
+    input logic         fire_ignore,
+    input logic         bind_commit,
+    input logic [  1:0] fire_tag,
+    input logic [  3:0] fired,
+    input logic [  3:0] live_mask,
+    input logic [  2:0] alloc_ptr,
+    input logic [  2:0] fire_ptr,
+    input logic [  2:0] evt_ptr,
+    input logic [  2:0] done_ptr,
+    input logic         stat_done,
+    input logic         evt_valid,
+    input logic         evt_ready_focus,
+    input logic         evt_ready_apod,
+    input logic [  1:0] evt_tag,
+    input logic         desc_rq_valid,
+    input logic         desc_rq_ready,
+    input logic [ 39:0] desc_rq_addr,
+    input logic [  7:0] desc_rq_len,
+    input logic         stat_wq_valid,
+    input logic         stat_wq_ready,
+    input logic [ 39:0] stat_wq_addr,
+    input logic [  7:0] stat_wq_len,
+    input logic         stat_wd_valid,
+    input logic         stat_wd_ready,
+    input logic [127:0] stat_wd_data,
+    input logic         stat_wd_last,
+    input logic         drop_valid,
+    input logic [  1:0] drop_tag
+);
+
+  wire [2:0] live = alloc_ptr - done_ptr;
+  wire [2:0] fired_count = fire_ptr - done_ptr;
+  wire [2:0] offered_count = evt_ptr - done_ptr;
+
+  // every fire is bound, owed or ignored, and only counted fires reach the ingest
+  fire_has_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> $onehot(
+      {fire_bind, fire_owe, fire_ignore}
+  ));
+
+  no_outcome_without_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tx_fire |-> !fire_bind && !fire_owe && !fire_ignore);
+
+  counted_fire_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_bind || fire_owe |=> cap_valid);
+
+  answer_needs_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> $past(fire_bind || fire_owe));
+
+  start_needs_binding :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> cap_valid && $past(fire_bind));
+
+  // a fire binds to a live entry that has not fired, exactly once
+  bind_to_unfired_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_bind && !bind_commit |-> live_mask[fire_tag] && !fired[fire_tag]);
+
+  bound_entry_stays_fired :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_bind |=> fired[$past(fire_tag)]);
+
+  // table order: done <= offered <= fired <= allocated, at most four live
+  table_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (live <= 3'd4) && (fired_count <= live) && (offered_count <= fired_count));
+
+  // entries are freed only by a completed status write
+  free_after_status :
+  assert property (@(posedge clk) disable iff (!rst_n) done_ptr != $past(
+      done_ptr
+  ) |-> $past(
+      stat_done
+  ));
+
+  head_moves_with_status :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_head != $past(
+      ring_head
+  ) |-> $past(
+      stat_done
+  ) || $past(
+      ring_clear
+  ));
+
+  // status writes go to the slot at the head, so they follow ring order
+  status_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wq_valid |-> stat_wq_addr == ring_base + {17'd0, ring_head, 11'd0} + 40'h70);
+
+  status_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_wq_valid |-> stat_wq_len == 8'd0);
+
+  status_record_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wd_valid |-> stat_wd_last && stat_wd_data[`DWD_ST_DONE] &&
+      (stat_wd_data[31:16] == {4'd0, ring_head}));
+
+  // client handshakes hold
+  descriptor_request_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_rq_valid && !desc_rq_ready |=> desc_rq_valid && $stable(
+      {desc_rq_addr, desc_rq_len}
+  ));
+
+  descriptor_request_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_rq_valid |-> {1'b0, desc_rq_addr[10:4]} + {1'b0, desc_rq_len} < 8'd128);
+
+  status_request_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wq_valid && !stat_wq_ready |=> stat_wq_valid && $stable(
+      stat_wq_addr
+  ));
+
+  status_data_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wd_valid && !stat_wd_ready |=> stat_wd_valid && $stable(
+      stat_wd_data
+  ));
+
+  // An abort withdraws an event that is being offered, so the offer may fall
+  // then without a transfer.
+  offer_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !(evt_ready_focus && evt_ready_apod) && !ctrl_abort |=>
+      evt_valid && $stable(
+      evt_tag
+  ));
+
+  offer_of_fired_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid |-> live_mask[evt_tag] && fired[evt_tag]);
+
+  drop_of_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> live_mask[drop_tag]);
+
+  enable_needs_empty_table :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctrl_enable) |-> live == 3'd0);
+
+endmodule
+
+bind dwd_seq dwd_seq_checker u_seq_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctrl_enable    (ctrl_enable),
+    .ctrl_abort     (ctrl_abort),
+    .ring_clear     (ring_clear),
+    .ring_base      (ring_base),
+    .ring_head      (ring_head),
+    .tx_fire        (tx_fire),
+    .cap_valid      (cap_valid),
+    .cap_start      (cap_start),
+    .fire_bind      (fire_bind),
+    .fire_owe       (fire_owe),
+    .fire_ignore    (fire_ignore),
+    .bind_commit    (bind_commit),
+    .fire_tag       (fire_tag),
+    .fired          (fired_reg),
+    .live_mask      (live_mask),
+    .alloc_ptr      (alloc_ptr_reg),
+    .fire_ptr       (fire_ptr_reg),
+    .evt_ptr        (evt_ptr_reg),
+    .done_ptr       (done_ptr_reg),
+    .stat_done      (stat_done),
+    .evt_valid      (evt_valid),
+    .evt_ready_focus(evt_ready_focus),
+    .evt_ready_apod (evt_ready_apod),
+    .evt_tag        (evt_tag),
+    .desc_rq_valid  (desc_rq_valid),
+    .desc_rq_ready  (desc_rq_ready),
+    .desc_rq_addr   (desc_rq_addr),
+    .desc_rq_len    (desc_rq_len),
+    .stat_wq_valid  (stat_wq_valid),
+    .stat_wq_ready  (stat_wq_ready),
+    .stat_wq_addr   (stat_wq_addr),
+    .stat_wq_len    (stat_wq_len),
+    .stat_wd_valid  (stat_wd_valid),
+    .stat_wd_ready  (stat_wd_ready),
+    .stat_wd_data   (stat_wd_data),
+    .stat_wd_last   (stat_wd_last),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag)
+);

@@ -1,0 +1,1433 @@
+// Control testbench: register file, sequencer and AXI master against a memory
+// model, with simple ingest, engine and DMA models around them.
+module tb_seq;
+
+  parameter integer LANES = 16;
+  parameter integer UNITS = 8;
+
+  localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
+  localparam integer BEAMS_MAX = UNITS * 4;
+  localparam integer GROUPS_MAX = (LANES == 16) ? 16 : 8;
+  localparam logic [39:0] RING_BASE = 40'h01_2345_6800;
+  localparam logic [39:0] LINE_BASE = 40'h02_0000_0000;
+  localparam logic [39:0] SCRATCH_BASE = 40'h03_0000_0000;
+  localparam integer RING_SIZE = 8;
+  localparam integer TIMEOUT = 20000;
+
+  // register offsets
+  localparam logic [17:0] ID = 18'h000;
+  localparam logic [17:0] BUILD = 18'h004;
+  localparam logic [17:0] CTRL = 18'h008;
+  localparam logic [17:0] STATUS = 18'h00C;
+  localparam logic [17:0] IRQ_STATUS = 18'h010;
+  localparam logic [17:0] IRQ_ENABLE = 18'h014;
+  localparam logic [17:0] RING_BASE_LO = 18'h018;
+  localparam logic [17:0] RING_BASE_HI = 18'h01C;
+  localparam logic [17:0] RING_SIZE_REG = 18'h020;
+  localparam logic [17:0] RING_HEAD = 18'h024;
+  localparam logic [17:0] RING_TAIL = 18'h028;
+  localparam logic [17:0] FIRE_DEBT = 18'h02C;
+  localparam logic [17:0] EVENTS_DONE = 18'h040;
+  localparam logic [17:0] MISSED_FIRES = 18'h044;
+  localparam logic [17:0] IGNORED_FIRES = 18'h048;
+  localparam logic [17:0] OVERRUNS = 18'h04C;
+  localparam logic [17:0] SPREAD_OVERFLOWS = 18'h050;
+  localparam logic [17:0] RANGE_EVENTS = 18'h054;
+  localparam logic [17:0] FRAMING_ERRORS = 18'h058;
+  localparam logic [17:0] BUS_ERRORS = 18'h05C;
+  localparam logic [17:0] INVALID_EVENTS = 18'h060;
+  localparam logic [17:0] BANK_BUSY = 18'h064;
+
+  // status flags
+  localparam logic [10:0] F_DONE = 11'h001;
+  localparam logic [10:0] F_INVALID = 11'h002;
+  localparam logic [10:0] F_MISSED = 11'h004;
+  localparam logic [10:0] F_OVERRUN = 11'h008;
+  localparam logic [10:0] F_BUS_ERROR = 11'h010;
+  localparam logic [10:0] F_ABORTED = 11'h020;
+  localparam logic [10:0] F_FIRE_EARLY = 11'h040;
+  localparam logic [10:0] F_RANGE = 11'h080;
+  localparam logic [10:0] F_SPREAD = 11'h100;
+  localparam logic [10:0] F_BROKEN = 11'h200;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DUT signals
+
+  logic                psel = 0;
+  logic                penable = 0;
+  logic                pwrite = 0;
+  logic [        17:0] paddr = 0;
+  logic [        31:0] pwdata = 0;
+  logic [         3:0] pstrb = 0;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                irq;
+
+  logic                ctrl_enable;
+  logic                ctrl_abort;
+  logic                ring_clear;
+  logic [        39:0] ring_base;
+  logic [        12:0] ring_size;
+  logic [        11:0] ring_tail;
+  logic [        11:0] ring_head;
+  logic                ring_running;
+  logic                ring_halted;
+  logic [         2:0] events_live;
+  logic                capturing;
+  logic [        15:0] fire_debt;
+  logic [         1:0] bank_busy;
+  logic [         4:0] irq_set;
+  logic                events_done_inc;
+  logic                missed_fire_inc;
+  logic                ignored_fire_inc;
+  logic                overrun_inc;
+  logic [        19:0] spread_add;
+  logic                range_inc;
+  logic                invalid_inc;
+  logic                bus_error_read;
+  logic                bus_error_write;
+  logic                framing_inc = 0;
+
+  logic                tbl_valid;
+  logic [         2:0] tbl_table;
+  logic                tbl_bank;
+  logic [        10:0] tbl_addr;
+  logic                tbl_write;
+  logic [        31:0] tbl_wdata;
+  logic                tbl_ready_ingest = 0;
+  logic                tbl_ready_coef = 0;
+  logic [        31:0] tbl_rdata_ingest = 0;
+  logic [        31:0] tbl_rdata_coef = 0;
+
+  logic                tx_fire = 0;
+  logic                cap_valid;
+  logic                cap_start;
+  logic [         1:0] cap_tag;
+  logic [        15:0] cap_offset;
+  logic [        15:0] cap_length;
+  logic [         4:0] cap_groups;
+  logic                cap_bank;
+  logic                cap_begin = 0;
+  logic                cap_end = 0;
+  logic [         1:0] cap_report_tag = 0;
+  logic [        15:0] cap_end_samples = 0;
+  logic                cap_end_early = 0;
+  logic                cap_framing = 0;
+
+  logic                evt_valid;
+  logic                evt_ready_focus = 0;
+  logic                evt_ready_apod = 0;
+  logic [         1:0] evt_tag;
+
+  logic [         1:0] focus_hdr_tag = 0;
+  logic [       511:0] focus_hdr;
+  logic [       511:0] apod_hdr;
+  logic [       511:0] window_hdr;
+  logic [       511:0] iq_hdr;
+  logic [         1:0] dma_hdr_tag = 0;
+  logic [       511:0] dma_hdr;
+  logic                focus_beam_rd = 0;
+  logic [         1:0] focus_beam_tag = 0;
+  logic [  BEAM_W-1:0] focus_beam_index = 0;
+  logic [       159:0] focus_beam_words;
+  logic                apod_beam_rd = 0;
+  logic [         1:0] apod_beam_tag = 0;
+  logic [  BEAM_W-1:0] apod_beam_index = 0;
+  logic [       159:0] apod_beam_words;
+  logic [         1:0] dma_line_tag = 0;
+  logic [  BEAM_W-1:0] dma_line_beam = 0;
+  logic [        39:0] dma_line_addr;
+
+  logic                flag_valid_window = 0;
+  logic [         1:0] flag_tag_window = 0;
+  logic [        10:0] flag_bits_window = 0;
+  logic [   UNITS-1:0] flag_valid_beam = 0;
+  logic [ 2*UNITS-1:0] flag_tag_beam = 0;
+  logic [11*UNITS-1:0] flag_bits_beam = 0;
+  logic [16*UNITS-1:0] spread_count_beam = 0;
+  logic                flag_valid_dma = 0;
+  logic [         1:0] flag_tag_dma = 0;
+  logic [        10:0] flag_bits_dma = 0;
+  logic                lines_done = 0;
+  logic [         1:0] lines_done_tag = 0;
+  logic                lines_done_err = 0;
+  logic                drop_valid;
+  logic [         1:0] drop_tag;
+
+  // AXI clients
+  logic [         1:0] rq_valid;
+  logic [         1:0] rq_ready;
+  logic [        79:0] rq_addr;
+  logic [        15:0] rq_len;
+  logic [         1:0] rd_valid;
+  logic [       127:0] rd_data;
+  logic                rd_last;
+  logic                rd_err;
+  logic [         1:0] wq_valid;
+  logic [         1:0] wq_ready;
+  logic [        79:0] wq_addr;
+  logic [        15:0] wq_len;
+  logic [         1:0] wd_valid;
+  logic [         1:0] wd_ready;
+  logic [       255:0] wd_data;
+  logic [        31:0] wd_strb;
+  logic [         1:0] wd_last;
+  logic [         1:0] wb_valid;
+  logic                wb_err;
+
+  logic                desc_rq_valid;
+  logic [        39:0] desc_rq_addr;
+  logic [         7:0] desc_rq_len;
+  logic                stat_wq_valid;
+  logic [        39:0] stat_wq_addr;
+  logic [         7:0] stat_wq_len;
+  logic                stat_wd_valid;
+  logic [       127:0] stat_wd_data;
+  logic [        15:0] stat_wd_strb;
+  logic                stat_wd_last;
+
+  logic                comp_rq_valid = 0;
+  logic [        39:0] comp_rq_addr = 0;
+  logic [         7:0] comp_rq_len = 0;
+  logic                line_wq_valid = 0;
+  logic [        39:0] line_wq_addr = 0;
+  logic [         7:0] line_wq_len = 0;
+  logic                line_wd_valid = 0;
+  logic [       127:0] line_wd_data = 0;
+  logic                line_wd_last = 0;
+
+  assign rq_valid = {comp_rq_valid, desc_rq_valid};
+  assign rq_addr  = {comp_rq_addr, desc_rq_addr};
+  assign rq_len   = {comp_rq_len, desc_rq_len};
+  assign wq_valid = {stat_wq_valid, line_wq_valid};
+  assign wq_addr  = {stat_wq_addr, line_wq_addr};
+  assign wq_len   = {stat_wq_len, line_wq_len};
+  assign wd_valid = {stat_wd_valid, line_wd_valid};
+  assign wd_data  = {stat_wd_data, line_wd_data};
+  assign wd_strb  = {stat_wd_strb, 16'hFFFF};
+  assign wd_last  = {stat_wd_last, line_wd_last};
+
+  // AXI port
+  logic [  3:0] awid;
+  logic [ 39:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic [  3:0] awcache;
+  logic [  2:0] awprot;
+  logic         awvalid;
+  logic         awready = 0;
+  logic [127:0] wdata;
+  logic [ 15:0] wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready = 0;
+  logic [  1:0] bresp = 0;
+  logic         bvalid = 0;
+  logic         bready;
+  logic [  3:0] arid;
+  logic [ 39:0] araddr;
+  logic [  7:0] arlen;
+  logic [  2:0] arsize;
+  logic [  1:0] arburst;
+  logic [  3:0] arcache;
+  logic [  2:0] arprot;
+  logic         arvalid;
+  logic         arready = 0;
+  logic [127:0] rdata = 0;
+  logic [  1:0] rresp = 0;
+  logic         rlast = 0;
+  logic         rvalid = 0;
+  logic         rready;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+
+  dwd_regs #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_apb_psel      (psel),
+      .s_apb_penable   (penable),
+      .s_apb_pwrite    (pwrite),
+      .s_apb_paddr     (paddr),
+      .s_apb_pwdata    (pwdata),
+      .s_apb_pstrb     (pstrb),
+      .s_apb_pprot     (3'd0),
+      .s_apb_prdata    (prdata),
+      .s_apb_pready    (pready),
+      .s_apb_pslverr   (pslverr),
+      .irq             (irq),
+      .ctrl_enable     (ctrl_enable),
+      .ctrl_abort      (ctrl_abort),
+      .ring_clear      (ring_clear),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_tail       (ring_tail),
+      .ring_head       (ring_head),
+      .ring_running    (ring_running),
+      .ring_halted     (ring_halted),
+      .events_live     (events_live),
+      .capturing       (capturing),
+      .fire_debt       (fire_debt),
+      .bank_busy       (bank_busy),
+      .irq_set         (irq_set),
+      .events_done_inc (events_done_inc),
+      .missed_fire_inc (missed_fire_inc),
+      .ignored_fire_inc(ignored_fire_inc),
+      .overrun_inc     (overrun_inc),
+      .spread_add      (spread_add),
+      .range_inc       (range_inc),
+      .framing_inc     (framing_inc),
+      .bus_error_read  (bus_error_read),
+      .bus_error_write (bus_error_write),
+      .invalid_inc     (invalid_inc),
+      .tbl_valid       (tbl_valid),
+      .tbl_table       (tbl_table),
+      .tbl_bank        (tbl_bank),
+      .tbl_addr        (tbl_addr),
+      .tbl_write       (tbl_write),
+      .tbl_wdata       (tbl_wdata),
+      .tbl_ready_ingest(tbl_ready_ingest),
+      .tbl_rdata_ingest(tbl_rdata_ingest),
+      .tbl_ready_focus (1'b0),
+      .tbl_rdata_focus (32'd0),
+      .tbl_ready_apod  (1'b0),
+      .tbl_rdata_apod  (32'd0),
+      .tbl_ready_coef  (tbl_ready_coef),
+      .tbl_rdata_coef  (tbl_rdata_coef),
+      .tbl_ready_iq    (1'b0),
+      .tbl_rdata_iq    (32'd0)
+  );
+
+  dwd_seq #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_enable      (ctrl_enable),
+      .ctrl_abort       (ctrl_abort),
+      .ring_clear       (ring_clear),
+      .ring_base        (ring_base),
+      .ring_size        (ring_size),
+      .ring_tail        (ring_tail),
+      .ring_head        (ring_head),
+      .ring_running     (ring_running),
+      .ring_halted      (ring_halted),
+      .events_live      (events_live),
+      .capturing        (capturing),
+      .fire_debt        (fire_debt),
+      .bank_busy        (bank_busy),
+      .irq_set          (irq_set),
+      .events_done_inc  (events_done_inc),
+      .missed_fire_inc  (missed_fire_inc),
+      .ignored_fire_inc (ignored_fire_inc),
+      .overrun_inc      (overrun_inc),
+      .spread_add       (spread_add),
+      .range_inc        (range_inc),
+      .invalid_inc      (invalid_inc),
+      .tx_fire          (tx_fire),
+      .cap_valid        (cap_valid),
+      .cap_start        (cap_start),
+      .cap_tag          (cap_tag),
+      .cap_offset       (cap_offset),
+      .cap_length       (cap_length),
+      .cap_groups       (cap_groups),
+      .cap_bank         (cap_bank),
+      .cap_begin        (cap_begin),
+      .cap_end          (cap_end),
+      .cap_report_tag   (cap_report_tag),
+      .cap_end_samples  (cap_end_samples),
+      .cap_end_early    (cap_end_early),
+      .cap_framing      (cap_framing),
+      .evt_valid        (evt_valid),
+      .evt_ready_focus  (evt_ready_focus),
+      .evt_ready_apod   (evt_ready_apod),
+      .evt_tag          (evt_tag),
+      .focus_hdr_tag    (focus_hdr_tag),
+      .focus_hdr        (focus_hdr),
+      .apod_hdr_tag     (focus_hdr_tag),
+      .apod_hdr         (apod_hdr),
+      .window_hdr_tag   (focus_hdr_tag),
+      .window_hdr       (window_hdr),
+      .iq_hdr_tag       (focus_hdr_tag),
+      .iq_hdr           (iq_hdr),
+      .dma_hdr_tag      (dma_hdr_tag),
+      .dma_hdr          (dma_hdr),
+      .focus_beam_rd    (focus_beam_rd),
+      .focus_beam_tag   (focus_beam_tag),
+      .focus_beam_index (focus_beam_index),
+      .focus_beam_words (focus_beam_words),
+      .apod_beam_rd     (apod_beam_rd),
+      .apod_beam_tag    (apod_beam_tag),
+      .apod_beam_index  (apod_beam_index),
+      .apod_beam_words  (apod_beam_words),
+      .dma_line_tag     (dma_line_tag),
+      .dma_line_beam    (dma_line_beam),
+      .dma_line_addr    (dma_line_addr),
+      .flag_valid_window(flag_valid_window),
+      .flag_tag_window  (flag_tag_window),
+      .flag_bits_window (flag_bits_window),
+      .flag_valid_beam  (flag_valid_beam),
+      .flag_tag_beam    (flag_tag_beam),
+      .flag_bits_beam   (flag_bits_beam),
+      .spread_count_beam(spread_count_beam),
+      .flag_valid_dma   (flag_valid_dma),
+      .flag_tag_dma     (flag_tag_dma),
+      .flag_bits_dma    (flag_bits_dma),
+      .lines_done       (lines_done),
+      .lines_done_tag   (lines_done_tag),
+      .lines_done_err   (lines_done_err),
+      .drop_valid       (drop_valid),
+      .drop_tag         (drop_tag),
+      .desc_rq_valid    (desc_rq_valid),
+      .desc_rq_ready    (rq_ready[0]),
+      .desc_rq_addr     (desc_rq_addr),
+      .desc_rq_len      (desc_rq_len),
+      .desc_rd_valid    (rd_valid[0]),
+      .desc_rd_data     (rd_data),
+      .desc_rd_last     (rd_last),
+      .desc_rd_err      (rd_err),
+      .stat_wq_valid    (stat_wq_valid),
+      .stat_wq_ready    (wq_ready[1]),
+      .stat_wq_addr     (stat_wq_addr),
+      .stat_wq_len      (stat_wq_len),
+      .stat_wd_valid    (stat_wd_valid),
+      .stat_wd_ready    (wd_ready[1]),
+      .stat_wd_data     (stat_wd_data),
+      .stat_wd_strb     (stat_wd_strb),
+      .stat_wd_last     (stat_wd_last),
+      .stat_wb_valid    (wb_valid[1]),
+      .stat_wb_err      (wb_err)
+  );
+
+  dwd_axi_master u_axi (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rq_valid       (rq_valid),
+      .rq_ready       (rq_ready),
+      .rq_addr        (rq_addr),
+      .rq_len         (rq_len),
+      .rd_valid       (rd_valid),
+      .rd_data        (rd_data),
+      .rd_last        (rd_last),
+      .rd_err         (rd_err),
+      .wq_valid       (wq_valid),
+      .wq_ready       (wq_ready),
+      .wq_addr        (wq_addr),
+      .wq_len         (wq_len),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_data        (wd_data),
+      .wd_strb        (wd_strb),
+      .wd_last        (wd_last),
+      .wb_valid       (wb_valid),
+      .wb_err         (wb_err),
+      .bus_error_read (bus_error_read),
+      .bus_error_write(bus_error_write),
+      .m_axi_awid     (awid),
+      .m_axi_awaddr   (awaddr),
+      .m_axi_awlen    (awlen),
+      .m_axi_awsize   (awsize),
+      .m_axi_awburst  (awburst),
+      .m_axi_awcache  (awcache),
+      .m_axi_awprot   (awprot),
+      .m_axi_awvalid  (awvalid),
+      .m_axi_awready  (awready),
+      .m_axi_wdata    (wdata),
+      .m_axi_wstrb    (wstrb),
+      .m_axi_wlast    (wlast),
+      .m_axi_wvalid   (wvalid),
+      .m_axi_wready   (wready),
+      .m_axi_bid      (4'd0),
+      .m_axi_bresp    (bresp),
+      .m_axi_bvalid   (bvalid),
+      .m_axi_bready   (bready),
+      .m_axi_arid     (arid),
+      .m_axi_araddr   (araddr),
+      .m_axi_arlen    (arlen),
+      .m_axi_arsize   (arsize),
+      .m_axi_arburst  (arburst),
+      .m_axi_arcache  (arcache),
+      .m_axi_arprot   (arprot),
+      .m_axi_arvalid  (arvalid),
+      .m_axi_arready  (arready),
+      .m_axi_rid      (4'd0),
+      .m_axi_rdata    (rdata),
+      .m_axi_rresp    (rresp),
+      .m_axi_rlast    (rlast),
+      .m_axi_rvalid   (rvalid),
+      .m_axi_rready   (rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory model with random handshakes and an error window for reads
+
+  logic [127:0] mem[longint];
+  logic [39:0] read_error_base = 40'hFF_FFFF_F800;
+  logic write_error = 0;
+
+  function automatic logic [127:0] mem_line(input logic [39:0] addr);
+    longint key = longint'(addr >> 4);
+    return mem.exists(key) ? mem[key] : 128'd0;
+  endfunction
+
+  function automatic void mem_put32(input logic [39:0] addr, input logic [31:0] value);
+    longint key = longint'(addr >> 4);
+    logic [127:0] line = mem_line(addr);
+    line[addr[3:2]*32+:32] = value;
+    mem[key] = line;
+  endfunction
+
+  function automatic logic [31:0] mem_get32(input logic [39:0] addr);
+    logic [127:0] line = mem_line(addr);
+    return line[addr[3:2]*32+:32];
+  endfunction
+
+  typedef struct {
+    logic [39:0] addr;
+    int len;
+  } burst_t;
+
+  burst_t ar_queue[$];
+  burst_t aw_queue[$];
+  int b_delay_queue[$];
+  int read_beat = 0;
+  int write_beat = 0;
+  int outstanding_reads = 0;
+  int outstanding_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 0;
+      awready <= 0;
+      wready  <= 0;
+      rvalid  <= 0;
+      bvalid  <= 0;
+      ar_queue.delete();
+      aw_queue.delete();
+      b_delay_queue.delete();
+      read_beat  = 0;
+      write_beat = 0;
+    end else begin
+      // read address
+      if (arvalid && arready) begin
+        burst_t b;
+        b.addr = araddr;
+        b.len  = arlen + 1;
+        ar_queue.push_back(b);
+        check(arsize == 3'd4 && arburst == 2'b01 && arcache == 4'b0011 && arid == 0,
+              "AR attributes");
+        check((araddr[11:0] + (arlen + 1) * 16) <= 4096, "AR within 4 KiB");
+      end
+      arready <= ($urandom % 4) != 0;
+
+      // read data
+      if (rvalid && rready) begin
+        read_beat = read_beat + 1;
+        if (read_beat == ar_queue[0].len) begin
+          void'(ar_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      if (ar_queue.size() > 0 && (($urandom % 3) != 0 || (rvalid && !rready))) begin
+        logic [39:0] beat_addr;
+        beat_addr = ar_queue[0].addr + 40'(read_beat * 16);
+        rvalid <= 1;
+        rdata  <= mem_line(beat_addr);
+        rlast  <= (read_beat == ar_queue[0].len - 1);
+        rresp  <= ((ar_queue[0].addr & ~40'h7FF) == read_error_base) ? 2'b10 : 2'b00;
+      end else begin
+        rvalid <= 0;
+      end
+
+      // write address and data
+      if (awvalid && awready) begin
+        burst_t b;
+        b.addr = awaddr;
+        b.len  = awlen + 1;
+        aw_queue.push_back(b);
+        check(awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awid == 0,
+              "AW attributes");
+      end
+      awready <= ($urandom % 4) != 0;
+      if (wvalid && wready) begin
+        check(aw_queue.size() > 0, "W after its AW");
+        if (aw_queue.size() > 0) begin
+          logic [ 39:0] beat_addr;
+          logic [127:0] line;
+          beat_addr = aw_queue[0].addr + 40'(write_beat * 16);
+          line = mem_line(beat_addr);
+          for (int i = 0; i < 16; i++) if (wstrb[i]) line[i*8+:8] = wdata[i*8+:8];
+          mem[longint'(beat_addr>>4)] = line;
+          check(wlast == (write_beat == aw_queue[0].len - 1), "WLAST on the last beat");
+          write_beat = write_beat + 1;
+          if (wlast) begin
+            void'(aw_queue.pop_front());
+            write_beat = 0;
+            b_delay_queue.push_back(2 + $urandom % 6);
+          end
+        end
+      end
+      wready <= ($urandom % 4) != 0;
+
+      // write responses
+      if (bvalid && bready) bvalid <= 0;
+      if (b_delay_queue.size() > 0) begin
+        if (b_delay_queue[0] > 0) b_delay_queue[0] = b_delay_queue[0] - 1;
+        else if (!bvalid || bready) begin
+          void'(b_delay_queue.pop_front());
+          bvalid <= 1;
+          bresp  <= write_error ? 2'b10 : 2'b00;
+        end
+      end
+    end
+  end
+
+  // outstanding bursts seen at the port
+  always @(posedge clk) begin
+    if (rst_n) begin
+      outstanding_reads  = outstanding_reads + (arvalid && arready) - (rvalid && rready && rlast);
+      outstanding_writes = outstanding_writes + (awvalid && awready) - (bvalid && bready);
+      check(outstanding_reads <= 8 && outstanding_writes <= 8, "outstanding bursts");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ingest model: one sample per cycle, ends at the length, at the next
+  // counted fire or at a drop of its tag
+
+  int cap_active = 0;
+  logic [1:0] cap_active_tag;
+  int cap_count;
+  int cap_length_now;
+  int cap_samples[int];
+  int cap_starts = 0;
+  int cap_ends_only = 0;
+  int cap_latest_tag;
+  bit cap_begin_pending = 0;
+
+  always @(posedge clk) begin
+    cap_begin <= 0;
+    cap_end <= 0;
+    cap_end_early <= 0;
+    if (rst_n) begin
+      if (cap_active && cap_begin_pending) begin
+        cap_begin <= 1;
+        cap_report_tag <= cap_active_tag;
+        cap_begin_pending = 0;
+      end else if (cap_active) begin
+        cap_count++;
+        if (cap_count == cap_length_now ||
+            (cap_valid) || (drop_valid && drop_tag == cap_active_tag)) begin
+          cap_end <= 1;
+          cap_report_tag <= cap_active_tag;
+          cap_end_samples <= 16'(cap_count);
+          cap_end_early <= cap_valid && cap_count != cap_length_now;
+          cap_samples[cap_active_tag] = cap_count;
+          cap_active = 0;
+        end
+      end
+      if (cap_valid) begin
+        if (cap_start) begin
+          cap_starts++;
+          check(
+              cap_offset == 5 && cap_groups == 4 && cap_bank == 0 &&
+                (cap_length == 20 || cap_length == 200),
+              "capture context");
+          check(!cap_active, "capture ended before the next starts");
+          cap_active = 1;
+          cap_active_tag = cap_tag;
+          cap_count = 0;
+          cap_length_now = cap_length;
+          cap_begin_pending = 1;
+          cap_latest_tag = cap_tag;
+        end else begin
+          cap_ends_only++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine and DMA model: takes events, checks the table ports, writes one
+  // burst to the line of beam 0 and reports lines_done
+
+  typedef struct {
+    int index;
+    logic [31:0] control;
+    logic [39:0] line0;
+    logic [159:0] beam0;
+  } expect_t;
+
+  expect_t offer_expect[$];
+  int taken_tags[$];
+  int taken_count = 0;
+  int drops_seen = 0;
+  bit dropped_tag[4];
+  bit engine_stall = 0;
+  int dma_delay = 30;
+  bit line_error;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt_valid && evt_ready_focus && evt_ready_apod) begin
+        taken_tags.push_back(evt_tag);
+        taken_count++;
+        dropped_tag[evt_tag] = 0;
+      end
+      evt_ready_focus <= ($urandom % 3) != 0;
+      evt_ready_apod  <= ($urandom % 3) != 0;
+      if (drop_valid) begin
+        drops_seen++;
+        dropped_tag[drop_tag] = 1;
+      end
+    end
+  end
+
+  initial begin : dma_model
+    forever begin
+      int tag;
+      expect_t exp;
+      wait (taken_tags.size() > 0);
+      tag = taken_tags.pop_front();
+      check(offer_expect.size() > 0, "event offered that was not expected");
+      if (offer_expect.size() > 0) exp = offer_expect.pop_front();
+      @(negedge clk);
+      dma_hdr_tag = 2'(tag);
+      dma_line_tag = 2'(tag);
+      dma_line_beam = 0;
+      focus_beam_tag = 2'(tag);
+      focus_beam_index = 0;
+      focus_beam_rd = 1;
+      apod_beam_tag = 2'(tag);
+      apod_beam_index = 0;
+      apod_beam_rd = 1;
+      #1;
+      check(dma_hdr[31:0] == exp.control, $sformatf("header port of ring index %0d", exp.index));
+      check(dma_line_addr == exp.line0, $sformatf("line address of ring index %0d", exp.index));
+      @(negedge clk);
+      focus_beam_rd = 0;
+      apod_beam_rd  = 0;
+      check(focus_beam_words == exp.beam0 && apod_beam_words == exp.beam0, $sformatf(
+            "beam entry of ring index %0d", exp.index));
+      repeat (dma_delay) @(negedge clk);
+      while (engine_stall && !dropped_tag[tag]) @(negedge clk);
+      line_error = 0;
+      if (!dropped_tag[tag]) begin
+        line_wq_valid = 1;
+        line_wq_addr  = exp.line0;
+        line_wq_len   = 1;
+        #1;
+        while (!wq_ready[0]) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        line_wq_valid = 0;
+        for (int beat = 0; beat < 2; beat++) begin
+          line_wd_valid = 1;
+          line_wd_data  = {4{exp.index[7:0], 8'(beat), 16'hC0DE}};
+          line_wd_last  = (beat == 1);
+          #1;
+          while (!wd_ready[0]) begin
+            @(negedge clk);
+            #1;
+          end
+          @(negedge clk);
+        end
+        line_wd_valid = 0;
+        line_wd_last  = 0;
+        while (!wb_valid[0]) @(negedge clk);
+        line_error = wb_err;
+      end
+      @(negedge clk);
+      lines_done = 1;
+      lines_done_tag = 2'(tag);
+      lines_done_err = line_error;
+      @(negedge clk);
+      lines_done = 0;
+      lines_done_err = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compounding read client: background reads of a scratch region, checked
+
+  int comp_reads = 0;
+
+  initial begin : comp_client
+    logic [39:0] addr;
+    int len;
+    wait (rst_n);
+    forever begin
+      repeat ($urandom % 40) @(negedge clk);
+      addr = SCRATCH_BASE + 40'(($urandom % 64) * 16);
+      len  = 1 + $urandom % 4;
+      @(negedge clk);
+      comp_rq_valid = 1;
+      comp_rq_addr  = addr;
+      comp_rq_len   = 8'(len - 1);
+      #1;
+      while (!rq_ready[1]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      comp_rq_valid = 0;
+      for (int beat = 0; beat < len; beat++) begin
+        while (!rd_valid[1]) @(negedge clk);
+        check(rd_data == mem_line(addr + 40'(beat * 16)), "compounding read data");
+        check(rd_last == (beat == len - 1), "compounding read last");
+        @(negedge clk);
+      end
+      comp_reads++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table owners: coefficient table and ingest (trims and saturation counters)
+
+  logic [31:0] coef_store[int];
+
+  always @(posedge clk) begin
+    tbl_ready_coef   <= 0;
+    tbl_ready_ingest <= 0;
+    if (tbl_valid && !tbl_ready_coef && !tbl_ready_ingest && ($urandom % 3 == 0)) begin
+      if (tbl_table == 3'd2) begin
+        tbl_ready_coef <= 1;
+        if (tbl_write) coef_store[{tbl_bank, tbl_addr}] = tbl_wdata;
+        tbl_rdata_coef <= coef_store.exists(
+            {tbl_bank, tbl_addr}
+        ) ? coef_store[{tbl_bank, tbl_addr}] : 32'd0;
+      end else begin
+        tbl_ready_ingest <= 1;
+        tbl_rdata_ingest <= {13'd0, tbl_table, 5'd0, tbl_addr};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+
+  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata_out, output bit err);
+    int wait_cycles = 0;
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'd0;
+    @(negedge clk);
+    penable = 1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      wait_cycles++;
+      if (wait_cycles > 32) begin
+        check(0, "APB access completes within 32 cycles");
+        break;
+      end
+    end
+    rdata_out = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic reg_write(input logic [17:0] addr, input logic [31:0] data,
+                           input bit expect_err = 0, input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    bit err;
+    apb(1, addr, data, strb, unused, err);
+    check(err == expect_err, $sformatf("write 0x%05h pslverr %0d", addr, err));
+  endtask
+
+  task automatic reg_read(input logic [17:0] addr, output logic [31:0] data,
+                          input bit expect_err = 0);
+    bit err;
+    apb(0, addr, 0, 0, data, err);
+    check(err == expect_err, $sformatf("read 0x%05h pslverr %0d", addr, err));
+  endtask
+
+  task automatic reg_expect(input logic [17:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask = 32'hFFFFFFFF);
+    logic [31:0] data;
+    reg_read(addr, data);
+    check((data & mask) == (value & mask), $sformatf(
+          "register 0x%05h reads 0x%08h, expected 0x%08h", addr, data, value));
+  endtask
+
+  task automatic fire();
+    @(negedge clk);
+    tx_fire = 1;
+    @(negedge clk);
+    tx_fire = 0;
+  endtask
+
+  task automatic wait_head(input int target);
+    int cycles = 0;
+    while (ring_head != target && cycles < TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(ring_head == target, $sformatf("head reaches %0d", target));
+  endtask
+
+  task automatic wait_live(input int target);
+    int cycles = 0;
+    while (events_live != target && cycles < TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(events_live == target, $sformatf("live events reach %0d", target));
+  endtask
+
+  // Live counts a fetch in progress, so give the last fetch time to finish.
+  task automatic wait_fetched(input int target);
+    wait_live(target);
+    repeat (150) @(negedge clk);
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptors and expected status records
+
+  logic [31:0] control_of[int];
+  logic [127:0] expected_status[int];
+
+  function automatic logic [39:0] slot_addr(input int index);
+    return RING_BASE + 40'(index) * 2048;
+  endfunction
+
+  function automatic logic [39:0] line_addr(input int index, input int beam);
+    return LINE_BASE + 40'(index) * 40'h10000 + 40'(beam) * 40'h1000;
+  endfunction
+
+  function automatic logic [159:0] beam_words(input int index, input int beam, input int sin);
+    logic [159:0] words;
+    words[31:0] = 32'h0001_0000 + index * 16 + beam;
+    words[63:32] = 32'h0002_0000 + index * 16 + beam;
+    words[95:64] = {16'h7000, 16'(sin)};
+    words[127:96] = 32'h0003_0000 + beam;
+    words[159:128] = 32'h0000_0100 + beam;
+    return words;
+  endfunction
+
+  typedef struct {
+    int beams;
+    int groups;
+    int tx_model;
+    int bank;
+    bit irq_bit;
+    int compound;
+    int length;
+    int cycles;
+    int scale;
+    int slope;
+    int tx_sin;
+    int beam_sin;
+    bit misalign;
+  } desc_t;
+
+  function automatic desc_t good_desc();
+    desc_t d;
+    d.beams = UNITS + 1;
+    d.groups = 4;
+    d.tx_model = 1;
+    d.bank = 0;
+    d.irq_bit = 1;
+    d.compound = 0;
+    d.length = 20;
+    d.cycles = 8;
+    d.scale = 'h10000;
+    d.slope = 'h4000;
+    d.tx_sin = -1000;
+    d.beam_sin = 23170;
+    d.misalign = 0;
+    return d;
+  endfunction
+
+  task automatic put_desc(input int index, input desc_t d);
+    logic [39:0] slot = slot_addr(index);
+    logic [31:0] control;
+    control = 32'(d.beams) | (32'(d.groups) << 6) | (32'(d.tx_model) << 11) |
+        (32'(d.bank) << 14) | (32'(d.irq_bit) << 15) | (32'd3 << 16) | (32'(d.compound) << 24);
+    control_of[index] = control;
+    for (int w = 0; w < 512; w++) mem_put32(slot + 40'(w * 4), 32'hDEAD_0000 + w);
+    mem_put32(slot + 0, control);
+    mem_put32(slot + 4, 32'(d.length) << 16 | 32'd5);
+    mem_put32(slot + 8, 32'd511);
+    mem_put32(slot + 12, 32'(d.cycles) | (32'd7 << 16));
+    mem_put32(slot + 16, 32'(d.scale));
+    mem_put32(slot + 20, {16'h7000, 16'(d.tx_sin)});
+    mem_put32(slot + 44, {16'h0, 16'(d.slope)});
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      logic [159:0] words = beam_words(index, b, d.beam_sin);
+      logic [ 39:0] line = line_addr(index, b) + ((d.misalign && b == 1) ? 40'd8 : 40'd0);
+      for (int w = 0; w < 5; w++) mem_put32(slot + 40'(128 + 32 * b + 4 * w), words[w*32+:32]);
+      mem_put32(slot + 40'(128 + 32 * b + 20), line[31:0]);
+      mem_put32(slot + 40'(128 + 32 * b + 24), {24'hABCDEF, line[39:32]});
+    end
+  endtask
+
+  // A fire that binds to a valid event is expected on the engine side.
+  task automatic expect_offer(input int index);
+    expect_t e;
+    e.index   = index;
+    e.control = control_of[index];
+    e.line0   = line_addr(index, 0);
+    e.beam0   = beam_words(index, 0, 23170);
+    offer_expect.push_back(e);
+  endtask
+
+  task automatic expect_status(input int index, input logic [10:0] flags, input int spread,
+                               input int samples, input int fire_number);
+    expected_status[index] = {
+      32'(fire_number), 32'(samples), 32'(spread), 4'd0, 12'(index), 5'd0, flags | F_DONE
+    };
+  endtask
+
+  task automatic check_status(input int index);
+    logic [127:0] got = mem_line(slot_addr(index) + 40'h70);
+    check(got == expected_status[index], $sformatf(
+          "status of slot %0d: got %032h expected %032h", index, got, expected_status[index]));
+  endtask
+
+  task automatic check_unwritten(input int index);
+    check(mem_get32(slot_addr(index) + 40'h70) == 32'hDEAD_001C, $sformatf(
+          "status of slot %0d not written", index));
+  endtask
+
+  // event trace with +trace
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && rst_n) begin
+      if (tx_fire) $display("[%0t] fire", $time);
+      if (cap_valid) $display("[%0t] cap_valid start %0d tag %0d", $time, cap_start, cap_tag);
+      if (cap_begin) $display("[%0t] cap_begin tag %0d", $time, cap_report_tag);
+      if (cap_end)
+        $display("[%0t] cap_end tag %0d samples %0d", $time, cap_report_tag, cap_end_samples);
+      if (evt_valid && evt_ready_focus && evt_ready_apod)
+        $display("[%0t] taken tag %0d", $time, evt_tag);
+      if (lines_done) $display("[%0t] lines_done tag %0d", $time, lines_done_tag);
+      if (drop_valid) $display("[%0t] drop tag %0d", $time, drop_tag);
+      if (stat_wq_valid && wq_ready[1]) $display("[%0t] status write %h", $time, stat_wq_addr);
+      if (stat_wd_valid && wd_ready[1]) $display("[%0t] status data %h", $time, stat_wd_data);
+      if (desc_rq_valid && rq_ready[0])
+        $display("[%0t] descriptor read %h len %0d", $time, desc_rq_addr, desc_rq_len);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  logic [31:0] data;
+  int fires = 0;
+  int starts_before;
+  int ends_before;
+  int taken_before;
+  int drops_before;
+  desc_t d;
+
+  initial begin
+    for (int i = 0; i < 64; i++) mem[longint'((SCRATCH_BASE>>4)+i)] = {4{$urandom}};
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+
+    // registers after reset
+    reg_expect(ID, 32'h44574441);
+    reg_expect(BUILD, {8'(BEAMS_MAX), 8'(GROUPS_MAX), 8'(UNITS), 8'(LANES)});
+    reg_expect(RING_SIZE_REG, 1);
+    reg_expect(STATUS, 0);
+    reg_write(ID, 1, 1);
+    reg_write(BUILD, 1, 1);
+    reg_write(STATUS, 1, 1);
+    reg_write(RING_HEAD, 1, 1);
+    reg_write(FIRE_DEBT, 1, 1);
+    reg_write(BANK_BUSY, 1, 1);
+    reg_read(18'h030, data, 1);
+    reg_read(18'h068, data, 1);
+    reg_read(18'h00100, data, 1);
+    reg_read(18'h28000, data, 1);
+    reg_write(IRQ_ENABLE, 32'h1F, 0, 4'h2);
+    reg_expect(IRQ_ENABLE, 0);
+    reg_write(IRQ_ENABLE, 32'h1F);
+    reg_expect(IRQ_ENABLE, 32'h1F);
+    reg_write(RING_BASE_LO, 32'hFFFF_FFFF);
+    reg_expect(RING_BASE_LO, 32'hFFFF_F800);
+    reg_write(RING_BASE_LO, 32'h0000_0000, 0, 4'h1);
+    reg_expect(RING_BASE_LO, 32'hFFFF_F800);
+    reg_write(RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(RING_BASE_HI, {24'd0, RING_BASE[39:32]});
+    reg_expect(RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(RING_SIZE_REG, 0, 1);
+    reg_write(RING_SIZE_REG, 4097, 1);
+    reg_write(RING_SIZE_REG, RING_SIZE);
+    reg_write(RING_TAIL, RING_SIZE, 1);
+    reg_expect(RING_TAIL, 0);
+
+    // tables: forwarded accesses and refused ones
+    $display("[%0t] %s", $time, "tables: forwarded");
+    reg_write(18'h10000 + 18'h4000 * 2 + 18'd12, 32'h1234_5678);
+    reg_expect(18'h10000 + 18'h4000 * 2 + 18'd12, 32'h1234_5678);
+    reg_expect(18'h10000 + 18'h4000 * 2 + 18'h2000 + 18'd12, 32'h0);
+    reg_write(18'h10000 + 18'h4000 * 2 + 18'd16, 32'h1, 1, 4'h7);
+    reg_read(18'h10000 + 18'h4000 * 3 + 18'd64, data, 1);
+    reg_expect(18'h10000 + 18'h4000 * 3 + 18'd60, {13'd0, 3'd3, 5'd0, 11'd15});
+    reg_read(18'h10000 + 18'h4000 * 6, data, 1);
+    reg_expect(18'h0C000 + 18'd20, {13'd0, 3'd6, 5'd0, 11'd5});
+    reg_read(18'h0C000 + 18'(4 * LANES * GROUPS_MAX), data, 1);
+
+    // basic ring: three events, fetch ahead, fires spaced so captures finish
+    $display("[%0t] %s", $time, "basic ring");
+    d = good_desc();
+    for (int i = 0; i < 3; i++) begin
+      d.irq_bit = (i != 1);
+      put_desc(i, d);
+    end
+    reg_write(RING_TAIL, 3);
+    reg_write(CTRL, 1);
+    wait_fetched(3);
+    reg_expect(STATUS, {26'd0, 1'b0, 3'd3, 1'b0, 1'b1});
+    reg_expect(BANK_BUSY, 1);
+    reg_read(18'h10000 + 18'h4000 * 2 + 18'd12, data, 1);
+    reg_expect(18'h10000 + 18'h4000 * 2 + 18'h2000 + 18'd12, 32'h0);
+    reg_write(RING_SIZE_REG, 4, 1);
+    reg_write(RING_BASE_LO, 0, 1);
+    for (int i = 0; i < 3; i++) begin
+      expect_offer(i);
+      fire();
+      fires++;
+      idle(60);
+      expect_status(i, 0, 0, 20, fires);
+    end
+    wait_head(3);
+    for (int i = 0; i < 3; i++) check_status(i);
+    reg_expect(EVENTS_DONE, 3);
+    reg_expect(IRQ_STATUS, 32'h11);
+    check(irq, "irq follows EVENT_DONE and RING_EMPTY");
+    reg_write(IRQ_ENABLE, 32'h0E);
+    idle(2);
+    check(!irq, "irq masked by IRQ_ENABLE");
+    reg_write(IRQ_ENABLE, 32'h1F);
+    reg_write(IRQ_STATUS, 32'h1);
+    reg_expect(IRQ_STATUS, 32'h10);
+    reg_write(IRQ_STATUS, 32'h10);
+    idle(2);
+    check(!irq, "irq clears");
+
+    // early fire, spread and range flags
+    $display("[%0t] %s", $time, "early fire");
+    d = good_desc();
+    d.length = 200;
+    put_desc(3, d);
+    put_desc(4, d);
+    reg_write(RING_TAIL, 5);
+    wait_fetched(2);
+    taken_before = taken_count;
+    expect_offer(3);
+    fire();
+    fires++;
+    idle(30);
+    expect_offer(4);
+    fire();
+    fires++;
+    while (taken_count < taken_before + 2) @(negedge clk);
+    @(negedge clk);
+    flag_valid_beam = '0;
+    flag_valid_beam[0] = 1;
+    flag_valid_beam[UNITS-1] = 1;
+    flag_tag_beam[1:0] = 2'(cap_latest_tag);
+    flag_tag_beam[2*(UNITS-1)+:2] = 2'(cap_latest_tag);
+    flag_bits_beam[10:0] = F_SPREAD;
+    flag_bits_beam[11*(UNITS-1)+:11] = F_SPREAD | F_RANGE;
+    spread_count_beam[15:0] = 3;
+    spread_count_beam[16*(UNITS-1)+:16] = 4;
+    @(negedge clk);
+    flag_valid_beam = '0;
+    flag_valid_beam[1] = 1;
+    flag_tag_beam[3:2] = 2'(cap_latest_tag);
+    flag_bits_beam[21:11] = F_SPREAD;
+    spread_count_beam[31:16] = 5;
+    @(negedge clk);
+    flag_valid_beam = '0;
+    wait_head(5);
+    begin
+      logic [127:0] got;
+      got = mem_line(slot_addr(3) + 40'h70);
+      check(got[10:0] == (F_DONE | F_FIRE_EARLY), "early fire flags");
+      check(got[95:64] > 20 && got[95:64] < 40, "early fire sample count");
+      check(got[127:96] == 32'(fires - 1), "early fire number");
+    end
+    expect_status(4, F_SPREAD | F_RANGE, 12, 200, fires);
+    check_status(4);
+    reg_expect(SPREAD_OVERFLOWS, 12);
+    reg_expect(RANGE_EVENTS, 1);
+    reg_write(RANGE_EVENTS, 0);
+    reg_expect(RANGE_EVENTS, 0);
+
+    // invalid descriptors in a compounding set
+    $display("[%0t] %s", $time, "invalid descriptors");
+    d = good_desc();
+    d.groups = 0;
+    put_desc(5, d);
+    d = good_desc();
+    d.misalign = 1;
+    d.compound = 1;
+    put_desc(6, d);
+    d = good_desc();
+    d.groups = GROUPS_MAX;
+    d.beams = 2 * UNITS + 1;
+    d.cycles = 3 * GROUPS_MAX - 1;
+    d.compound = 2;
+    put_desc(7, d);
+    d = good_desc();
+    d.compound = 3;
+    put_desc(0, d);
+    starts_before = cap_starts;
+    ends_before   = cap_ends_only;
+    reg_write(RING_TAIL, 1);
+    wait_fetched(4);
+    for (int i = 5; i < 9; i++) begin
+      if (i == 8) expect_offer(0);
+      fire();
+      fires++;
+      idle(60);
+    end
+    expect_status(5, F_INVALID, 0, 0, fires - 3);
+    expect_status(6, F_INVALID | F_BROKEN, 0, 0, fires - 2);
+    expect_status(7, F_INVALID | F_BROKEN, 0, 0, fires - 1);
+    expect_status(0, F_BROKEN, 0, 20, fires);
+    wait_head(1);
+    for (int i = 5; i < 8; i++) check_status(i);
+    check_status(0);
+    check(cap_starts == starts_before + 1 && cap_ends_only == ends_before + 3,
+          "invalid events end captures only");
+    reg_expect(INVALID_EVENTS, 3);
+
+    // fire debt: two fires with an empty ring, then three descriptors
+    $display("[%0t] %s", $time, "fire debt");
+    reg_expect(FIRE_DEBT, 0);
+    fire();
+    fire();
+    fires += 2;
+    idle(4);
+    reg_expect(FIRE_DEBT, 2);
+    reg_expect(MISSED_FIRES, 2);
+    reg_expect(IRQ_STATUS, 32'h04, 32'h04);
+    d = good_desc();
+    put_desc(1, d);
+    put_desc(2, d);
+    d.compound = 1;
+    put_desc(3, d);
+    reg_write(RING_TAIL, 4);
+    wait_head(3);
+    wait_fetched(1);
+    expect_offer(3);
+    fire();
+    fires++;
+    expect_status(1, F_MISSED, 0, 0, fires - 2);
+    expect_status(2, F_MISSED, 0, 0, fires - 1);
+    expect_status(3, F_BROKEN, 0, 20, fires);
+    wait_head(4);
+    for (int i = 1; i < 4; i++) check_status(i);
+    reg_expect(FIRE_DEBT, 0);
+    reg_write(IRQ_STATUS, 32'h1F);
+
+    // abort with one event in the engine and two waiting
+    $display("[%0t] %s", $time, "abort with");
+    d = good_desc();
+    for (int i = 4; i < 7; i++) put_desc(i, d);
+    reg_write(RING_TAIL, 7);
+    wait_fetched(3);
+    engine_stall = 1;
+    drops_before = drops_seen;
+    expect_offer(4);
+    fire();
+    fires++;
+    idle(40);
+    reg_write(CTRL, 32'h3);
+    reg_expect(CTRL, 0);
+    reg_write(CTRL, 1, 1);
+    wait_head(7);
+    engine_stall = 0;
+    expect_status(4, F_ABORTED, 0, 20, fires);
+    expect_status(5, F_ABORTED, 0, 0, 0);
+    expect_status(6, F_ABORTED, 0, 0, 0);
+    for (int i = 4; i < 7; i++) check_status(i);
+    check(drops_seen == drops_before + 3, "a drop for every live tag");
+    reg_expect(IRQ_STATUS, 32'h02, 32'h02);
+    reg_expect(STATUS, 0);
+
+    // restart, then a stop with fetched events that have not fired
+    $display("[%0t] %s", $time, "restart, then");
+    d = good_desc();
+    put_desc(7, d);
+    put_desc(0, d);
+    put_desc(1, d);
+    reg_write(RING_TAIL, 2);
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(3);
+    reg_expect(FIRE_DEBT, 0);
+    expect_offer(7);
+    fire();
+    fires++;
+    idle(10);
+    reg_write(CTRL, 0);
+    reg_expect(IGNORED_FIRES, 0);
+    fire();
+    idle(4);
+    reg_expect(IGNORED_FIRES, 1);
+    wait_head(0);
+    wait_live(0);
+    expect_status(7, 0, 0, 20, 1);
+    check_status(7);
+    check_unwritten(0);
+    check_unwritten(1);
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(2);
+    for (int i = 0; i < 2; i++) begin
+      expect_offer(i);
+      fire();
+      fires++;
+      idle(60);
+      expect_status(i, 0, 0, 20, fires);
+    end
+    wait_head(2);
+    check_status(0);
+    check_status(1);
+
+    // descriptor read error halts the ring
+    $display("[%0t] %s", $time, "descriptor read error");
+    reg_write(IRQ_STATUS, 32'h1F);
+    reg_write(BUS_ERRORS, 0);
+    d = good_desc();
+    put_desc(2, d);
+    read_error_base = slot_addr(2);
+    reg_write(RING_TAIL, 3);
+    idle(100);
+    reg_expect(STATUS, 32'h2, 32'h3);
+    reg_expect(IRQ_STATUS, 32'h08, 32'h08);
+    reg_expect(BUS_ERRORS, 1);
+    reg_write(IGNORED_FIRES, 0);
+    fire();
+    idle(4);
+    reg_expect(IGNORED_FIRES, 1);
+    reg_expect(FIRE_DEBT, 0);
+    reg_write(CTRL, 0);
+    reg_expect(STATUS, 0);
+    read_error_base = 40'hFF_FFFF_F800;
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(1);
+    expect_offer(2);
+    fire();
+    fires++;
+    expect_status(2, 0, 0, 20, 1);
+    wait_head(3);
+    check_status(2);
+
+    // overrun drops the event and breaks its compounding set
+    $display("[%0t] %s", $time, "overrun drops");
+    d = good_desc();
+    put_desc(3, d);
+    d.compound = 1;
+    put_desc(4, d);
+    reg_write(RING_TAIL, 5);
+    wait_fetched(2);
+    taken_before = taken_count;
+    drops_before = drops_seen;
+    engine_stall = 1;
+    expect_offer(3);
+    fire();
+    fires++;
+    while (taken_count == taken_before) @(negedge clk);
+    idle(25);
+    @(negedge clk);
+    flag_valid_window = 1;
+    flag_tag_window   = 2'(cap_latest_tag);
+    flag_bits_window  = F_OVERRUN;
+    @(negedge clk);
+    flag_valid_window = 0;
+    idle(10);
+    check(drops_seen == drops_before + 1, "overrun drops its event");
+    engine_stall = 0;
+    expect_offer(4);
+    fire();
+    fires++;
+    expect_status(3, F_OVERRUN, 0, 20, fires - 1);
+    expect_status(4, F_BROKEN, 0, 20, fires);
+    wait_head(5);
+    check_status(3);
+    check_status(4);
+    reg_expect(OVERRUNS, 1);
+
+    // status write error
+    $display("[%0t] %s", $time, "status write error");
+    reg_write(IRQ_STATUS, 32'h1F);
+    d = good_desc();
+    d.irq_bit = 0;
+    put_desc(5, d);
+    reg_write(RING_TAIL, 6);
+    wait_fetched(1);
+    write_error = 1;
+    expect_offer(5);
+    fire();
+    fires++;
+    wait_head(6);
+    write_error = 0;
+    reg_expect(IRQ_STATUS, 32'h02, 32'h03);
+    reg_expect(BUS_ERRORS, 3);
+    check(mem_line(slot_addr(5) + 40'h70) != 0, "status written despite the error");
+
+    // a new ring size clears head and tail
+    reg_write(CTRL, 0);
+    wait_live(0);
+    reg_write(RING_SIZE_REG, 16);
+    reg_expect(RING_HEAD, 0);
+    reg_expect(RING_TAIL, 0);
+    reg_expect(RING_SIZE_REG, 16);
+
+    idle(50);
+    check(offer_expect.size() == 0, "every expected event offered");
+    check(comp_reads > 5, "compounding reads ran");
+    $display("tb_seq LANES=%0d UNITS=%0d: %0d checks, %0d errors", LANES, UNITS, checks, errors);
+    if (errors == 0) $display("PASS");
+    else $error("FAIL");
+    $finish;
+  end
+
+  initial begin
+    #(10 * 400000);
+    $error("time-out");
+    $finish;
+  end
+
+endmodule
