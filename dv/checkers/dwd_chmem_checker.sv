@@ -1,0 +1,152 @@
+// Assertions on the channel memory: write landing, port use, answers
+`include "dwd_defs.vh"
+
+module dwd_chmem_checker #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire                                 wr_valid,
+    input wire [((LANES == 16) ? 4 : 3) - 1:0] wr_group,
+    input wire [                          8:0] wr_slot,
+    input wire [               `DWD_TAG_W-1:0] wr_tag,
+    input wire                                 cap_begin,
+    input wire [               `DWD_TAG_W-1:0] cap_report_tag,
+    input wire                                 write_valid_reg,
+    input wire [((LANES == 16) ? 13 : 12) - 1:0] write_address_reg,
+    input wire [                    LANES-1:0] rq_valid,
+    input wire [                    LANES-1:0] rq_ready,
+    input wire [         `DWD_TAG_W*LANES-1:0] rq_tag,
+    input wire [((LANES == 16) ? 4 : 3)*LANES-1:0] rq_group,
+    input wire [                 16*LANES-1:0] rq_word,
+    input wire [                  2*LANES-1:0] read_status,
+    input wire [                    LANES-1:0] rs_valid,
+    input wire [                  2*LANES-1:0] rs_status,
+    input wire [16*((LANES == 16) ? 16 : 8)-1:0] issued
+);
+
+  `include "dwd_build.vh"
+
+  localparam integer TAG_W = `DWD_TAG_W;
+
+  // writes land in the next cycle, at the addressed slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_valid |=> write_valid_reg && (write_address_reg == $past({wr_group, wr_slot})))
+  else $error("write did not land one cycle after issue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |-> $past(wr_valid))
+  else $error("bank write without an issued word");
+
+  // landed counts only grow, by one word per write
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS_MAX; group = group + 1) begin : g_group
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (issued[16*group+:16] == $past(issued[16*group+:16])) ||
+                       (issued[16*group+:16] == $past(issued[16*group+:16]) + 16'd1))
+      else $error("landed count of group %0d moved back", group);
+    end
+  endgenerate
+
+  // per lane: one port use per cycle, answers three cycles after acceptance
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire accept = rq_valid[lane] && rq_ready[lane];
+
+      // The bank read in the next cycle must find the port free, so no word
+      // can change between the lookup and the read.
+      assert property (@(posedge clk) disable iff (!rst_n) accept |-> !wr_valid)
+      else $error("lane %0d read accepted against a write", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n) accept |=> !write_valid_reg)
+      else $error("lane %0d bank read collides with a write", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##3 rs_valid[lane])
+      else $error("lane %0d request not answered", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n) rs_valid[lane] |-> $past(accept, 3))
+      else $error("lane %0d answer without a request", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       rs_valid[lane] |-> rs_status[2*lane+:2] == $past(read_status[2*lane+:2], 3))
+      else $error("lane %0d answer status changed in flight", lane);
+    end
+  endgenerate
+
+  // Every slot remembers the sequence number of its last word. An arrived
+  // answer must name exactly that word when it is accepted.
+  int slot_sequence[GROUPS_MAX*512];
+  int next_sequence[GROUPS_MAX];
+  int base[4][GROUPS_MAX];
+  bit known[4][GROUPS_MAX];
+
+  initial begin
+    for (int index = 0; index < GROUPS_MAX * 512; index++) slot_sequence[index] = -1;
+    for (int g = 0; g < GROUPS_MAX; g++) next_sequence[g] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int j = 0; j < LANES; j++) begin
+        int g, t, word, expected, slot;
+        if (rq_valid[j] && rq_ready[j]) begin
+          g = int'(rq_group[GROUP_W*j+:GROUP_W]);
+          t = int'(rq_tag[TAG_W*j+:TAG_W]);
+          word = int'($signed(rq_word[16*j+:16]));
+          expected = -1;
+          slot = 0;
+          if (read_status[2*j+:2] == `DWD_RD_ARRIVED) begin
+            if (!known[t][g] || word < 0) begin
+              $error("lane %0d arrived answer for a word never written", j);
+            end else begin
+              expected = base[t][g] + word;
+              slot = g * 512 + (expected % 512);
+              if (slot_sequence[slot] != expected)
+                $error("lane %0d accepted word %0d whose slot holds another", j, word);
+            end
+          end
+        end
+      end
+      if (cap_begin) begin
+        for (int g = 0; g < GROUPS_MAX; g++) known[cap_report_tag][g] = 0;
+      end
+      if (wr_valid) begin
+        if (!known[wr_tag][wr_group]) begin
+          known[wr_tag][wr_group] = 1;
+          base[wr_tag][wr_group] = next_sequence[wr_group];
+        end
+        slot_sequence[wr_group*512+wr_slot] = next_sequence[wr_group];
+        if (wr_slot != next_sequence[wr_group] % 512) $error("group %0d write out of sequence", wr_group);
+        next_sequence[wr_group]++;
+      end
+    end
+  end
+
+endmodule
+
+bind dwd_chmem dwd_chmem_checker #(
+    .LANES(LANES),
+    .UNITS(UNITS)
+) u_chmem_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .wr_valid         (wr_valid),
+    .wr_group         (wr_group),
+    .wr_slot          (wr_slot),
+    .wr_tag           (wr_tag),
+    .cap_begin        (cap_begin),
+    .cap_report_tag   (cap_report_tag),
+    .write_valid_reg  (write_valid_reg),
+    .write_address_reg(write_address_reg),
+    .rq_valid         (rq_valid),
+    .rq_ready         (rq_ready),
+    .rq_tag           (rq_tag),
+    .rq_group         (rq_group),
+    .rq_word          (rq_word),
+    .read_status      (read_status),
+    .rs_valid         (rs_valid),
+    .rs_status        (rs_status),
+    .issued           (u_tracker.issued_reg)
+);
