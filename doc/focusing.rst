@@ -1,0 +1,432 @@
+Focusing coefficient generator
+==============================
+
+The focusing generator (``dwd_focus``) produces the delay of every (channel,
+beam) pair at every output sample. Each cycle of a block it delivers ``L x U``
+delays, one per pair of the block's channel group and beam pass. We evaluate
+the exact geometry only at a few *anchors* per block in a pool of pipelined
+square-root units, and addition-only steppers fill in the outputs between
+anchors with a quintic Hermite polynomial in forward differences. A final
+clamp keeps every delay non-decreasing with depth and advancing by at most one
+sample per output.
+
+This chapter defines every delay bit-exactly. All arithmetic is on integers.
+``>>`` is an arithmetic shift (floor division by a power of two), ``//`` is
+floor division of non-negative integers, and ``isqrt(x)`` is the largest
+integer whose square does not exceed ``x``.
+
+Geometry
+--------
+
+Lengths are measured in input sample lengths (a length in mm times ``S``, with
+``S = fs/c`` in samples per mm). The output ``n`` of beam ``b`` lies at the
+radial distance ``t = (n0 + n)/2`` from the beam origin ``O_b`` along the beam
+direction ``d_b``.
+
+.. code-block:: text
+
+   P = S*O_b + t*d_b                   point of output n
+   R = |P - S*E_e|                     receive distance from element e
+   T = (P - S*A) . u                   plane and focused transmit
+   T = |P - S*V| - |S*A - S*V|         diverging transmit
+   delay = T + R + adjust/16 - offset  in input samples
+
+``A`` is the transmit origin, ``u`` the transmit direction, ``V`` the virtual
+source, ``adjust`` the delay adjust and ``offset`` the capture offset. The
+focused transmit uses the projection on the transmit axis, like the plane
+wave. The projection is continuous and its slope never exceeds one sample per
+output, so the step clamp below never has to hold a focused delay back.
+Directions are used as given (``|d_b|`` is not renormalized).
+
+The exact reference is ``round(16*delay)`` computed in double precision on the
+quantized inputs, with ties rounded up and the result clamped to
+``0 .. 2^20-1``. It is what the study below compares against.
+
+Inputs
+~~~~~~
+
+==================  ========================  ============================
+quantity            source                    format
+==================  ========================  ============================
+``S``               header w4 ``[25:0]``      unsigned Q6.20, samples/mm
+``u``               header w5                 sin ``[15:0]``, cos ``[31:16]``, Q1.15
+``A``               header w6, w7 ``[19:0]``  mm, signed Q7.12
+``V``               header w8, w9 ``[19:0]``  mm, signed Q7.12
+``adjust``          header w10 ``[15:0]``     signed, 1/16 sample
+``offset``          header w1 ``[15:0]``      unsigned, samples
+``n0``, ``N``       header w2                 unsigned
+hold                header w3 ``[31:16]``     unsigned, samples
+``O_b``             beam w0, w1 ``[19:0]``    mm, signed Q7.12
+``d_b``             beam w2                   sin ``[15:0]``, cos ``[31:16]``, Q1.15
+``E_e``             element words 0, 1        mm, signed Q7.12
+==================  ========================  ============================
+
+Positions are sign-extended from bit 19. The element table holds its words
+in two banks and the generator reads the bank named by the event.
+
+Evaluation of one anchor
+------------------------
+
+An evaluation takes a position difference ``(Dx, Dz)`` in mm (Q7.12, the exact
+difference of two positions, 21 bits), a depth index ``m = n0 + n``, the beam
+direction ``(ds, dc)`` and a second direction ``(ks, kc)`` for the projection.
+It produces the distance ``R``, the projection ``g`` and the first and second
+derivatives of ``R`` with respect to ``t``.
+
+.. code-block:: text
+
+   sx = (Dx*S + 2^15) >> 16            16 fraction bits
+   sz = (Dz*S + 2^15) >> 16
+   vx = sx + m*ds                      16 fraction bits, exact
+   vz = sz + m*dc
+   q  = vx*vx + vz*vz                  32 fraction bits
+   g  = vx*ks + vz*kc                  31 fraction bits
+   R  = isqrt(q)                       16 fraction bits
+   w  = ds*ds + dc*dc                  30 fraction bits
+   R1 = sign(g) * min((|g| << 9) // R, 2^25 - 1)       24 fraction bits
+   K  = max((w >> 6) - ((R1*R1) >> 24), 0)             24 fraction bits
+   R2 = min((K << 16) // R, 2^27 - 1)                  24 fraction bits
+
+When ``R`` is 0, ``R1`` and ``R2`` are 0. ``m*ds`` is ``t*d`` at 16 fraction
+bits because ``t = m/2`` and ``ds`` has 15. ``R1`` is ``dR/dt`` truncated toward
+zero and ``R2`` is ``d2R/dt2 = (|d|^2 - R1^2)/R``. The saturation of ``R2`` at
+just below 8 only acts within a fraction of a sample from an element, where the
+anchors are one output apart and the derivatives do not reach the delays.
+
+For the study range, ``q`` stays below ``2^62``. In general ``|vx|, |vz| <
+2^33`` and ``q`` needs 67 bits, so a C++ model should hold ``q`` in an unsigned
+128-bit integer.
+
+Transmit terms
+~~~~~~~~~~~~~~
+
+Every anchor of a beam has a beam term ``(VT, FT1, FT2)``, with ``VT`` at 27
+fraction bits and the slopes at 24.
+
+* Plane and focused: evaluate with ``(Dx, Dz) = O_b - A`` and ``(ks, kc) = u``.
+  ``VT = g >> 4``, ``FT1 = (ds*us + dc*uc) >> 6``, ``FT2 = 0``.
+* Diverging: evaluate with ``(Dx, Dz) = O_b - V`` and ``(ks, kc) = d_b``.
+  ``VT = (R - Kdiv) << 11``, ``FT1 = R1``, ``FT2 = R2``. ``Kdiv`` is ``R`` of an
+  evaluation with ``(Dx, Dz) = A - V`` and ``m = 0``, once per event.
+
+Pair anchors
+~~~~~~~~~~~~
+
+The anchor data of pair (element ``e``, beam ``b``) at depth index ``m`` comes
+from an evaluation with ``(Dx, Dz) = O_b - E_e`` and ``(ks, kc) = d_b``:
+
+.. code-block:: text
+
+   C  = (adjust << 23) - (offset << 27)      event constant, 27 fraction bits
+   AV = (R << 11) + VT + C                   delay, 27 fraction bits
+   A1 = R1 + FT1                             d(delay)/dt, 24 fraction bits
+   A2 = R2 + FT2                             d2(delay)/dt2, 24 fraction bits
+
+Anchor placement
+----------------
+
+Anchors sit at local output indices of a block (the output of the line is
+``64*tile + index``, and an anchor at index 64 lies on the first output of the
+next tile). A block of tile ``k`` has the anchors
+
+* ``0, 32, 64`` normally,
+* ``0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64`` when ``k = 0`` and
+  ``n0 < 64`` (near the skin).
+
+The near-skin anchors are needed because a point close to an element bends
+the receive distance far more sharply than a quintic over 32 outputs can
+follow. In the requirement's example (line from depth 0 at 10 MSPS, element 2
+sample lengths off the beam origin) anchors at 0 and 32 give ``R`` = 8.56 at
+output 16 where 8.25 is exact, about five steps off. The near-skin anchors
+give 8.250. Every span between anchors is a power of two long, and anchors
+are placed up to index 64 even when the block has fewer outputs.
+
+Forward differences
+-------------------
+
+A span runs from anchor ``a`` to the next anchor ``b``, ``2^h`` outputs later.
+With derivatives taken per output (``d/dn = (d/dt)/2``), the Taylor
+coefficients of the quintic in ``s = (n - a)/2^h`` are, at 27 fraction bits:
+
+.. code-block:: text
+
+   a0 = AV(a)          a1 = A1(a) << (h+2)      a2 = A2(a) << 2h
+                       b1 = A1(b) << (h+2)      b2 = A2(b) << 2h
+   e0 = AV(b) - a0 - a1 - a2
+   e1 = b1 - a1 - 2*a2
+   e2 = b2 - a2
+   a3 = 10*e0 - 4*e1 + e2
+   a4 = -15*e0 + 7*e1 - 2*e2
+   a5 = 6*e0 - 3*e1 + e2
+
+The forward differences at unit output steps follow exactly at 52 fraction
+bits, with ``c_k = a_k << (25 - k*h)``:
+
+.. code-block:: text
+
+   X1 = c1 + c2 + c3 + c4 + c5
+   X2 = 2*c2 + 6*c3 + 14*c4 + 30*c5
+   X3 = 6*c3 + 36*c4 + 150*c5
+   X4 = 24*c4 + 240*c5
+   X5 = 120*c5
+
+The stepper registers hold 36 fraction bits:
+
+==========  ======  =====================================================
+register    width   load value at the first output of the span
+==========  ======  =====================================================
+``D0``      54      ``a0 << 9``
+``D1..D5``  44      ``Xj >> 16``
+==========  ======  =====================================================
+
+Every register wraps modulo ``2^width`` as two's complement (load values
+too). The bits that survive depend only on ``Xj`` modulo ``2^60``, so the
+``Xj`` can be formed modulo ``2^64``. In valid geometries nothing wraps.
+
+The value at the first output of a span is ``D0`` as loaded. Between outputs
+every register steps at once from the old values:
+
+.. code-block:: text
+
+   D0 += D1    D1 += D2    D2 += D3    D3 += D4    D4 += D5
+
+At the next anchor the registers are loaded from the next span, so errors do
+not carry from one span to the next.
+
+Rounding and the step clamp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At each output the stepped value is rounded half up to 1/16 sample and
+clamped to 20 bits:
+
+.. code-block:: text
+
+   r(n) = min(max((D0 + 2^31) >> 32, 0), 2^20 - 1)
+
+The delay put out, ``y(n)``, never decreases and never advances by more than
+16 sixteenths from one output to the next:
+
+.. code-block:: text
+
+   y(n) = y(n-1) + min(max(r(n) - y(n-1), 0), 16)
+
+Every pair keeps its own sequence along the whole line. Because blocks are
+walked tile, then pass, then group, ``y(n-1)`` of a block's first output comes
+from a different block. A RAM with one row per (group, pass) holds the last
+delay of every pair of the previous tile, and the first output of every block
+except the first tile's is clamped against it. On the first tile of an event
+the first output is ``y(0) = r(0)``.
+
+Units of a pass that carry no beam (``beam_mask`` bit clear) put out delay 0,
+and they are left out of the first-tile hold.
+
+Example
+~~~~~~~
+
+Take 10 MSPS and 1540 m/s (``S = 6808935``), a plane wave straight down from
+``A = 0`` (``u = (0, 32767)``), a beam straight down from ``O = (1.0, 0)`` mm
+(``Dx = 4096``) and the element at the origin. With ``n0 = 0``, the anchor at
+output 16 has ``m = 16``:
+
+.. code-block:: text
+
+   sx = (4096*6808935 + 2^15) >> 16 = 425558        6.4935 samples
+   vx = 425558, vz = 16*32767 = 524272              7.9998 samples
+   R  = isqrt(425558^2 + 524272^2) = 675248         10.3035 samples
+   R1 = 13025667 (0.7764), R2 = 646694 (0.0385)
+   VT = g >> 4 with g = 524272*32767, so VT = 7.9998 samples
+   AV = 2456584193 (18.3030 samples)
+
+The delay at output 16 is ``r = 293`` sixteenths, and the neighbouring outputs
+14 to 17 are 265, 279, 293 and 307, equal to the reference.
+
+Block walk and window-base support
+----------------------------------
+
+The planner walks an event's blocks in the engine's order (tile, then pass,
+then group). For each block it sends a block header on ``fb_*`` and then
+``count`` outputs on ``fc_*``.
+
+==================  ======  =================================================
+signal              width   meaning
+==================  ======  =================================================
+``fb_context``      34      block context, packed as in the microarchitecture
+``fb_first_delay``  20 P    ``y`` of every pair at output 0 of the block
+``fb_hold_sample``  16      first block of an event: the first-tile hold;
+                            0 on other blocks
+``fc_delay``        20 P    ``y`` of every pair, pair ``j*U + u`` lowest first
+``fc_last``         1       last output of the block
+==================  ======  =================================================
+
+The steppers run ahead of the consumer into a delay buffer of two blocks, and
+a block header is sent as soon as output 0 of its block has been stepped. In
+steady state the header of a block is therefore out while the block two ahead
+of it is still being consumed, which is what the window bank needs to
+prefetch. Headers and outputs are in the same order, and ``fb_first_delay``
+equals the first ``fc_delay`` of the block.
+
+First-tile hold
+~~~~~~~~~~~~~~~
+
+Before the first block of an event is released, the planner evaluates the pair
+anchors of every pass and group at the first and the last output of tile 0
+(``m = n0`` and ``m = n0 + min(N, 64) - 1``), for every lane of the event's
+groups and every beam. The delay is convex in ``t`` (both the receive distance
+and the transmit term are), so the largest delay of the first tile lies at one
+of these ends. With ``Vmax`` the largest ``AV`` found:
+
+.. code-block:: text
+
+   need = max(Vmax >> 27, 0) + 6
+   fb_hold_sample = min(max(need, hold), 65535)
+
+The 6 covers the last tap (``floor(d) + 4``), the count versus index of one
+sample, and one sample of rounding and interpolation margin.
+
+Hardware organization
+---------------------
+
+========================  =====================================================
+module                    job
+========================  =====================================================
+``dwd_focus``             element table, event intake, delay buffer, headers
+``dwd_block_planner``     block walk, beam and element loads, anchor rounds,
+                          first-tile hold pass, store credits
+``dwd_sqrt_pool``         one evaluation pipeline per beam unit, beam terms,
+                          anchor store, converters
+``dwd_focus_eval``        one evaluation: scaling, squares, square root,
+                          both divisions
+``dwd_sqrt_unit``         restoring square root, one result bit per stage
+``dwd_focus_divider``     restoring division for ``R1`` and ``R2``
+``dwd_focus_mult``        signed multiplier in 16-bit chunks, 6 cycles
+``dwd_focus_convert``     anchor pair to forward differences
+``dwd_delay_stepper``     span control, ``P`` steppers, rounding, step clamp,
+                          last-delay RAM
+========================  =====================================================
+
+The shared leaf ``dwd_sqrt_unit #(IN_W)`` has the ports ``clk``, ``radicand``
+(``IN_W`` bits, even) and ``root`` (``IN_W/2`` bits, ``isqrt(radicand)``), with
+a latency of ``IN_W/2 + 1`` cycles and one new radicand every cycle.
+
+Pool unit ``u`` serves the pairs of beam unit ``u``. An anchor round takes
+``L + 1`` cycles: the beam term of the unit's beam, then lanes ``0..L-1``. The
+beam term is kept in the unit and added to the lanes of the same round. An
+evaluation takes about 115 cycles. Its anchor data go into a store of 16
+rounds (two RAMs per unit, even and odd rounds), which hides that latency, and
+the planner issues a round only while the store has a free round. A converter
+per unit turns consecutive anchors into the forward differences of the next
+span. These land in a shadow copy per pair, which the steppers load at the
+span boundary without losing a cycle.
+
+=====================================  ===========  ===========
+per block                              large        small
+=====================================  ===========  ===========
+pairs ``L x U``                        128          64
+pool capacity, 64 cycles x units       512          256
+normal block, 3 rounds x (L+1)         51 cycles    27 cycles
+near-skin block, 13 rounds x (L+1)     221 cycles   117 cycles
+first-tile hold pass, per (pass,       34 cycles    18 cycles
+group)
+=====================================  ===========  ===========
+
+Only the first tile of a line that starts within 32 samples of the beam
+origin needs the near-skin anchors. Those blocks take the planner about 3.5
+times the engine's 64 cycles, once per (pass, group) per event.
+
+The unit works on one event at a time. It takes the next event only when
+every output of the previous one has left. On ``drop_valid`` with the tag of
+the event in progress, all its queued blocks and delays are discarded and the
+unit waits 160 cycles for the pool to drain before it takes another event.
+
+Ports
+~~~~~
+
+Besides the block streams above, the unit has these ports.
+
+====================  ===========  ====  =====================================
+signal                width        dir   meaning
+====================  ===========  ====  =====================================
+``evt_valid``         1            in    event offered by the sequencer
+``evt_ready``         1            out   taken (``evt_ready_focus``)
+``evt_tag``           2            in    tag of the offered event
+``hdr_tag``           2            out   tag whose header words are read
+``hdr_words``         512          in    header words 0 to 15, word 0 lowest
+``beam_req``          1            out   beam entry request
+``beam_tag``          2            out   tag of the request
+``beam_index``        B            out   beam of the request
+``beam_words``        160          in    beam words 0 to 4, one cycle after
+                                         the request
+``tbl_ready``         1            out   ``tbl_ready_focus``
+``tbl_rdata``         32           out   ``tbl_rdata_focus``
+``drop_valid``        1            in    discard the work of ``drop_tag``
+``drop_tag``          2            in    tag to discard
+====================  ===========  ====  =====================================
+
+Element table
+~~~~~~~~~~~~~
+
+The generator owns words 0 and 1 (x and z) of every element in both banks of
+table code 0. Writes store bits ``[19:0]``. Reads return bits ``[19:0]`` with
+bits ``[31:20]`` zero. An access is answered one cycle after it is taken.
+
+Testbench
+~~~~~~~~~
+
+``make focus`` runs the study and the unit testbench on both builds, and
+fails on any mismatch. The testbench (``dv/tb/focus``) runs the events of
+``dv/tests/cases/focus_cases.json`` (linear plane wave, focused with lines off
+the transmit axis, diverging, convex and phased geometries, lines from
+``n0 = 0``, multi-tile lines with a short last tile, one group and one pass)
+with random backpressure on both block streams. It compares every header and
+delay with the stream that ``gen_focus.py`` derives from the NumPy model, and
+``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the step
+invariant within blocks and across tiles, and ``fb_first_delay``.
+
+Accuracy study
+--------------
+
+``dv/scripts/focus_study.py`` implements this chapter in NumPy integer
+arithmetic next to the exact reference of ``dv/scripts/dwd_geometry.py``, and
+runs in about 20 seconds:
+
+.. code-block:: text
+
+   python3 dv/scripts/focus_study.py
+
+It exits with 1 unless at least 99.9 % of counted delays equal the reference,
+none is off by more than one step, and the near-skin example lands within one
+step. We count the pairs with a non-zero weight, that is inside the aperture
+and the acceptance angle (the study follows the aperture rule of the
+apodization chapter in double precision). These are the delays that reach the
+beam sum. A pair outside the acceptance angle can see its exact delay fall
+with depth (a steered line passing an element ahead of it), and there the
+clamp must hold the delay above the reference by design. The all-pairs figure
+is reported as well.
+
+Each line has 8 beams and every element of its array. Lines are 4,096 or
+16,384 outputs long, except the two short near-skin cases (256).
+
+==================================================  =========  =======  ======  ==========  =======  ======
+geometry                                            counted    equal    > 1     all pairs   equal    > 1
+                                                               %        step                %        step
+==================================================  =========  =======  ======  ==========  =======  ======
+linear plane 0, 10 MSPS, c 1540                     3896077    99.987   0       4194304     99.987   0
+linear plane 20, beams 20, 60 MSPS, c 1350          4305906    99.987   0       16777216    99.914   0
+linear plane -45, beams 0, 40 MSPS, c 1700          2629192    99.989   0       4194304     99.988   0
+linear focused 30 mm, 8 lines off axis, 20 MSPS     3677042    99.989   0       4194304     99.988   0
+phased focused 40, lines 36..44, 60 MSPS, c 1480    8080528    99.987   0       8388608     99.987   0
+phased focused -45, lines -45..-39, 50 MSPS         1240558    99.986   0       2097152     99.987   0
+phased diverging, source 8 mm, 10 MSPS, c 1700      2060560    99.974   0       2097152     99.974   0
+linear diverging, source 20 mm, 30 MSPS             2806870    99.983   0       4194304     99.981   0
+convex focused along normals, 60 MSPS, f# 4         6592086    99.989   0       16777216    99.988   0
+convex diverging from centre, 10 MSPS               2523992    99.958   0       4194304     99.959   0
+skin, origins 2 samples off elements, 10 MSPS       127464     99.994   0       262144      99.994   0
+short lines n0 = 0, random origins, 60 MSPS         34992      99.986   0       131072      99.987   0
+all geometries (counted pairs)                      37975267   99.985   0
+==================================================  =========  =======  ======  ==========  =======  ======
+
+Lines starting at ``n0`` from 1 to 130 near the skin were checked the same way
+(99.97 % or better, none off by more than one step). With anchors 32 apart on
+the first tile the same near-skin cases fall to 90.8 % to 98.6 % and are off
+by up to 107 steps. Fewer near-skin anchors (0, 1, 2, 4, 8, 16, 32, 64) keep
+every delay within one step but drop to 99.6 % on the short phased lines.

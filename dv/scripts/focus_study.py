@@ -1,0 +1,399 @@
+#!/usr/bin/env python3
+"""Bit-exact focusing model and its accuracy study against the exact geometry.
+
+The integer arithmetic below follows doc/focusing.rst step by step. It is
+imported by the focusing testbench to produce expected delays.
+"""
+
+import argparse
+import math
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import dwd_geometry as geo  # noqa: E402
+
+TILE = 64
+SKIN_START = 64
+NORMAL_ANCHORS = (0, 32, 64)
+SKIN_ANCHORS = (0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64)
+
+VALUE_FRAC = 27
+SLOPE_FRAC = 24
+STEP_FRAC = 36
+EXACT_FRAC = 52
+D0_W = 54
+DN_W = 44
+R1_MAX = (1 << 25) - 1
+R2_MAX = (1 << 27) - 1
+DELAY_MAX = (1 << 20) - 1
+HOLD_MARGIN = 6
+
+MASK64 = (1 << 64) - 1
+
+
+def anchors_for(tile, n0):
+    return SKIN_ANCHORS if tile == 0 and n0 < SKIN_START else NORMAL_ANCHORS
+
+
+def wrap(value, width):
+    """Two's complement wrap of an int64 or uint64 array to width bits."""
+    v = np.asarray(value).astype(np.uint64) & np.uint64((1 << width) - 1)
+    sign = np.uint64(1 << (width - 1))
+    return (v ^ sign).astype(np.int64) - np.int64(1 << (width - 1))
+
+
+def isqrt(q):
+    q = np.asarray(q, dtype=np.int64)
+    if np.any(q < 0) or np.any(q >= (1 << 62)):
+        raise ValueError("square-root argument outside the study's int64 range")
+    r = np.floor(np.sqrt(q.astype(np.float64))).astype(np.int64)
+    for _ in range(2):
+        r = np.where(r * r > q, r - 1, r)
+        r = np.where((r + 1) * (r + 1) <= q, r + 1, r)
+    return r
+
+
+def to_samples(delta, scale):
+    """Q7.12 millimetres times Q6.20 scale, rounded half up to 16 fraction bits."""
+    return (np.asarray(delta, dtype=np.int64) * np.int64(scale) + (1 << 15)) >> 16
+
+
+def evaluate(dx, dz, m, dsin, dcos, ksin, kcos, scale):
+    """One square-root unit evaluation: R (16 frac), g (31 frac), R1, R2 (24 frac)."""
+    vx = to_samples(dx, scale) + m * dsin
+    vz = to_samples(dz, scale) + m * dcos
+    q = vx * vx + vz * vz
+    g = vx * ksin + vz * kcos
+    r = isqrt(q)
+    w = dsin * dsin + dcos * dcos
+    safe = np.where(r == 0, 1, r)
+    r1 = np.minimum((np.abs(g) << 9) // safe, R1_MAX)
+    r1 = np.where(r == 0, 0, np.where(g < 0, -r1, r1))
+    k = np.maximum((w >> 6) - ((r1 * r1) >> 24), 0)
+    r2 = np.minimum((k << 16) // safe, R2_MAX)
+    r2 = np.where(r == 0, 0, r2)
+    return r, g, r1, r2
+
+
+class Plan:
+    """Per-event constants of the generator."""
+
+    def __init__(self, ev):
+        self.ev = ev
+        self.const = (np.int64(ev.adjust) << 23) - (np.int64(ev.offset) << 27)
+        self.kdiv = 0
+        if ev.tx_model == geo.TX_DIVERGING:
+            r, _, _, _ = evaluate(
+                np.int64(ev.tx_x - ev.src_x), np.int64(ev.tx_z - ev.src_z), np.int64(0),
+                np.int64(0), np.int64(0), np.int64(0), np.int64(0), ev.scale)
+            self.kdiv = int(r)
+
+    def beam_terms(self, beam, m):
+        """Transmit part of the anchor data for one beam at depth indices m."""
+        ev = self.ev
+        m = np.asarray(m, dtype=np.int64)
+        ds = np.int64(ev.beam_sin[beam])
+        dc = np.int64(ev.beam_cos[beam])
+        if ev.tx_model == geo.TX_DIVERGING:
+            r, _, r1, r2 = evaluate(
+                np.int64(ev.beam_x[beam] - ev.src_x), np.int64(ev.beam_z[beam] - ev.src_z), m,
+                ds, dc, ds, dc, ev.scale)
+            return (r - self.kdiv) << 11, r1, r2
+        _, g, _, _ = evaluate(
+            np.int64(ev.beam_x[beam] - ev.tx_x), np.int64(ev.beam_z[beam] - ev.tx_z), m,
+            ds, dc, np.int64(ev.tx_sin), np.int64(ev.tx_cos), ev.scale)
+        slope = (ds * ev.tx_sin + dc * ev.tx_cos) >> 6
+        return g >> 4, np.full_like(m, slope), np.zeros_like(m)
+
+    def anchor(self, beam, elements, m):
+        """Anchor data (V, F1, F2) of pairs, shape (elements, anchors)."""
+        ev = self.ev
+        m = np.asarray(m, dtype=np.int64)[None, :]
+        elements = np.asarray(elements)
+        ds = np.int64(ev.beam_sin[beam])
+        dc = np.int64(ev.beam_cos[beam])
+        dx = (np.int64(ev.beam_x[beam]) - ev.element_x[elements].astype(np.int64))[:, None]
+        dz = (np.int64(ev.beam_z[beam]) - ev.element_z[elements].astype(np.int64))[:, None]
+        r, _, r1, r2 = evaluate(dx, dz, m, ds, dc, ds, dc, ev.scale)
+        tv, t1, t2 = self.beam_terms(beam, m[0])
+        value = (r << 11) + tv[None, :] + self.const
+        return value, r1 + t1[None, :], r2 + t2[None, :]
+
+
+def convert(a, b, h):
+    """Forward differences of the quintic between anchors a and b, span 2^h."""
+    v0, f10, f20 = (x.astype(np.int64) for x in a)
+    v1, f11, f21 = (x.astype(np.int64) for x in b)
+    a0 = v0
+    a1 = f10 << (h + 2)
+    a2 = f20 << (2 * h)
+    b1 = f11 << (h + 2)
+    b2 = f21 << (2 * h)
+    d0 = v1 - a0 - a1 - a2
+    d1 = b1 - a1 - 2 * a2
+    e = b2 - a2
+    a3 = 10 * d0 - 4 * d1 + e
+    a4 = -15 * d0 + 7 * d1 - 2 * e
+    a5 = 6 * d0 - 3 * d1 + e
+    c = [None]
+    for k, ak in enumerate((a1, a2, a3, a4, a5), start=1):
+        c.append(ak.astype(np.uint64) << np.uint64(25 - k * h))
+    u = np.uint64
+    x1 = c[1] + c[2] + c[3] + c[4] + c[5]
+    x2 = u(2) * c[2] + u(6) * c[3] + u(14) * c[4] + u(30) * c[5]
+    x3 = u(6) * c[3] + u(36) * c[4] + u(150) * c[5]
+    x4 = u(24) * c[4] + u(240) * c[5]
+    x5 = u(120) * c[5]
+    diffs = [wrap(a0.astype(np.uint64) << u(9), D0_W)]
+    for x in (x1, x2, x3, x4, x5):
+        diffs.append(wrap(wrap(x, 60) >> 16, DN_W))
+    return diffs
+
+
+def step(diffs):
+    d = diffs
+    return [wrap(d[0] + d[1], D0_W)] + [wrap(d[j] + d[j + 1], DN_W) for j in range(1, 5)] + [d[5]]
+
+
+def round_delay(d0):
+    return np.clip((d0 + (1 << 31)) >> 32, 0, DELAY_MAX)
+
+
+def line_raw(plan, beam, elements):
+    """Rounded, unclamped delays of a whole line, shape (elements, count)."""
+    ev = plan.ev
+    elements = np.asarray(elements)
+    tiles = (ev.count + TILE - 1) // TILE
+    starts, lengths, firsts = [], [], []
+    m = []
+    for tile in range(tiles):
+        local = anchors_for(tile, ev.n0)
+        for s in range(len(local) - 1):
+            starts.append(TILE * tile + local[s])
+            lengths.append(local[s + 1] - local[s])
+            firsts.append(len(m) + s)
+        m.extend(ev.n0 + TILE * tile + a for a in local)
+    data = plan.anchor(beam, elements, np.array(m, dtype=np.int64))
+    starts = np.array(starts)
+    lengths = np.array(lengths)
+    firsts = np.array(firsts)
+    raw = np.zeros((len(elements), tiles * TILE), dtype=np.int64)
+    for length in np.unique(lengths):
+        pick = lengths == length
+        h = int(length).bit_length() - 1
+        a = firsts[pick]
+        diffs = convert([x[:, a] for x in data], [x[:, a + 1] for x in data], h)
+        for i in range(int(length)):
+            raw[:, starts[pick] + i] = round_delay(diffs[0])
+            diffs = step(diffs)
+    return raw[:, :ev.count]
+
+
+def clamp_line(raw):
+    """Monotone clamp along the line, the first output taken as it is."""
+    out = np.empty_like(raw)
+    last = raw[:, 0].copy()
+    out[:, 0] = last
+    for n in range(1, raw.shape[1]):
+        last = last + np.clip(raw[:, n] - last, 0, 16)
+        out[:, n] = last
+    return out
+
+
+def line_delays(plan, beam, elements):
+    return clamp_line(line_raw(plan, beam, elements))
+
+
+def first_tile_hold(plan, lanes, units, groups):
+    """Samples that must have landed before the event's first block starts."""
+    ev = plan.ev
+    count0 = min(ev.count, TILE)
+    m = np.array([ev.n0, ev.n0 + count0 - 1], dtype=np.int64)
+    best = None
+    for beam in range(ev.beams):
+        value, _, _ = plan.anchor(beam, np.arange(groups * lanes), m)
+        top = int(value.max())
+        best = top if best is None else max(best, top)
+    need = max(0, best >> VALUE_FRAC) + HOLD_MARGIN
+    return min(65535, max(ev.hold, need))
+
+
+# Study geometries
+
+
+def _event(fs, c, tx_model, n0, count, array, beams, **extra):
+    fields = dict(tx_model=tx_model, scale=geo.to_scale(fs, c), n0=n0, count=count)
+    fields.update(array)
+    fields.update(beams)
+    fields.update(extra)
+    return geo.Event(**fields)
+
+
+def _tx(angle_deg):
+    a = math.radians(angle_deg)
+    return dict(tx_sin=geo.to_dir(math.sin(a)), tx_cos=geo.to_dir(math.cos(a)))
+
+
+def _aperture(fnumber, accept_deg, ap_min_mm):
+    return dict(slope=int(round(32768 / (2 * fnumber))) if fnumber > 0.5 else 32767,
+                accept_cos=geo.to_dir(math.cos(math.radians(accept_deg))) if accept_deg else 0,
+                ap_min=geo.to_pos(ap_min_mm))
+
+
+def geometries(quick=False):
+    rng = np.random.default_rng(7)
+    lin = geo.linear_array(128, 0.3)
+    pha = geo.linear_array(64, 0.2)
+    cvx = geo.convex_array(128, 0.5, 40.0)
+    short = 1024 if quick else 4096
+    long = 2048 if quick else 16384
+    cases = []
+
+    x = rng.uniform(-12, 12, 8)
+    cases.append(("linear plane 0, 10 MSPS, c 1540", _event(
+        10e6, 1540, geo.TX_PLANE, 0, short, lin, geo.beams_linear(x), **_tx(0),
+        **_aperture(1.0, 45, 0.6), adjust=37, offset=12)))
+
+    x = rng.uniform(-10, 10, 8)
+    cases.append(("linear plane 20, beams 20, 60 MSPS, c 1350", _event(
+        60e6, 1350, geo.TX_PLANE, 0, long, lin, geo.beams_linear(x, 20.0), **_tx(20),
+        **_aperture(2.0, 40, 1.0), offset=40)))
+
+    x = rng.uniform(-10, 10, 8)
+    cases.append(("linear plane -45, beams 0, 40 MSPS, c 1700", _event(
+        40e6, 1700, geo.TX_PLANE, 10, short, lin, geo.beams_linear(x), **_tx(-45),
+        **_aperture(1.5, 45, 0.8), adjust=-20)))
+
+    xf = 2.0
+    beams = geo.beams_linear(xf + np.array([-1.2, -0.75, -0.45, -0.15, 0.15, 0.45, 0.75, 1.2]))
+    cases.append(("linear focused 30 mm, 8 lines off axis, 20 MSPS", _event(
+        20e6, 1540, geo.TX_FOCUSED, 0, short, lin, beams, **_tx(0),
+        tx_x=geo.to_pos(xf), **_aperture(1.0, 45, 0.5), adjust=80, offset=100)))
+
+    beams = geo.beams_sector(np.linspace(36, 44, 8))
+    cases.append(("phased focused 40, lines 36..44, 60 MSPS, c 1480", _event(
+        60e6, 1480, geo.TX_FOCUSED, 0, long, pha, beams, **_tx(40),
+        **_aperture(0.5, 50, 0.3), offset=8)))
+
+    beams = geo.beams_sector(np.linspace(-45, -39, 8))
+    cases.append(("phased focused -45, lines -45..-39, 50 MSPS", _event(
+        50e6, 1540, geo.TX_FOCUSED, 0, short, pha, beams, **_tx(-45),
+        **_aperture(0.7, 45, 0.3))))
+
+    beams = geo.beams_sector(np.linspace(-45, 45, 8))
+    cases.append(("phased diverging, source 8 mm, 10 MSPS, c 1700", _event(
+        10e6, 1700, geo.TX_DIVERGING, 0, short, pha, beams, **_tx(0),
+        src_z=geo.to_pos(-8.0), **_aperture(0.5, 50, 0.2))))
+
+    beams = geo.beams_sector(np.linspace(-30, 30, 8))
+    cases.append(("linear diverging, source 20 mm, 30 MSPS", _event(
+        30e6, 1540, geo.TX_DIVERGING, 6, short, lin, beams, **_tx(0),
+        src_z=geo.to_pos(-20.0), src_x=geo.to_pos(1.5), **_aperture(1.0, 45, 1.0), adjust=12)))
+
+    beams = geo.beams_convex(np.linspace(-28, 28, 8), 40.0)
+    cases.append(("convex focused along normals, 60 MSPS, f# 4", _event(
+        60e6, 1540, geo.TX_FOCUSED, 0, long, cvx, beams, **_tx(0),
+        **_aperture(4.0, 45, 2.0))))
+
+    beams = geo.beams_convex(np.linspace(-28, 28, 8), 40.0)
+    cases.append(("convex diverging from centre, 10 MSPS", _event(
+        10e6, 1400, geo.TX_DIVERGING, 0, short, cvx, beams, **_tx(0),
+        src_z=geo.to_pos(-40.0), **_aperture(2.0, 45, 1.0))))
+
+    # Near the skin: every beam origin two sample lengths from an element
+    s = 10e6 / 1.54e6
+    elems = dict(lin)
+    x = np.asarray(lin["element_x"][40:48], dtype=np.float64) / 4096 + 2.0 / s
+    cases.append(("skin, origins 2 samples off elements, 10 MSPS", _event(
+        10e6, 1540, geo.TX_PLANE, 0, 256, elems, geo.beams_linear(x), **_tx(0),
+        **_aperture(0.5, 0, 0.5))))
+
+    x = rng.uniform(-2, 2, 8)
+    cases.append(("short lines n0 = 0, random origins, 60 MSPS", _event(
+        60e6, 1600, geo.TX_PLANE, 0, 256, pha, geo.beams_sector(np.linspace(-40, 40, 8), 0.0),
+        **_tx(10), **_aperture(0.5, 60, 0.4))))
+    return cases
+
+
+def study(quick=False, lanes=16, units=8):
+    rows = []
+    worst_skin = None
+    for name, ev in geometries(quick):
+        plan = Plan(ev)
+        elements = np.arange(ev.elements)
+        outputs = np.arange(ev.count)
+        total = dict(count=0, equal=0, over=0, pairs=0, pairs_equal=0, pairs_over=0)
+        worst = 0
+        for beam in range(ev.beams):
+            got = line_delays(plan, beam, elements)
+            ref = geo.reference(ev, beam, outputs)
+            weight = geo.active(ev, beam, outputs)
+            diff = np.abs(got - ref)
+            total["pairs"] += diff.size
+            total["pairs_equal"] += int(np.count_nonzero(diff == 0))
+            total["pairs_over"] += int(np.count_nonzero(diff > 1))
+            total["count"] += int(np.count_nonzero(weight))
+            total["equal"] += int(np.count_nonzero((diff == 0) & weight))
+            total["over"] += int(np.count_nonzero((diff > 1) & weight))
+            if np.any(weight):
+                worst = max(worst, int(diff[weight].max()))
+        rows.append((name, total, worst))
+    return rows
+
+
+def skin_example():
+    """Delay of the near-skin line of the requirement at output 16, both schemes."""
+    s = 10e6 / 1.54e6
+    lin = geo.linear_array(16, 0.3)
+    x0 = float(lin["element_x"][8]) / 4096 + 2.0 / s
+    ev = geo.Event(tx_model=geo.TX_PLANE, scale=geo.to_scale(10e6, 1540), n0=0, count=64,
+                   **lin, **geo.beams_linear([x0]))
+    plan = Plan(ev)
+    exact = geo.receive_distance(ev, 0, np.array([16]), np.array([8]))[0, 0]
+    global SKIN_ANCHORS
+    saved = SKIN_ANCHORS
+    SKIN_ANCHORS = NORMAL_ANCHORS
+    coarse = line_raw(plan, 0, np.array([8]))[0, 16] / 16.0
+    SKIN_ANCHORS = saved
+    fine = line_raw(plan, 0, np.array([8]))[0, 16] / 16.0
+    t16 = geo.transmit_distance(ev, 0, np.array([16]))[0]
+    return exact, coarse - t16, fine - t16
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--quick", action="store_true", help="shorter lines")
+    args = parser.parse_args()
+    start = time.time()
+    rows = study(args.quick)
+    print(f"{'geometry':52s} {'counted':>10s} {'equal %':>8s} {'>1 step':>7s} {'worst':>5s}"
+          f" {'all pairs':>10s} {'equal %':>8s} {'>1 step':>7s}")
+    ok = True
+    grand = dict(count=0, equal=0, over=0)
+    for name, t, worst in rows:
+        eq = 100.0 * t["equal"] / max(t["count"], 1)
+        eqa = 100.0 * t["pairs_equal"] / t["pairs"]
+        print(f"{name:52s} {t['count']:10d} {eq:8.3f} {t['over']:7d} {worst:5d}"
+              f" {t['pairs']:10d} {eqa:8.3f} {t['pairs_over']:7d}")
+        for key in grand:
+            grand[key] += t[key]
+    eq = 100.0 * grand["equal"] / grand["count"]
+    print(f"{'all geometries (counted pairs)':52s} {grand['count']:10d} {eq:8.3f} {grand['over']:7d}")
+    if eq < 99.9 or grand["over"]:
+        ok = False
+    exact, coarse, fine = skin_example()
+    print(f"near-skin line, output 16: exact R {exact:.3f}, anchors 32 apart {coarse:.3f},"
+          f" skin anchors {fine:.3f} samples")
+    if abs(fine - exact) > 1.0 / 16:
+        ok = False
+    print(f"elapsed {time.time() - start:.1f} s")
+    print("PASS" if ok else "FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Stimulus and expected block stream for the focusing testbench."""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import dwd_geometry as geo  # noqa: E402
+import focus_study as model  # noqa: E402
+
+HEADER_WORDS = 16
+BEAM_WORDS = 5
+
+
+def build_event(spec, lanes):
+    elements = spec["groups"] * lanes
+    kind = spec["array"][0]
+    if kind == "linear":
+        array = geo.linear_array(elements, spec["array"][2])
+    else:
+        array = geo.convex_array(elements, spec["array"][2], spec["array"][3])
+    beam_kind = spec["beams"][0]
+    if beam_kind == "linear":
+        beams = geo.beams_linear(spec["beams"][1], spec["beams"][2])
+    elif beam_kind == "sector":
+        beams = geo.beams_sector(spec["beams"][1], spec["beams"][2])
+    else:
+        beams = geo.beams_convex(spec["beams"][1], spec["array"][3])
+    model_code = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING}
+    angle = math.radians(spec.get("tx_angle", 0))
+    return geo.Event(
+        tx_model=model_code[spec["tx"]], scale=geo.to_scale(spec["fs"], spec["c"]),
+        tx_sin=geo.to_dir(math.sin(angle)), tx_cos=geo.to_dir(math.cos(angle)),
+        tx_x=geo.to_pos(spec.get("tx_x", 0.0)), tx_z=geo.to_pos(spec.get("tx_z", 0.0)),
+        src_x=geo.to_pos(spec.get("src_x", 0.0)), src_z=geo.to_pos(spec.get("src_z", 0.0)),
+        adjust=spec.get("adjust", 0), offset=spec.get("offset", 0), n0=spec["n0"],
+        count=spec["count"], hold=spec.get("hold", 0), **array, **beams)
+
+
+def header_words(ev, spec):
+    w = [0] * HEADER_WORDS
+    w[0] = ev.beams | (spec["groups"] << 6) | (ev.tx_model << 11) | (spec["bank"] << 14)
+    w[1] = ev.offset & 0xFFFF
+    w[2] = (ev.count - 1) | (ev.n0 << 16)
+    w[3] = (ev.hold & 0xFFFF) << 16 | 20
+    w[4] = ev.scale
+    w[5] = (ev.tx_sin & 0xFFFF) | (ev.tx_cos & 0xFFFF) << 16
+    w[6] = ev.tx_x & 0xFFFFF
+    w[7] = ev.tx_z & 0xFFFFF
+    w[8] = ev.src_x & 0xFFFFF
+    w[9] = ev.src_z & 0xFFFFF
+    w[10] = ev.adjust & 0xFFFF
+    return w
+
+
+def beam_words(ev, beams_max):
+    words = []
+    for b in range(beams_max):
+        if b < ev.beams:
+            words += [int(ev.beam_x[b]) & 0xFFFFF, int(ev.beam_z[b]) & 0xFFFFF,
+                      (int(ev.beam_sin[b]) & 0xFFFF) | (int(ev.beam_cos[b]) & 0xFFFF) << 16, 0, 0]
+        else:
+            words += [0x5A5A5, 0xA5A5A, 0x12345678, 0, 0]
+    return words
+
+
+def block_stream(ev, spec, lanes, units):
+    """Headers and outputs in the engine's walk order, from the model."""
+    groups = spec["groups"]
+    plan = model.Plan(ev)
+    elements = np.arange(groups * lanes)
+    lines = [model.line_delays(plan, b, elements) for b in range(ev.beams)]
+    hold = model.first_tile_hold(plan, lanes, units, groups)
+    passes = (ev.beams + units - 1) // units
+    tiles = (ev.count + 63) // 64
+    headers = []
+    outputs = []
+    for tile in range(tiles):
+        count = min(64, ev.count - 64 * tile)
+        for pas in range(passes):
+            mask = sum(1 << u for u in range(units) if pas * units + u < ev.beams)
+            for group in range(groups):
+                last = tile == tiles - 1 and pas == passes - 1 and group == groups - 1
+                ctx = (spec["tag"] | tile << 2 | pas << 10 | group << 12 | count << 16
+                       | (group == 0) << 23 | (group == groups - 1) << 24 | last << 25
+                       | mask << 26)
+                rows = []
+                for index in range(count):
+                    value = 0
+                    for j in range(lanes):
+                        for u in range(units):
+                            b = pas * units + u
+                            d = int(lines[b][group * lanes + j, 64 * tile + index]) if b < ev.beams else 0
+                            value |= d << (20 * (j * units + u))
+                    rows.append(value)
+                first_hold = hold if tile == 0 and pas == 0 and group == 0 else 0
+                headers.append((first_hold, rows[0], ctx))
+                for index, value in enumerate(rows):
+                    outputs.append((index == count - 1, value))
+    return headers, outputs, lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--units", type=int, default=4)
+    parser.add_argument("--cases", default=str(ROOT / "dv" / "tests" / "cases" / "focus_cases.json"))
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    lanes, units = args.lanes, args.units
+    pairs = lanes * units
+    groups_max = 16 if lanes == 16 else 8
+    beams_max = 4 * units
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    specs = json.loads(Path(args.cases).read_text())["events"]
+
+    element_words = []
+    stim = []
+    headers = []
+    outputs = []
+    block_counts = []
+    output_counts = []
+    for k, spec in enumerate(specs):
+        spec["tag"] = k % 4
+        ev = build_event(spec, lanes)
+        if ev.elements > groups_max * lanes or ev.beams > beams_max:
+            raise ValueError(f"{spec['name']}: too large for this build")
+        table = [0] * (2 * groups_max * lanes)
+        for e in range(ev.elements):
+            table[2 * e] = int(ev.element_x[e]) & 0xFFFFF
+            table[2 * e + 1] = int(ev.element_z[e]) & 0xFFFFF
+        element_words += table
+        stim += header_words(ev, spec) + beam_words(ev, beams_max)
+        h, o, _ = block_stream(ev, spec, lanes, units)
+        headers += h
+        outputs += o
+        block_counts.append(len(h))
+        output_counts.append(len(o))
+        print(f"event {k}: {spec['name']}: {len(h)} blocks, {len(o)} outputs")
+
+    width = 20 * pairs
+    (out / "stim.hex").write_text("".join(f"{w:08x}\n" for w in stim))
+    (out / "elements.hex").write_text(
+        "".join(f"{w:05x}\n" for w in element_words))
+    (out / "headers.hex").write_text("".join(
+        f"{(hold << (width + 34)) | (first << 34) | ctx:0{(width + 50 + 3) // 4}x}\n"
+        for hold, first, ctx in headers))
+    (out / "outputs.hex").write_text("".join(
+        f"{(int(last) << width) | value:0{(width + 4) // 4}x}\n" for last, value in outputs))
+    counts = [len(specs), len(headers), len(outputs)] + block_counts + output_counts
+    (out / "counts.hex").write_text("".join(f"{c:08x}\n" for c in counts))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

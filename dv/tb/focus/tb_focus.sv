@@ -1,0 +1,286 @@
+// Focusing generator testbench: events from the case file, every block
+// header and every delay checked against the bit-exact model's stream
+`timescale 1ns / 1ps
+
+module tb_focus;
+
+  parameter integer LANES = 8;
+  parameter integer UNITS = 4;
+
+  localparam integer PAIRS = LANES * UNITS;
+  localparam integer DELAY_W = 20 * PAIRS;
+  localparam integer HEADER_W = DELAY_W + 50;
+  localparam integer GROUPS_MAX = (LANES == 16) ? 16 : 8;
+  localparam integer BEAMS_MAX = 4 * UNITS;
+  localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
+  localparam integer EVENT_WORDS = 16 + 5 * BEAMS_MAX;
+  localparam integer TABLE_WORDS = 2 * GROUPS_MAX * LANES;
+  localparam integer MAX_EVENTS = 16;
+  localparam integer MAX_HEADERS = 4096;
+  localparam integer MAX_OUTPUTS = 65536;
+  localparam integer TIMEOUT = 2000000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  reg                  evt_valid = 1'b0;
+  wire                 evt_ready;
+  reg  [          1:0] evt_tag = 2'd0;
+  wire [          1:0] hdr_tag;
+  reg  [        511:0] hdr_words_by_tag[0:3];
+  wire                 beam_req;
+  wire [          1:0] beam_tag;
+  wire [   BEAM_W-1:0] beam_index;
+  reg  [        159:0] beam_words;
+  reg  [        159:0] beam_by_tag[0:3][0:BEAMS_MAX-1];
+  reg                  tbl_valid = 1'b0;
+  reg  [          2:0] tbl_table = 3'd0;
+  reg                  tbl_bank = 1'b0;
+  reg  [         10:0] tbl_addr = 11'd0;
+  reg                  tbl_write = 1'b0;
+  reg  [         31:0] tbl_wdata = 32'd0;
+  wire                 tbl_ready;
+  wire [         31:0] tbl_rdata;
+  wire                 fb_valid;
+  reg                  fb_ready;
+  wire [         33:0] fb_context;
+  wire [  DELAY_W-1:0] fb_first_delay;
+  wire [         15:0] fb_hold_sample;
+  wire                 fc_valid;
+  reg                  fc_ready;
+  wire [  DELAY_W-1:0] fc_delay;
+  wire                 fc_last;
+  reg                  drop_valid = 1'b0;
+  reg  [          1:0] drop_tag = 2'd0;
+
+  dwd_focus #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .evt_valid     (evt_valid),
+      .evt_ready     (evt_ready),
+      .evt_tag       (evt_tag),
+      .hdr_tag       (hdr_tag),
+      .hdr_words     (hdr_words_by_tag[hdr_tag]),
+      .beam_req      (beam_req),
+      .beam_tag      (beam_tag),
+      .beam_index    (beam_index),
+      .beam_words    (beam_words),
+      .tbl_valid     (tbl_valid),
+      .tbl_table     (tbl_table),
+      .tbl_bank      (tbl_bank),
+      .tbl_addr      (tbl_addr),
+      .tbl_write     (tbl_write),
+      .tbl_wdata     (tbl_wdata),
+      .tbl_ready     (tbl_ready),
+      .tbl_rdata     (tbl_rdata),
+      .fb_valid      (fb_valid),
+      .fb_ready      (fb_ready),
+      .fb_context    (fb_context),
+      .fb_first_delay(fb_first_delay),
+      .fb_hold_sample(fb_hold_sample),
+      .fc_valid      (fc_valid),
+      .fc_ready      (fc_ready),
+      .fc_delay      (fc_delay),
+      .fc_last       (fc_last),
+      .drop_valid    (drop_valid),
+      .drop_tag      (drop_tag)
+  );
+
+  // Beam entries, one cycle after the request
+  always @(posedge clk) begin
+    if (beam_req) beam_words <= beam_by_tag[beam_tag][beam_index];
+  end
+
+  // Case data from the model
+  reg [31:0] stim[0:MAX_EVENTS*EVENT_WORDS-1];
+  reg [19:0] elements[0:MAX_EVENTS*TABLE_WORDS-1];
+  reg [HEADER_W-1:0] exp_header[0:MAX_HEADERS-1];
+  reg [DELAY_W:0] exp_output[0:MAX_OUTPUTS-1];
+  reg [31:0] counts[0:2+2*MAX_EVENTS];
+  string dir;
+
+  integer events;
+  integer header_total;
+  integer output_total;
+  integer headers_seen = 0;
+  integer outputs_seen = 0;
+  integer errors = 0;
+  integer checks = 0;
+  integer seed = 1;
+  integer backpressure = 30;
+
+  // Block headers and delays. Like the window bank, the consumer takes a
+  // block's header before its outputs.
+  integer blocks_out = 0;
+  integer p;
+  reg fb_random = 1'b0;
+  reg fc_random = 1'b0;
+
+  always @(posedge clk) begin
+    fb_random <= ($urandom_range(99) >= backpressure);
+    fc_random <= ($urandom_range(99) >= backpressure);
+  end
+
+  always @* begin
+    fb_ready = rst_n && fb_random;
+    fc_ready = rst_n && fc_random && (headers_seen > blocks_out);
+  end
+
+  always @(posedge clk) begin
+    if (fb_valid && fb_ready) begin
+      if (headers_seen >= header_total) begin
+        $error("extra block header %h", fb_context);
+        errors = errors + 1;
+      end else if ({fb_hold_sample, fb_first_delay, fb_context} !== exp_header[headers_seen]) begin
+        if (errors < 20) begin
+          $error("header %0d: context %h hold %0d, expected context %h hold %0d%s", headers_seen,
+                 fb_context, fb_hold_sample, exp_header[headers_seen][33:0],
+                 exp_header[headers_seen][HEADER_W-1-:16],
+                 (fb_first_delay !== exp_header[headers_seen][34+:DELAY_W]) ?
+                 ", first delays differ" : "");
+        end
+        errors = errors + 1;
+      end
+      checks = checks + 1;
+      headers_seen <= headers_seen + 1;
+    end
+    if (fc_valid && fc_ready) begin
+      if (outputs_seen >= output_total) begin
+        $error("extra output");
+        errors = errors + 1;
+      end else begin
+        if ({fc_last, fc_delay} !== exp_output[outputs_seen]) begin
+          if (errors < 20) begin
+            for (p = 0; p < PAIRS; p = p + 1) begin
+              if (fc_delay[20*p+:20] !== exp_output[outputs_seen][20*p+:20]) begin
+                $error("output %0d pair %0d: delay %0d, expected %0d", outputs_seen, p,
+                       fc_delay[20*p+:20], exp_output[outputs_seen][20*p+:20]);
+              end
+            end
+            if (fc_last !== exp_output[outputs_seen][DELAY_W]) begin
+              $error("output %0d: last %b", outputs_seen, fc_last);
+            end
+          end
+          errors = errors + 1;
+        end
+        checks = checks + 1;
+      end
+      outputs_seen <= outputs_seen + 1;
+      if (fc_last) blocks_out <= blocks_out + 1;
+    end
+  end
+
+  // Table bus
+  task automatic table_access(input bit write, input bit bank, input integer addr,
+                              input [31:0] data, output [31:0] rdata);
+    @(posedge clk);
+    tbl_valid <= 1'b1;
+    tbl_table <= 3'd0;
+    tbl_bank  <= bank;
+    tbl_addr  <= addr[10:0];
+    tbl_write <= write;
+    tbl_wdata <= data;
+    do @(posedge clk); while (!tbl_ready);
+    rdata = tbl_rdata;
+    tbl_valid <= 1'b0;
+  endtask
+
+  integer k;
+  integer e;
+  integer w;
+  integer b;
+  integer bank;
+  integer header_goal;
+  integer output_goal;
+  integer cycles;
+  reg [31:0] rdata;
+  reg [31:0] control;
+
+  initial begin
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
+    void'($urandom(seed));
+    $readmemh({dir, "/counts.hex"}, counts);
+    $readmemh({dir, "/stim.hex"}, stim);
+    $readmemh({dir, "/elements.hex"}, elements);
+    $readmemh({dir, "/headers.hex"}, exp_header);
+    $readmemh({dir, "/outputs.hex"}, exp_output);
+    events = counts[0];
+    header_total = counts[1];
+    output_total = counts[2];
+    if (events == 0 || output_total == 0) begin
+      $fatal(1, "no case data in %s", dir);
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    header_goal = 0;
+    output_goal = 0;
+    cycles = 0;
+
+    for (k = 0; k < events; k = k + 1) begin
+      control = stim[k*EVENT_WORDS];
+      bank = control[14];
+
+      // Element table of the event's bank, with a read-back of two words
+      for (e = 0; e < GROUPS_MAX * LANES; e = e + 1) begin
+        for (w = 0; w < 2; w = w + 1) begin
+          table_access(1'b1, bank[0], 4 * e + w, {12'hABC, elements[k*TABLE_WORDS+2*e+w]}, rdata);
+        end
+      end
+      for (e = 0; e < 2; e = e + 1) begin
+        table_access(1'b0, bank[0], 4 * (3 * e + 1) + e, 32'd0, rdata);
+        if (rdata !== {12'd0, elements[k*TABLE_WORDS+2*(3*e+1)+e]}) begin
+          $error("table read element %0d word %0d: %h", 3 * e + 1, e, rdata);
+          errors = errors + 1;
+        end
+        checks = checks + 1;
+      end
+
+      for (w = 0; w < 16; w = w + 1) hdr_words_by_tag[k%4][32*w+:32] = stim[k*EVENT_WORDS+w];
+      for (b = 0; b < BEAMS_MAX; b = b + 1) begin
+        beam_by_tag[k%4][b] = {stim[k*EVENT_WORDS+16+5*b+4], stim[k*EVENT_WORDS+16+5*b+3],
+                               stim[k*EVENT_WORDS+16+5*b+2], stim[k*EVENT_WORDS+16+5*b+1],
+                               stim[k*EVENT_WORDS+16+5*b]};
+      end
+
+      @(posedge clk);
+      evt_valid <= 1'b1;
+      evt_tag   <= k % 4;
+      do @(posedge clk); while (!evt_ready);
+      evt_valid <= 1'b0;
+
+      header_goal = header_goal + counts[3+k];
+      output_goal = output_goal + counts[3+events+k];
+      while ((headers_seen < header_goal || outputs_seen < output_goal) && cycles < TIMEOUT) begin
+        @(posedge clk);
+        cycles = cycles + 1;
+      end
+      if (cycles >= TIMEOUT) begin
+        $error("time-out in event %0d: %0d of %0d headers, %0d of %0d outputs", k, headers_seen,
+               header_goal, outputs_seen, output_goal);
+        errors = errors + 1;
+        k = events;
+      end else begin
+        $display("event %0d done after %0d cycles", k, cycles);
+      end
+    end
+
+    repeat (200) @(posedge clk);
+    if (headers_seen != header_total || outputs_seen != output_total) begin
+      $error("received %0d headers and %0d outputs, expected %0d and %0d", headers_seen,
+             outputs_seen, header_total, output_total);
+      errors = errors + 1;
+    end
+    $display("focus testbench: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

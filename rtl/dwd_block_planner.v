@@ -1,0 +1,513 @@
+// Block planner of the focusing generator. It takes an event, first runs the
+// first-tile hold pass (the pair delays at both ends of tile 0 for every pass
+// and group), then walks the blocks tile, then pass, then group. For every
+// block it loads the beams and elements it needs and issues one anchor round
+// per anchor to the square-root pool, as long as the anchor store has room.
+module dwd_block_planner #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+
+    // Event intake
+    input  wire                evt_valid,
+    output wire                evt_ready,
+    input  wire [         1:0] evt_tag,
+    output wire [         1:0] hdr_tag,
+    input  wire [       511:0] hdr_words,
+    output reg                 beam_req,
+    output wire [         1:0] beam_tag,
+    output reg  [         4:0] beam_index,
+    input  wire [       159:0] beam_words,
+    output reg                 elem_read,
+    output reg                 elem_word,
+    output wire [         3:0] elem_group,
+    output wire                elem_bank,
+    input  wire [20*LANES-1:0] elem_data,
+    output wire                event_active,
+    output wire [         1:0] event_tag,
+
+    // Pool
+    output wire        [        25:0] scale,
+    output wire signed [        47:0] event_constant,
+    output wire                       results_enable,
+    output reg                        hold_clear,
+    output reg                        issue_valid,
+    output reg         [         1:0] issue_kind,
+    output reg         [         3:0] issue_lane,
+    output reg         [         3:0] issue_slot,
+    output reg                        issue_hold,
+    output reg         [        16:0] issue_m,
+    output reg         [   UNITS-1:0] issue_present,
+    output reg         [21*UNITS-1:0] issue_dx,
+    output reg         [21*UNITS-1:0] issue_dz,
+    output reg         [16*UNITS-1:0] issue_ds,
+    output reg         [16*UNITS-1:0] issue_dc,
+    output reg         [16*UNITS-1:0] issue_ks,
+    output reg         [16*UNITS-1:0] issue_kc,
+    input  wire        [48*UNITS-1:0] hold_max,
+    input  wire        [   UNITS-1:0] hold_seen,
+    input  wire        [         1:0] slot_release,
+
+    // Blocks to the steppers
+    output wire        blk_valid,
+    input  wire        blk_ready,
+    output wire [33:0] blk_context,
+    output wire        blk_skin,
+    output reg  [15:0] hold_value,
+    input  wire        event_done
+);
+
+  `include "dwd_defs.vh"
+  `include "dwd_build.vh"
+
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_SOURCE = 4'd1;
+  localparam [3:0] S_BLOCK = 4'd2;
+  localparam [3:0] S_BEAMS = 4'd3;
+  localparam [3:0] S_ELEMS = 4'd4;
+  localparam [3:0] S_ROUND = 4'd5;
+  localparam [3:0] S_HOLD_WAIT = 4'd6;
+  localparam [3:0] S_HOLD_MAX = 4'd7;
+  localparam [3:0] S_DRAIN = 4'd8;
+  localparam [3:0] S_FLUSH = 4'd9;
+
+  localparam [1:0] KIND_PAIR = 2'd0;
+  localparam [1:0] KIND_PLANE = 2'd1;
+  localparam [1:0] KIND_DIVERGE = 2'd2;
+  localparam [1:0] KIND_SOURCE = 2'd3;
+
+  localparam integer STORE_ROUNDS = 16;
+  localparam integer DRAIN_CYCLES = 160;
+  localparam [4:0] LAST_STEP = LANES[4:0];
+  localparam [3:0] BEAMS_DONE = UNITS[3:0] + 4'd2;
+
+  reg [3:0] state_reg;
+
+  // Event fields
+  reg [1:0] tag_reg;
+  reg [1:0] model_reg;
+  reg [5:0] beams_reg;
+  reg [4:0] groups_reg;
+  reg bank_reg;
+  reg [15:0] n0_reg;
+  reg [13:0] count_m1_reg;
+  reg [15:0] hold_field_reg;
+  reg [25:0] scale_reg;
+  reg signed [15:0] tx_sin_reg;
+  reg signed [15:0] tx_cos_reg;
+  reg signed [19:0] tx_x_reg;
+  reg signed [19:0] tx_z_reg;
+  reg signed [19:0] src_x_reg;
+  reg signed [19:0] src_z_reg;
+  reg signed [47:0] constant_reg;
+
+  wire [31:0] hdr_control = hdr_words[32*`DWD_HDR_CONTROL+:32];
+  wire [31:0] hdr_capture = hdr_words[32*`DWD_HDR_CAPTURE+:32];
+  wire [31:0] hdr_output = hdr_words[32*`DWD_HDR_OUTPUT+:32];
+  wire [31:0] hdr_timing = hdr_words[32*`DWD_HDR_TIMING+:32];
+  wire [31:0] hdr_scale = hdr_words[32*`DWD_HDR_SCALE+:32];
+  wire [31:0] hdr_direction = hdr_words[32*`DWD_HDR_TX_DIRECTION+:32];
+  wire [31:0] hdr_origin_x = hdr_words[32*`DWD_HDR_TX_ORIGIN_X+:32];
+  wire [31:0] hdr_origin_z = hdr_words[32*`DWD_HDR_TX_ORIGIN_Z+:32];
+  wire [31:0] hdr_source_x = hdr_words[32*`DWD_HDR_TX_SOURCE_X+:32];
+  wire [31:0] hdr_source_z = hdr_words[32*`DWD_HDR_TX_SOURCE_Z+:32];
+  wire [31:0] hdr_adjust = hdr_words[32*`DWD_HDR_DELAY_ADJUST+:32];
+
+  wire signed [15:0] adjust = hdr_adjust[15:0];
+  wire [47:0] adjust_term = {{9{adjust[15]}}, adjust, 23'd0};
+  wire [47:0] offset_term = {5'd0, hdr_capture[`DWD_CAP_OFFSET], 27'd0};
+
+  // Walk
+  reg [7:0] tile_reg;
+  reg [1:0] pass_reg;
+  reg [3:0] group_reg;
+  reg hold_pass_reg;
+  reg [3:0] round_reg;
+  reg [4:0] step_reg;
+  reg [3:0] load_reg;
+  reg beams_loaded_reg;
+  reg [1:0] loaded_pass_reg;
+  reg elems_loaded_reg;
+  reg [3:0] loaded_group_reg;
+  reg [3:0] slot_reg;
+  reg [4:0] outstanding_reg;
+  reg [7:0] wait_reg;
+  reg signed [47:0] best_reg;
+  reg best_seen_reg;
+
+  wire [5:0] beams_m1 = beams_reg - 6'd1;
+  wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
+  wire [7:0] tiles_m1 = count_m1_reg[13:6];
+  wire last_group = (group_reg == groups_reg[3:0] - 4'd1);
+  wire last_pass = ({1'b0, pass_reg} == passes_m1);
+  wire last_tile = (tile_reg == tiles_m1);
+  wire skin = (tile_reg == 8'd0) && (n0_reg < 16'd64);
+  wire [3:0] rounds_m1 = hold_pass_reg ? 4'd1 : (skin ? 4'd12 : 4'd2);
+  wire [6:0] count = last_tile ? ({1'b0, count_m1_reg[5:0]} + 7'd1) : 7'd64;
+
+  // Beams of the pass and elements of the group
+  reg signed [19:0] origin_x_reg[0:UNITS-1];
+  reg signed [19:0] origin_z_reg[0:UNITS-1];
+  reg signed [15:0] dir_sin_reg[0:UNITS-1];
+  reg signed [15:0] dir_cos_reg[0:UNITS-1];
+  reg signed [19:0] element_x_reg[0:LANES-1];
+  reg signed [19:0] element_z_reg[0:LANES-1];
+
+  reg [7:0] present;
+  integer u;
+
+  always @* begin
+    present = 8'd0;
+    for (u = 0; u < UNITS; u = u + 1) begin
+      present[u] = ({4'd0, pass_reg} * UNITS[5:0] + u[5:0] < beams_reg);
+    end
+  end
+
+  // Anchor positions within a block
+  function [6:0] anchor_position;
+    input skin_block;
+    input [3:0] index;
+    begin
+      if (!skin_block) begin
+        anchor_position = {index[1:0], 5'd0};
+      end else begin
+        case (index)
+          4'd0: anchor_position = 7'd0;
+          4'd1: anchor_position = 7'd1;
+          4'd2: anchor_position = 7'd2;
+          4'd3: anchor_position = 7'd3;
+          4'd4: anchor_position = 7'd4;
+          4'd5: anchor_position = 7'd6;
+          4'd6: anchor_position = 7'd8;
+          4'd7: anchor_position = 7'd12;
+          4'd8: anchor_position = 7'd16;
+          4'd9: anchor_position = 7'd24;
+          4'd10: anchor_position = 7'd32;
+          4'd11: anchor_position = 7'd48;
+          default: anchor_position = 7'd64;
+        endcase
+      end
+    end
+  endfunction
+
+  wire [6:0] hold_end = (count_m1_reg > 14'd63) ? 7'd63 : {1'b0, count_m1_reg[5:0]};
+  wire [16:0] round_m = hold_pass_reg ?
+      ({1'b0, n0_reg} + ((round_reg == 4'd0) ? 17'd0 : {10'd0, hold_end})) :
+      ({1'b0, n0_reg} + {3'd0, tile_reg, 6'd0} + {10'd0, anchor_position(
+      skin, round_reg
+  )});
+
+  wire round_credit = hold_pass_reg || (outstanding_reg != STORE_ROUNDS[4:0]);
+  wire round_issue = (state_reg == S_ROUND) && ((step_reg != 5'd0) || round_credit);
+  wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit && !hold_pass_reg;
+  wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
+  wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
+
+  assign evt_ready = (state_reg == S_IDLE) && rst_n;
+  assign hdr_tag = (state_reg == S_IDLE) ? evt_tag : tag_reg;
+  assign beam_tag = tag_reg;
+  assign elem_group = group_reg;
+  assign elem_bank = bank_reg;
+  assign event_active = (state_reg != S_IDLE) && (state_reg != S_FLUSH);
+  assign event_tag = tag_reg;
+  assign scale = scale_reg;
+  assign event_constant = constant_reg;
+  assign results_enable = (state_reg != S_FLUSH);
+
+  assign blk_valid = (state_reg == S_BLOCK);
+  assign blk_skin = skin;
+  assign blk_context = {
+    present,
+    last_tile && last_pass && last_group,
+    last_group,
+    (group_reg == 4'd0),
+    count,
+    group_reg,
+    pass_reg,
+    tile_reg,
+    tag_reg
+  };
+
+  // Walk and loads
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= S_IDLE;
+      hold_clear       <= 1'b0;
+      beam_req         <= 1'b0;
+      elem_read        <= 1'b0;
+      beams_loaded_reg <= 1'b0;
+      elems_loaded_reg <= 1'b0;
+      slot_reg         <= 4'd0;
+      outstanding_reg  <= 5'd0;
+      wait_reg         <= 8'd0;
+      hold_pass_reg    <= 1'b0;
+    end else if (flush) begin
+      state_reg       <= S_FLUSH;
+      wait_reg        <= 8'd0;
+      beam_req        <= 1'b0;
+      elem_read       <= 1'b0;
+      slot_reg        <= 4'd0;
+      outstanding_reg <= 5'd0;
+    end else begin
+      hold_clear <= 1'b0;
+      beam_req <= 1'b0;
+      elem_read <= 1'b0;
+      outstanding_reg <= outstanding_reg + {4'd0, round_open} - {3'd0, slot_release};
+      if (round_open) begin
+        slot_reg <= slot_reg + 4'd1;
+      end
+      case (state_reg)
+        S_IDLE: begin
+          if (evt_valid) begin
+            hold_clear <= 1'b1;
+            hold_pass_reg <= 1'b1;
+            tile_reg <= 8'd0;
+            pass_reg <= 2'd0;
+            group_reg <= 4'd0;
+            beams_loaded_reg <= 1'b0;
+            elems_loaded_reg <= 1'b0;
+            load_reg <= 4'd0;
+            state_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING) ? S_SOURCE : S_BEAMS;
+          end
+        end
+        S_SOURCE: begin
+          state_reg <= S_BEAMS;
+        end
+        S_BLOCK: begin
+          if (blk_ready) begin
+            load_reg  <= 4'd0;
+            round_reg <= 4'd0;
+            step_reg  <= 5'd0;
+            state_reg <= need_beams ? S_BEAMS : (need_elems ? S_ELEMS : S_ROUND);
+          end
+        end
+        S_BEAMS: begin
+          if (load_reg < UNITS[3:0]) begin
+            beam_req   <= 1'b1;
+            beam_index <= ({3'd0, pass_reg} << UNIT_W) + {1'b0, load_reg};
+          end
+          if (load_reg == BEAMS_DONE) begin
+            beams_loaded_reg <= 1'b1;
+            loaded_pass_reg  <= pass_reg;
+            load_reg         <= 4'd0;
+            round_reg        <= 4'd0;
+            step_reg         <= 5'd0;
+            state_reg        <= need_elems ? S_ELEMS : S_ROUND;
+          end else begin
+            load_reg <= load_reg + 4'd1;
+          end
+        end
+        S_ELEMS: begin
+          elem_read <= (load_reg < 4'd2);
+          elem_word <= load_reg[0];
+          if (load_reg == 4'd3) begin
+            elems_loaded_reg <= 1'b1;
+            loaded_group_reg <= group_reg;
+            round_reg        <= 4'd0;
+            step_reg         <= 5'd0;
+            state_reg        <= S_ROUND;
+          end else begin
+            load_reg <= load_reg + 4'd1;
+          end
+        end
+        S_ROUND: begin
+          if (round_issue) begin
+            if (step_reg != LAST_STEP) begin
+              step_reg <= step_reg + 5'd1;
+            end else if (round_reg != rounds_m1) begin
+              step_reg  <= 5'd0;
+              round_reg <= round_reg + 4'd1;
+            end else begin
+              // Next (pass, group) of the hold pass or the next block
+              step_reg  <= 5'd0;
+              round_reg <= 4'd0;
+              load_reg  <= 4'd0;
+              if (!last_group) begin
+                group_reg <= group_reg + 4'd1;
+              end else begin
+                group_reg <= 4'd0;
+                if (!last_pass) begin
+                  pass_reg <= pass_reg + 2'd1;
+                end else begin
+                  pass_reg <= 2'd0;
+                  if (!hold_pass_reg) begin
+                    tile_reg <= tile_reg + 8'd1;
+                  end
+                end
+              end
+              if (hold_pass_reg) begin
+                if (last_group && last_pass) begin
+                  wait_reg  <= 8'd0;
+                  state_reg <= S_HOLD_WAIT;
+                end else begin
+                  state_reg <= (last_group && !last_pass) ? S_BEAMS : S_ELEMS;
+                end
+              end else begin
+                state_reg <= (last_group && last_pass && last_tile) ? S_DRAIN : S_BLOCK;
+              end
+            end
+          end
+        end
+        S_HOLD_WAIT: begin
+          wait_reg <= wait_reg + 8'd1;
+          if (wait_reg == DRAIN_CYCLES[7:0]) begin
+            load_reg  <= 4'd0;
+            state_reg <= S_HOLD_MAX;
+          end
+        end
+        S_HOLD_MAX: begin
+          if (load_reg == UNITS[3:0]) begin
+            hold_pass_reg    <= 1'b0;
+            beams_loaded_reg <= 1'b0;
+            elems_loaded_reg <= 1'b0;
+            state_reg        <= S_BLOCK;
+          end else begin
+            load_reg <= load_reg + 4'd1;
+          end
+        end
+        S_DRAIN: begin
+          if (event_done) begin
+            state_reg <= S_IDLE;
+          end
+        end
+        S_FLUSH: begin
+          wait_reg <= wait_reg + 8'd1;
+          if (wait_reg == DRAIN_CYCLES[7:0]) begin
+            state_reg <= S_IDLE;
+          end
+        end
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Event fields at intake
+  always @(posedge clk) begin
+    if (state_reg == S_IDLE && evt_valid) begin
+      tag_reg        <= evt_tag;
+      model_reg      <= hdr_control[`DWD_CTL_TX_MODEL];
+      beams_reg      <= hdr_control[`DWD_CTL_BEAMS];
+      groups_reg     <= hdr_control[`DWD_CTL_GROUPS];
+      bank_reg       <= hdr_control[`DWD_CTL_BANK];
+      n0_reg         <= hdr_output[`DWD_OUT_START];
+      count_m1_reg   <= hdr_output[`DWD_OUT_COUNT];
+      hold_field_reg <= hdr_timing[`DWD_TIM_HOLD];
+      scale_reg      <= hdr_scale[25:0];
+      tx_sin_reg     <= hdr_direction[15:0];
+      tx_cos_reg     <= hdr_direction[31:16];
+      tx_x_reg       <= hdr_origin_x[19:0];
+      tx_z_reg       <= hdr_origin_z[19:0];
+      src_x_reg      <= hdr_source_x[19:0];
+      src_z_reg      <= hdr_source_z[19:0];
+      constant_reg   <= adjust_term - offset_term;
+    end
+  end
+
+  // Beam and element data, one cycle after each request
+  reg beam_capture_reg;
+  reg [UNIT_W-1:0] beam_capture_unit_reg;
+  reg elem_capture_reg;
+  reg elem_capture_word_reg;
+  integer j;
+
+  always @(posedge clk) begin
+    beam_capture_reg      <= beam_req;
+    beam_capture_unit_reg <= beam_index[UNIT_W-1:0];
+    elem_capture_reg      <= elem_read;
+    elem_capture_word_reg <= elem_word;
+    if (beam_capture_reg) begin
+      origin_x_reg[beam_capture_unit_reg] <= beam_words[19:0];
+      origin_z_reg[beam_capture_unit_reg] <= beam_words[51:32];
+      dir_sin_reg[beam_capture_unit_reg]  <= beam_words[79:64];
+      dir_cos_reg[beam_capture_unit_reg]  <= beam_words[95:80];
+    end
+    if (elem_capture_reg) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        if (elem_capture_word_reg) begin
+          element_z_reg[j] <= elem_data[20*j+:20];
+        end else begin
+          element_x_reg[j] <= elem_data[20*j+:20];
+        end
+      end
+    end
+  end
+
+  // Issue registers
+  wire diverging = (model_reg == `DWD_TX_DIVERGING);
+  wire [3:0] lane = step_reg[3:0] - 4'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issue_valid <= 1'b0;
+    end else begin
+      issue_valid <= round_issue || (state_reg == S_SOURCE);
+    end
+    issue_lane <= lane;
+    if (step_reg == 5'd0) begin
+      issue_slot <= slot_reg;
+    end
+    issue_hold    <= hold_pass_reg;
+    issue_m       <= (state_reg == S_SOURCE) ? 17'd0 : round_m;
+    issue_present <= present[UNITS-1:0];
+    if (state_reg == S_SOURCE) begin
+      issue_kind <= KIND_SOURCE;
+    end else if (step_reg == 5'd0) begin
+      issue_kind <= diverging ? KIND_DIVERGE : KIND_PLANE;
+    end else begin
+      issue_kind <= KIND_PAIR;
+    end
+    for (u = 0; u < UNITS; u = u + 1) begin
+      if (state_reg == S_SOURCE) begin
+        issue_dx[21*u+:21] <= {tx_x_reg[19], tx_x_reg} - {src_x_reg[19], src_x_reg};
+        issue_dz[21*u+:21] <= {tx_z_reg[19], tx_z_reg} - {src_z_reg[19], src_z_reg};
+        issue_ds[16*u+:16] <= 16'd0;
+        issue_dc[16*u+:16] <= 16'd0;
+        issue_ks[16*u+:16] <= 16'd0;
+        issue_kc[16*u+:16] <= 16'd0;
+      end else begin
+        issue_ds[16*u+:16] <= dir_sin_reg[u];
+        issue_dc[16*u+:16] <= dir_cos_reg[u];
+        if (step_reg == 5'd0) begin
+          issue_dx[21*u+:21] <= {origin_x_reg[u][19], origin_x_reg[u]} -
+              (diverging ? {src_x_reg[19], src_x_reg} : {tx_x_reg[19], tx_x_reg});
+          issue_dz[21*u+:21] <= {origin_z_reg[u][19], origin_z_reg[u]} -
+              (diverging ? {src_z_reg[19], src_z_reg} : {tx_z_reg[19], tx_z_reg});
+          issue_ks[16*u+:16] <= diverging ? dir_sin_reg[u] : tx_sin_reg;
+          issue_kc[16*u+:16] <= diverging ? dir_cos_reg[u] : tx_cos_reg;
+        end else begin
+          issue_dx[21*u+:21] <= {origin_x_reg[u][19], origin_x_reg[u]} -
+              {element_x_reg[lane[LANE_W-1:0]][19], element_x_reg[lane[LANE_W-1:0]]};
+          issue_dz[21*u+:21] <= {origin_z_reg[u][19], origin_z_reg[u]} -
+              {element_z_reg[lane[LANE_W-1:0]][19], element_z_reg[lane[LANE_W-1:0]]};
+          issue_ks[16*u+:16] <= dir_sin_reg[u];
+          issue_kc[16*u+:16] <= dir_cos_reg[u];
+        end
+      end
+    end
+  end
+
+  // First-tile hold from the largest pair delay of the hold pass
+  wire signed [47:0] unit_best = hold_max[48*load_reg[UNIT_W-1:0]+:48];
+  wire signed [20:0] best_samples = best_reg[47:27];
+  wire [20:0] need = (best_samples[20] ? 21'd0 : best_samples) + 21'd6;
+  wire [20:0] hold_wide = (need > {5'd0, hold_field_reg}) ? need : {5'd0, hold_field_reg};
+
+  always @(posedge clk) begin
+    if (state_reg == S_HOLD_WAIT) begin
+      best_seen_reg <= 1'b0;
+    end
+    if (state_reg == S_HOLD_MAX && load_reg != UNITS[3:0] && hold_seen[load_reg[UNIT_W-1:0]]) begin
+      if (!best_seen_reg || unit_best > best_reg) begin
+        best_reg <= unit_best;
+      end
+      best_seen_reg <= 1'b1;
+    end
+    if (state_reg == S_HOLD_MAX && load_reg == UNITS[3:0]) begin
+      hold_value <= (hold_wide > 21'd65535) ? 16'hFFFF : hold_wide[15:0];
+    end
+  end
+
+endmodule

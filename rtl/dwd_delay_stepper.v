@@ -1,0 +1,439 @@
+// Delay steppers of the focusing generator. A span controller turns the
+// anchors of each span into forward differences, which land in a shadow copy
+// per pair; every pair's stepper loads its shadow at the span boundary and
+// steps by additions in between. Rounding to 1/16 and the step clamp follow,
+// with each block starting from the pair's last delay of the previous tile.
+module dwd_delay_stepper #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+
+    // Blocks from the planner, in walk order
+    input  wire        blk_valid,
+    output wire        blk_ready,
+    input  wire [33:0] blk_context,
+    input  wire        blk_skin,
+    input  wire [15:0] hold_value,
+
+    // Anchor rounds and span conversion
+    input  wire                 round_done,
+    output reg  [          1:0] slot_release,
+    output reg                  conv_valid,
+    output wire [          3:0] conv_start_slot,
+    output wire [          3:0] conv_lane,
+    output wire [          2:0] conv_shift,
+    input  wire                 conv_out_valid,
+    input  wire [          3:0] conv_out_lane,
+    input  wire [274*UNITS-1:0] conv_out_diffs,
+
+    // Room downstream, and what was reserved
+    input  wire buffer_space,
+    input  wire header_space,
+    output wire issue_emit,
+    output wire issue_header,
+
+    // Delays and block headers
+    output reg                       out_valid,
+    output wire [20*LANES*UNITS-1:0] out_delay,
+    output reg                       out_last,
+    output reg                       out_header,
+    output reg  [              33:0] out_context,
+    output reg  [              15:0] out_hold,
+    output reg                       event_done
+);
+
+  `include "dwd_defs.vh"
+  `include "dwd_build.vh"
+
+  localparam integer DIFF_W = 274;
+  localparam integer D0_W = 54;
+  localparam integer DN_W = 44;
+  localparam integer LAST_DEPTH = GROUPS_MAX * 4;
+  localparam integer LAST_ADDR_W = GROUP_W + 2;
+  localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
+
+  // Anchor schedule
+  function [6:0] anchor_position;
+    input skin;
+    input [3:0] index;
+    begin
+      if (!skin) begin
+        anchor_position = {index[1:0], 5'd0};
+      end else begin
+        case (index)
+          4'd0: anchor_position = 7'd0;
+          4'd1: anchor_position = 7'd1;
+          4'd2: anchor_position = 7'd2;
+          4'd3: anchor_position = 7'd3;
+          4'd4: anchor_position = 7'd4;
+          4'd5: anchor_position = 7'd6;
+          4'd6: anchor_position = 7'd8;
+          4'd7: anchor_position = 7'd12;
+          4'd8: anchor_position = 7'd16;
+          4'd9: anchor_position = 7'd24;
+          4'd10: anchor_position = 7'd32;
+          4'd11: anchor_position = 7'd48;
+          default: anchor_position = 7'd64;
+        endcase
+      end
+    end
+  endfunction
+
+  function [2:0] span_shift;
+    input skin;
+    input [3:0] index;
+    begin
+      if (!skin) begin
+        span_shift = 3'd5;
+      end else if (index < 4'd4) begin
+        span_shift = 3'd0;
+      end else begin
+        span_shift = index[3:1] - 3'd1;
+      end
+    end
+  endfunction
+
+  // Span controller
+  localparam [1:0] CTL_IDLE = 2'd0;
+  localparam [1:0] CTL_WAIT = 2'd1;
+  localparam [1:0] CTL_READ = 2'd2;
+  localparam [1:0] CTL_DONE = 2'd3;
+
+  reg [1:0] ctl_state_reg;
+  reg ctl_skin_reg;
+  reg [3:0] ctl_span_reg;
+  reg [3:0] ctl_lane_reg;
+  reg [7:0] ctl_base_reg;
+  reg [7:0] rounds_done_reg;
+  reg ctl_pending_reg;
+  reg shadow_full_reg;
+
+  // Handoff queue to the steppers, two entries
+  reg [34:0] queue_data_reg[0:1];
+  reg [1:0] queue_count_reg;
+  reg queue_read_reg;
+  reg queue_write_reg;
+
+  wire [3:0] ctl_spans = ctl_skin_reg ? 4'd12 : 4'd2;
+  wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
+  wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && !ctl_pending_reg && !shadow_full_reg &&
+      (rounds_ready >= {4'd0, ctl_span_reg} + 8'd2) &&
+      ((ctl_span_reg != 4'd0) || (queue_count_reg != 2'd2));
+  wire ctl_start = (ctl_state_reg == CTL_IDLE) && blk_valid;
+  wire ctl_last_lane = (ctl_lane_reg == LAST_LANE);
+  wire queue_push = ctl_can_read && (ctl_span_reg == 4'd0);
+  wire shadow_take;
+  wire queue_pop;
+
+  assign blk_ready = (ctl_state_reg == CTL_IDLE);
+  assign conv_start_slot = ctl_base_reg[3:0] + ctl_span_reg;
+  assign conv_lane = ctl_lane_reg;
+  assign conv_shift = span_shift(ctl_skin_reg, ctl_span_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ctl_state_reg   <= CTL_IDLE;
+      ctl_span_reg    <= 4'd0;
+      ctl_lane_reg    <= 4'd0;
+      ctl_base_reg    <= 8'd0;
+      rounds_done_reg <= 8'd0;
+      ctl_pending_reg <= 1'b0;
+      shadow_full_reg <= 1'b0;
+      conv_valid      <= 1'b0;
+      slot_release    <= 2'd0;
+      ctl_skin_reg    <= 1'b0;
+    end else begin
+      slot_release <= 2'd0;
+      if (round_done) begin
+        rounds_done_reg <= rounds_done_reg + 8'd1;
+      end
+      if (conv_out_valid && conv_out_lane == LAST_LANE) begin
+        ctl_pending_reg <= 1'b0;
+        shadow_full_reg <= 1'b1;
+      end else if (shadow_take) begin
+        shadow_full_reg <= 1'b0;
+      end
+      case (ctl_state_reg)
+        CTL_IDLE: begin
+          if (ctl_start) begin
+            ctl_skin_reg  <= blk_skin;
+            ctl_span_reg  <= 4'd0;
+            ctl_state_reg <= CTL_WAIT;
+          end
+        end
+        CTL_WAIT: begin
+          if (ctl_can_read) begin
+            conv_valid      <= 1'b1;
+            ctl_lane_reg    <= 4'd0;
+            ctl_pending_reg <= 1'b1;
+            ctl_state_reg   <= CTL_READ;
+          end
+        end
+        CTL_READ: begin
+          if (ctl_last_lane) begin
+            conv_valid <= 1'b0;
+            ctl_state_reg <= CTL_DONE;
+          end else begin
+            ctl_lane_reg <= ctl_lane_reg + 4'd1;
+          end
+        end
+        default: begin
+          // The start anchor of the span is free, and after the last span
+          // its end anchor too
+          if (ctl_span_reg == ctl_spans - 4'd1) begin
+            slot_release  <= 2'd2;
+            ctl_base_reg  <= ctl_base_reg + {4'd0, ctl_spans} + 8'd1;
+            ctl_state_reg <= CTL_IDLE;
+          end else begin
+            slot_release  <= 2'd1;
+            ctl_span_reg  <= ctl_span_reg + 4'd1;
+            ctl_state_reg <= CTL_WAIT;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Context captured for the handoff on span 0
+  reg [33:0] ctl_context_reg;
+
+  always @(posedge clk) begin
+    if (ctl_start) begin
+      ctl_context_reg <= blk_context;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      queue_count_reg <= 2'd0;
+      queue_read_reg  <= 1'b0;
+      queue_write_reg <= 1'b0;
+    end else begin
+      if (queue_push) begin
+        queue_data_reg[queue_write_reg] <= {ctl_skin_reg, ctl_context_reg};
+        queue_write_reg <= !queue_write_reg;
+      end
+      if (queue_pop) begin
+        queue_read_reg <= !queue_read_reg;
+      end
+      queue_count_reg <= queue_count_reg + {1'b0, queue_push} - {1'b0, queue_pop};
+    end
+  end
+
+  // Stepper control
+  reg run_reg;
+  reg [33:0] block_context_reg;
+  reg block_skin_reg;
+  reg [6:0] index_reg;
+  reg [3:0] span_reg;
+  reg previous_valid_reg;
+  reg [5:0] previous_place_reg;
+  reg same_place_reg;
+
+  wire [34:0] queue_head = queue_data_reg[queue_read_reg];
+  wire [5:0] head_place = {queue_head[11:10], queue_head[15:12]};
+  wire span_start = (index_reg == anchor_position(block_skin_reg, span_reg));
+  wire emit = (index_reg < block_context_reg[22:16]);
+  wire first = (index_reg == 7'd0);
+  wire issue = run_reg && (!span_start || shadow_full_reg) && (!emit || buffer_space) &&
+      (!first || header_space);
+  wire block_end = issue && (index_reg == 7'd63);
+  wire next_ready = (queue_count_reg != 2'd0);
+
+  assign shadow_take = issue && span_start;
+  assign queue_pop = next_ready && (!run_reg || block_end);
+  assign issue_emit = issue && emit;
+  assign issue_header = issue && first;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      run_reg            <= 1'b0;
+      index_reg          <= 7'd0;
+      span_reg           <= 4'd0;
+      previous_valid_reg <= 1'b0;
+      event_done         <= 1'b0;
+    end else begin
+      event_done <= block_end && block_context_reg[25];
+      if (issue) begin
+        index_reg <= index_reg + 7'd1;
+        if (span_start) begin
+          span_reg <= span_reg + 4'd1;
+        end
+      end
+      if (block_end) begin
+        previous_valid_reg <= !block_context_reg[25];
+        run_reg <= 1'b0;
+      end
+      if (queue_pop) begin
+        run_reg   <= 1'b1;
+        index_reg <= 7'd0;
+        span_reg  <= 4'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (block_end) begin
+      previous_place_reg <= {block_context_reg[11:10], block_context_reg[15:12]};
+    end
+    if (queue_pop) begin
+      block_context_reg <= queue_head[33:0];
+      block_skin_reg <= queue_head[34];
+      same_place_reg    <= (block_end || previous_valid_reg) &&
+          (head_place == (block_end ? {block_context_reg[11:10], block_context_reg[15:12]} :
+          previous_place_reg));
+    end
+  end
+
+  // Last delay of every pair, one row per (pass, group)
+  wire [   20*PAIRS-1:0] last_delay;
+  wire [   20*PAIRS-1:0] delay_state;
+  reg                    last_write_reg;
+  reg  [LAST_ADDR_W-1:0] last_write_addr_reg;
+
+  dwd_ram_1r1w #(
+      .WIDTH (20 * PAIRS),
+      .DEPTH (LAST_DEPTH),
+      .ADDR_W(LAST_ADDR_W)
+  ) u_last (
+      .clk    (clk),
+      .rd_en  (queue_pop),
+      .rd_addr({head_place[5:4], head_place[GROUP_W-1:0]}),
+      .rd_data(last_delay),
+      .wr_en  (last_write_reg),
+      .wr_addr(last_write_addr_reg),
+      .wr_data(delay_state)
+  );
+
+  // Pipeline: issue, round, clamp
+  reg        round_valid_reg;
+  reg        round_emit_reg;
+  reg        round_first_reg;
+  reg        round_end_reg;
+  reg        round_last_reg;
+  reg        round_tile0_reg;
+  reg        round_same_reg;
+  reg [33:0] round_context_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      round_valid_reg <= 1'b0;
+      out_valid       <= 1'b0;
+      out_header      <= 1'b0;
+      last_write_reg  <= 1'b0;
+    end else begin
+      round_valid_reg <= issue;
+      out_valid       <= round_valid_reg && round_emit_reg;
+      out_header      <= round_valid_reg && round_first_reg;
+      last_write_reg  <= round_valid_reg && round_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    round_emit_reg      <= emit;
+    round_first_reg     <= first;
+    round_end_reg       <= (index_reg == 7'd63);
+    round_last_reg      <= (index_reg == block_context_reg[22:16] - 7'd1);
+    round_tile0_reg     <= (block_context_reg[9:2] == 8'd0);
+    round_same_reg      <= same_place_reg;
+    round_context_reg   <= block_context_reg;
+    out_last            <= round_last_reg;
+    out_context         <= round_context_reg;
+    out_hold            <= (round_context_reg[15:2] == 14'd0) ? hold_value : 16'd0;
+    last_write_addr_reg <= {round_context_reg[11:10], round_context_reg[12+GROUP_W-1:12]};
+  end
+
+  // Pair steppers
+  wire [7:0] out_mask = out_context[33:26];
+
+  genvar p;
+  generate
+    for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
+      localparam integer LANE = p / UNITS;
+      localparam integer UNIT = p % UNITS;
+      localparam [3:0] LANE_ID = LANE[3:0];
+
+      reg [DIFF_W-1:0] shadow_reg;
+      reg [  D0_W-1:0] d0_reg;
+      reg [  DN_W-1:0] d1_reg;
+      reg [  DN_W-1:0] d2_reg;
+      reg [  DN_W-1:0] d3_reg;
+      reg [  DN_W-1:0] d4_reg;
+      reg [  DN_W-1:0] d5_reg;
+      reg [      19:0] rounded_reg;
+      reg [      19:0] delay_reg;
+
+      always @(posedge clk) begin
+        if (conv_out_valid && conv_out_lane == LANE_ID) begin
+          shadow_reg <= conv_out_diffs[DIFF_W*UNIT+:DIFF_W];
+        end
+      end
+
+      // Differences of the output being issued
+      wire [D0_W-1:0] v0 = span_start ? shadow_reg[273:220] : d0_reg;
+      wire [DN_W-1:0] v1 = span_start ? shadow_reg[219:176] : d1_reg;
+      wire [DN_W-1:0] v2 = span_start ? shadow_reg[175:132] : d2_reg;
+      wire [DN_W-1:0] v3 = span_start ? shadow_reg[131:88] : d3_reg;
+      wire [DN_W-1:0] v4 = span_start ? shadow_reg[87:44] : d4_reg;
+      wire [DN_W-1:0] v5 = span_start ? shadow_reg[43:0] : d5_reg;
+
+      always @(posedge clk) begin
+        if (issue) begin
+          d0_reg <= v0 + {{(D0_W - DN_W) {v1[DN_W-1]}}, v1};
+          d1_reg <= v1 + v2;
+          d2_reg <= v2 + v3;
+          d3_reg <= v3 + v4;
+          d4_reg <= v4 + v5;
+          d5_reg <= v5;
+        end
+      end
+
+      // Round half up to 1/16 and clamp to 20 bits
+      wire [D0_W-1:0] biased = v0 + {{(D0_W - 32) {1'b0}}, 32'h8000_0000};
+      wire [21:0] whole = biased[D0_W-1:32];
+
+      always @(posedge clk) begin
+        if (issue) begin
+          if (whole[21]) begin
+            rounded_reg <= 20'd0;
+          end else if (whole[20]) begin
+            rounded_reg <= 20'hFFFFF;
+          end else begin
+            rounded_reg <= whole[19:0];
+          end
+        end
+      end
+
+      // Step clamp against the previous output
+      wire [19:0] previous = !round_first_reg ? delay_reg :
+          round_same_reg ? delay_reg : last_delay[20*p+:20];
+      wire [20:0] ceiling = {1'b0, previous} + 21'd16;
+      reg [19:0] clamped;
+
+      always @* begin
+        if (round_first_reg && round_tile0_reg) begin
+          clamped = rounded_reg;
+        end else if (rounded_reg < previous) begin
+          clamped = previous;
+        end else if ({1'b0, rounded_reg} > ceiling) begin
+          clamped = ceiling[19:0];
+        end else begin
+          clamped = rounded_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (round_valid_reg) begin
+          delay_reg <= clamped;
+        end
+      end
+
+      assign delay_state[20*p+:20] = delay_reg;
+      assign out_delay[20*p+:20]   = out_mask[UNIT] ? delay_reg : 20'd0;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,400 @@
+// Focusing coefficient generator. The planner walks the blocks of one event
+// at a time and issues anchor rounds to the square-root pool. The steppers
+// fill in every output between anchors and write the delays into a buffer of
+// two blocks, so a block header leaves as soon as its first output is
+// known, well before the engine starts that block.
+module dwd_focus #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Event from the sequencer
+    input  wire                            evt_valid,
+    output wire                            evt_ready,
+    input  wire [                     1:0] evt_tag,
+    output wire [                     1:0] hdr_tag,
+    input  wire [                   511:0] hdr_words,
+    output wire                            beam_req,
+    output wire [                     1:0] beam_tag,
+    output wire [(UNITS == 8 ? 5 : 4)-1:0] beam_index,
+    input  wire [                   159:0] beam_words,
+
+    // Table bus, element words 0 and 1
+    input  wire        tbl_valid,
+    input  wire [ 2:0] tbl_table,
+    input  wire        tbl_bank,
+    input  wire [10:0] tbl_addr,
+    input  wire        tbl_write,
+    input  wire [31:0] tbl_wdata,
+    output reg         tbl_ready,
+    output wire [31:0] tbl_rdata,
+
+    // Block headers and delays
+    output wire                      fb_valid,
+    input  wire                      fb_ready,
+    output wire [              33:0] fb_context,
+    output wire [20*LANES*UNITS-1:0] fb_first_delay,
+    output wire [              15:0] fb_hold_sample,
+    output wire                      fc_valid,
+    input  wire                      fc_ready,
+    output wire [20*LANES*UNITS-1:0] fc_delay,
+    output wire                      fc_last,
+
+    input wire       drop_valid,
+    input wire [1:0] drop_tag
+);
+
+  `include "dwd_defs.vh"
+  `include "dwd_build.vh"
+
+  localparam integer BUFFER_DEPTH = 128;
+  localparam integer HEADER_DEPTH = 4;
+  localparam integer DELAY_W = 20 * PAIRS;
+  localparam integer HEADER_W = 34 + DELAY_W + 16;
+  localparam integer ELEMENT_DEPTH = 4 * GROUPS_MAX;
+  localparam integer ELEMENT_ADDR_W = GROUP_W + 2;
+
+  wire flush;
+  wire event_active;
+  wire [1:0] event_tag;
+
+  assign flush = drop_valid && event_active && (drop_tag == event_tag);
+
+  // Element table, one RAM per lane so that a group reads in one access
+  wire elem_read;
+  wire elem_word;
+  wire [3:0] elem_group;
+  wire elem_bank;
+  wire [20*LANES-1:0] elem_data;
+
+  wire table_mine = tbl_valid && (tbl_table == `DWD_TABLE_ELEMENT) && !tbl_addr[1];
+  wire [8:0] table_element = tbl_addr[10:2];
+  wire [LANE_W-1:0] table_lane = table_element[LANE_W-1:0];
+  wire [GROUP_W-1:0] table_group = table_element[LANE_W+GROUP_W-1:LANE_W];
+  reg table_busy_reg;
+  reg [LANE_W-1:0] table_lane_reg;
+  wire table_start = table_mine && !table_busy_reg && !elem_read;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_busy_reg <= 1'b0;
+      tbl_ready      <= 1'b0;
+    end else begin
+      tbl_ready <= table_start;
+      if (table_start) begin
+        table_busy_reg <= 1'b1;
+      end else if (tbl_ready) begin
+        table_busy_reg <= 1'b0;
+      end
+    end
+    if (table_start) begin
+      table_lane_reg <= table_lane;
+    end
+  end
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_element
+      wire [LANE_W-1:0] lane_id = j;
+      wire table_hit = table_start && (table_lane == lane_id);
+
+      dwd_ram_sp #(
+          .WIDTH (20),
+          .DEPTH (ELEMENT_DEPTH),
+          .ADDR_W(ELEMENT_ADDR_W)
+      ) u_element (
+          .clk(clk),
+          .en(elem_read || table_hit),
+          .we(!elem_read && table_hit && tbl_write),
+          .addr (elem_read ? {elem_bank, elem_group[GROUP_W-1:0], elem_word} :
+                 {tbl_bank, table_group, tbl_addr[0]}),
+          .wdata(tbl_wdata[19:0]),
+          .rdata(elem_data[20*j+:20])
+      );
+    end
+  endgenerate
+
+  assign tbl_rdata = {12'd0, elem_data[20*table_lane_reg+:20]};
+
+  // Planner
+  wire planner_ready;
+  wire unit_empty;
+  wire [4:0] beam_index_wide;
+  wire [25:0] scale;
+  wire signed [47:0] event_constant;
+  wire results_enable;
+  wire hold_clear;
+  wire issue_valid;
+  wire [1:0] issue_kind;
+  wire [3:0] issue_lane;
+  wire [3:0] issue_slot;
+  wire issue_hold;
+  wire [16:0] issue_m;
+  wire [UNITS-1:0] issue_present;
+  wire [21*UNITS-1:0] issue_dx;
+  wire [21*UNITS-1:0] issue_dz;
+  wire [16*UNITS-1:0] issue_ds;
+  wire [16*UNITS-1:0] issue_dc;
+  wire [16*UNITS-1:0] issue_ks;
+  wire [16*UNITS-1:0] issue_kc;
+  wire [48*UNITS-1:0] hold_max;
+  wire [UNITS-1:0] hold_seen;
+  wire [1:0] slot_release;
+  wire plan_valid;
+  wire plan_ready;
+  wire [33:0] plan_context;
+  wire plan_skin;
+  wire [15:0] hold_value;
+  wire event_done;
+
+  assign evt_ready  = planner_ready && unit_empty;
+  assign beam_index = beam_index_wide[BEAM_W-1:0];
+
+  dwd_block_planner #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_planner (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .evt_valid     (evt_valid && unit_empty),
+      .evt_ready     (planner_ready),
+      .evt_tag       (evt_tag),
+      .hdr_tag       (hdr_tag),
+      .hdr_words     (hdr_words),
+      .beam_req      (beam_req),
+      .beam_tag      (beam_tag),
+      .beam_index    (beam_index_wide),
+      .beam_words    (beam_words),
+      .elem_read     (elem_read),
+      .elem_word     (elem_word),
+      .elem_group    (elem_group),
+      .elem_bank     (elem_bank),
+      .elem_data     (elem_data),
+      .event_active  (event_active),
+      .event_tag     (event_tag),
+      .scale         (scale),
+      .event_constant(event_constant),
+      .results_enable(results_enable),
+      .hold_clear    (hold_clear),
+      .issue_valid   (issue_valid),
+      .issue_kind    (issue_kind),
+      .issue_lane    (issue_lane),
+      .issue_slot    (issue_slot),
+      .issue_hold    (issue_hold),
+      .issue_m       (issue_m),
+      .issue_present (issue_present),
+      .issue_dx      (issue_dx),
+      .issue_dz      (issue_dz),
+      .issue_ds      (issue_ds),
+      .issue_dc      (issue_dc),
+      .issue_ks      (issue_ks),
+      .issue_kc      (issue_kc),
+      .hold_max      (hold_max),
+      .hold_seen     (hold_seen),
+      .slot_release  (slot_release),
+      .blk_valid     (plan_valid),
+      .blk_ready     (plan_ready),
+      .blk_context   (plan_context),
+      .blk_skin      (plan_skin),
+      .hold_value    (hold_value),
+      .event_done    (event_done)
+  );
+
+  // Square-root pool, anchor store and converters
+  wire round_done;
+  wire conv_valid;
+  wire [3:0] conv_start_slot;
+  wire [3:0] conv_lane;
+  wire [2:0] conv_shift;
+  wire conv_out_valid;
+  wire [3:0] conv_out_lane;
+  wire [274*UNITS-1:0] conv_out_diffs;
+
+  dwd_sqrt_pool #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scale          (scale),
+      .event_constant (event_constant),
+      .results_enable (results_enable),
+      .hold_clear     (hold_clear),
+      .issue_valid    (issue_valid),
+      .issue_kind     (issue_kind),
+      .issue_lane     (issue_lane),
+      .issue_slot     (issue_slot),
+      .issue_hold     (issue_hold),
+      .issue_m        (issue_m),
+      .issue_present  (issue_present),
+      .issue_dx       (issue_dx),
+      .issue_dz       (issue_dz),
+      .issue_ds       (issue_ds),
+      .issue_dc       (issue_dc),
+      .issue_ks       (issue_ks),
+      .issue_kc       (issue_kc),
+      .round_done     (round_done),
+      .hold_max       (hold_max),
+      .hold_seen      (hold_seen),
+      .conv_valid     (conv_valid),
+      .conv_start_slot(conv_start_slot),
+      .conv_lane      (conv_lane),
+      .conv_shift     (conv_shift),
+      .conv_out_valid (conv_out_valid),
+      .conv_out_lane  (conv_out_lane),
+      .conv_out_diffs (conv_out_diffs)
+  );
+
+  // Blocks planned ahead of the steppers
+  wire block_valid;
+  wire block_ready;
+  wire [34:0] block_data;
+
+  dwd_fifo #(
+      .WIDTH  (35),
+      .DEPTH  (4),
+      .LEVEL_W(3)
+  ) u_block_queue (
+      .clk    (clk),
+      .rst_n  (rst_n && !flush),
+      .s_valid(plan_valid),
+      .s_ready(plan_ready),
+      .s_data ({plan_skin, plan_context}),
+      .m_valid(block_valid),
+      .m_ready(block_ready),
+      .m_data (block_data),
+      .level  ()
+  );
+
+  // Steppers
+  wire buffer_space;
+  wire header_space;
+  wire issue_emit;
+  wire issue_header;
+  wire out_valid;
+  wire [DELAY_W-1:0] out_delay;
+  wire out_last;
+  wire out_header;
+  wire [33:0] out_context;
+  wire [15:0] out_hold;
+
+  dwd_delay_stepper #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_stepper (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .blk_valid      (block_valid),
+      .blk_ready      (block_ready),
+      .blk_context    (block_data[33:0]),
+      .blk_skin       (block_data[34]),
+      .hold_value     (hold_value),
+      .round_done     (round_done),
+      .slot_release   (slot_release),
+      .conv_valid     (conv_valid),
+      .conv_start_slot(conv_start_slot),
+      .conv_lane      (conv_lane),
+      .conv_shift     (conv_shift),
+      .conv_out_valid (conv_out_valid),
+      .conv_out_lane  (conv_out_lane),
+      .conv_out_diffs (conv_out_diffs),
+      .buffer_space   (buffer_space),
+      .header_space   (header_space),
+      .issue_emit     (issue_emit),
+      .issue_header   (issue_header),
+      .out_valid      (out_valid),
+      .out_delay      (out_delay),
+      .out_last       (out_last),
+      .out_header     (out_header),
+      .out_context    (out_context),
+      .out_hold       (out_hold),
+      .event_done     (event_done)
+  );
+
+  // Delay buffer of two blocks. Room is reserved when an output is issued, so
+  // the stepper pipeline never has to stop.
+  reg  [      7:0] reserved_reg;
+  reg  [      7:0] filled_reg;
+  reg  [      6:0] write_ptr_reg;
+  reg  [      6:0] read_ptr_reg;
+  reg              fc_valid_reg;
+  reg  [      2:0] header_reserved_reg;
+  wire [DELAY_W:0] buffer_data;
+  wire             fc_pop = fc_valid_reg && fc_ready;
+  wire             buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_ready);
+  wire             fb_pop = fb_valid && fb_ready;
+
+  assign buffer_space = (reserved_reg != BUFFER_DEPTH[7:0]);
+  assign header_space = (header_reserved_reg != HEADER_DEPTH[2:0]);
+  assign unit_empty   = (reserved_reg == 8'd0) && (header_reserved_reg == 3'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reserved_reg        <= 8'd0;
+      filled_reg          <= 8'd0;
+      write_ptr_reg       <= 7'd0;
+      read_ptr_reg        <= 7'd0;
+      fc_valid_reg        <= 1'b0;
+      header_reserved_reg <= 3'd0;
+    end else begin
+      reserved_reg <= reserved_reg + {7'd0, issue_emit} - {7'd0, fc_pop};
+      filled_reg <= filled_reg + {7'd0, out_valid} - {7'd0, buffer_read};
+      header_reserved_reg <= header_reserved_reg + {2'd0, issue_header} - {2'd0, fb_pop};
+      if (out_valid) begin
+        write_ptr_reg <= write_ptr_reg + 7'd1;
+      end
+      if (buffer_read) begin
+        read_ptr_reg <= read_ptr_reg + 7'd1;
+        fc_valid_reg <= 1'b1;
+      end else if (fc_ready) begin
+        fc_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  dwd_ram_1r1w #(
+      .WIDTH (DELAY_W + 1),
+      .DEPTH (BUFFER_DEPTH),
+      .ADDR_W(7)
+  ) u_buffer (
+      .clk    (clk),
+      .rd_en  (buffer_read),
+      .rd_addr(read_ptr_reg),
+      .rd_data(buffer_data),
+      .wr_en  (out_valid),
+      .wr_addr(write_ptr_reg),
+      .wr_data({out_last, out_delay})
+  );
+
+  assign fc_valid = fc_valid_reg;
+  assign fc_delay = buffer_data[DELAY_W-1:0];
+  assign fc_last  = buffer_data[DELAY_W];
+
+  // Block headers
+  wire [HEADER_W-1:0] header_data;
+
+  dwd_fifo #(
+      .WIDTH  (HEADER_W),
+      .DEPTH  (HEADER_DEPTH),
+      .LEVEL_W(3)
+  ) u_header_queue (
+      .clk    (clk),
+      .rst_n  (rst_n && !flush),
+      .s_valid(out_header),
+      .s_ready(),
+      .s_data ({out_hold, out_delay, out_context}),
+      .m_valid(fb_valid),
+      .m_ready(fb_ready),
+      .m_data (header_data),
+      .level  ()
+  );
+
+  assign fb_context     = header_data[33:0];
+  assign fb_first_delay = header_data[34+:DELAY_W];
+  assign fb_hold_sample = header_data[HEADER_W-1-:16];
+
+endmodule

@@ -1,0 +1,266 @@
+// Square-root pool of the focusing generator. Unit u evaluates the anchors of
+// beam unit u: per round first the beam's transmit term, then one lane per
+// cycle. Pair results are combined with the beam term and kept in an anchor
+// store of 16 rounds (even and odd rounds in separate RAMs), from which a
+// converter per unit builds the forward differences of the next span.
+module dwd_sqrt_pool #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire        [25:0] scale,
+    input wire signed [47:0] event_constant,
+    input wire               results_enable,
+    input wire               hold_clear,
+
+    // Issue, every unit in the same cycle
+    input wire                issue_valid,
+    input wire [         1:0] issue_kind,
+    input wire [         3:0] issue_lane,
+    input wire [         3:0] issue_slot,
+    input wire                issue_hold,
+    input wire [        16:0] issue_m,
+    input wire [   UNITS-1:0] issue_present,
+    input wire [21*UNITS-1:0] issue_dx,
+    input wire [21*UNITS-1:0] issue_dz,
+    input wire [16*UNITS-1:0] issue_ds,
+    input wire [16*UNITS-1:0] issue_dc,
+    input wire [16*UNITS-1:0] issue_ks,
+    input wire [16*UNITS-1:0] issue_kc,
+
+    // Results
+    output reg                 round_done,
+    output wire [48*UNITS-1:0] hold_max,
+    output wire [   UNITS-1:0] hold_seen,
+
+    // Span conversion
+    input  wire                 conv_valid,
+    input  wire [          3:0] conv_start_slot,
+    input  wire [          3:0] conv_lane,
+    input  wire [          2:0] conv_shift,
+    output wire                 conv_out_valid,
+    output wire [          3:0] conv_out_lane,
+    output wire [274*UNITS-1:0] conv_out_diffs
+);
+
+  `include "dwd_build.vh"
+
+  localparam [1:0] KIND_PAIR = 2'd0;
+  localparam [1:0] KIND_PLANE = 2'd1;
+  localparam [1:0] KIND_DIVERGE = 2'd2;
+  localparam [1:0] KIND_SOURCE = 2'd3;
+  localparam integer INFO_W = 4 + 4 + 1 + 1;
+  localparam integer STORE_DEPTH = 8 * LANES;
+  localparam integer STORE_ADDR_W = 3 + LANE_W;
+  localparam integer ANCHOR_W = 104;
+  localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
+
+  reg conv_valid_reg;
+  reg conv_parity_reg;
+  reg [2:0] conv_shift_reg;
+  reg [3:0] conv_lane_reg;
+
+  wire [STORE_ADDR_W-1:0] conv_even_addr;
+  wire [STORE_ADDR_W-1:0] conv_odd_addr;
+  wire [3:0] conv_end_slot = conv_start_slot + 4'd1;
+
+  assign conv_even_addr = conv_start_slot[0] ? {conv_end_slot[3:1], conv_lane[LANE_W-1:0]} :
+      {conv_start_slot[3:1], conv_lane[LANE_W-1:0]};
+  assign conv_odd_addr = conv_start_slot[0] ? {conv_start_slot[3:1], conv_lane[LANE_W-1:0]} :
+      {conv_end_slot[3:1], conv_lane[LANE_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      conv_valid_reg <= 1'b0;
+    end else begin
+      conv_valid_reg <= conv_valid;
+    end
+    conv_parity_reg <= conv_start_slot[0];
+    conv_shift_reg  <= conv_shift;
+    conv_lane_reg   <= conv_lane;
+  end
+
+  wire unit0_take;
+  wire [3:0] unit0_lane;
+  wire unit0_hold;
+  wire [1:0] unit0_kind;
+  wire [UNITS-1:0] conv_unit_valid;
+  wire [4*UNITS-1:0] conv_unit_lane;
+
+  genvar u;
+  generate
+    for (u = 0; u < UNITS; u = u + 1) begin : g_unit
+      wire                     out_valid;
+      wire        [       1:0] out_kind;
+      wire        [INFO_W-1:0] out_info;
+      wire        [      33:0] out_root;
+      wire signed [      51:0] out_proj;
+      wire signed [      25:0] out_slope;
+      wire        [      26:0] out_curve;
+      wire signed [      26:0] out_tx_slope;
+
+      dwd_focus_eval #(
+          .INFO_W(INFO_W)
+      ) u_eval (
+          .clk         (clk),
+          .scale       (scale),
+          .in_valid    (issue_valid),
+          .in_kind     (issue_kind),
+          .in_info     ({issue_lane, issue_slot, issue_hold, issue_present[u]}),
+          .in_dx       (issue_dx[21*u+:21]),
+          .in_dz       (issue_dz[21*u+:21]),
+          .in_m        (issue_m),
+          .in_ds       (issue_ds[16*u+:16]),
+          .in_dc       (issue_dc[16*u+:16]),
+          .in_ks       (issue_ks[16*u+:16]),
+          .in_kc       (issue_kc[16*u+:16]),
+          .out_valid   (out_valid),
+          .out_kind    (out_kind),
+          .out_info    (out_info),
+          .out_root    (out_root),
+          .out_proj    (out_proj),
+          .out_slope   (out_slope),
+          .out_curve   (out_curve),
+          .out_tx_slope(out_tx_slope)
+      );
+
+      wire               take = out_valid && results_enable;
+      wire        [ 3:0] out_lane = out_info[9:6];
+      wire        [ 3:0] out_slot = out_info[5:2];
+      wire               out_hold = out_info[1];
+      wire               out_present = out_info[0];
+
+      // Beam terms and the diverging constant
+      reg         [33:0] source_reg;
+      reg signed  [47:0] beam_value_reg;
+      reg signed  [26:0] beam_slope_reg;
+      reg signed  [28:0] beam_curve_reg;
+
+      wire signed [34:0] source_offset = $signed({1'b0, out_root}) - $signed({1'b0, source_reg});
+
+      always @(posedge clk) begin
+        if (take && out_kind == KIND_SOURCE) begin
+          source_reg <= out_root;
+        end
+        if (take && out_kind == KIND_PLANE) begin
+          beam_value_reg <= out_proj[51:4];
+          beam_slope_reg <= out_tx_slope;
+          beam_curve_reg <= 29'sd0;
+        end
+        if (take && out_kind == KIND_DIVERGE) begin
+          beam_value_reg <= {{2{source_offset[34]}}, source_offset, 11'd0};
+          beam_slope_reg <= {out_slope[25], out_slope};
+          beam_curve_reg <= $signed({2'b00, out_curve});
+        end
+      end
+
+      // Pair anchors
+      wire signed [47:0] pair_value = $signed(
+          {3'b000, out_root, 11'd0}
+      ) + beam_value_reg + event_constant;
+      wire signed [26:0] pair_slope = {out_slope[25], out_slope} + beam_slope_reg;
+      wire signed [28:0] pair_curve = $signed({2'b00, out_curve}) + beam_curve_reg;
+      wire pair = take && out_kind == KIND_PAIR;
+
+      reg write_reg;
+      reg [STORE_ADDR_W-1:0] write_addr_reg;
+      reg write_parity_reg;
+      reg [ANCHOR_W-1:0] write_data_reg;
+      reg signed [47:0] hold_max_reg;
+      reg hold_seen_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_reg <= 1'b0;
+        end else begin
+          write_reg <= pair && !out_hold;
+        end
+        write_addr_reg   <= {out_slot[3:1], out_lane[LANE_W-1:0]};
+        write_parity_reg <= out_slot[0];
+        write_data_reg   <= {pair_value, pair_slope, pair_curve};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || hold_clear) begin
+          hold_seen_reg <= 1'b0;
+          hold_max_reg  <= 48'sd0;
+        end else if (pair && out_hold && out_present) begin
+          hold_seen_reg <= 1'b1;
+          if (!hold_seen_reg || pair_value > hold_max_reg) begin
+            hold_max_reg <= pair_value;
+          end
+        end
+      end
+
+      assign hold_max[48*u+:48] = hold_max_reg;
+      assign hold_seen[u] = hold_seen_reg;
+
+      if (u == 0) begin : g_first
+        assign unit0_take = take;
+        assign unit0_lane = out_lane;
+        assign unit0_hold = out_hold;
+        assign unit0_kind = out_kind;
+      end
+
+      // Anchor store, even and odd rounds
+      wire [ANCHOR_W-1:0] even_data;
+      wire [ANCHOR_W-1:0] odd_data;
+
+      dwd_ram_1r1w #(
+          .WIDTH (ANCHOR_W),
+          .DEPTH (STORE_DEPTH),
+          .ADDR_W(STORE_ADDR_W)
+      ) u_store_even (
+          .clk    (clk),
+          .rd_en  (conv_valid),
+          .rd_addr(conv_even_addr),
+          .rd_data(even_data),
+          .wr_en  (write_reg && !write_parity_reg),
+          .wr_addr(write_addr_reg),
+          .wr_data(write_data_reg)
+      );
+
+      dwd_ram_1r1w #(
+          .WIDTH (ANCHOR_W),
+          .DEPTH (STORE_DEPTH),
+          .ADDR_W(STORE_ADDR_W)
+      ) u_store_odd (
+          .clk    (clk),
+          .rd_en  (conv_valid),
+          .rd_addr(conv_odd_addr),
+          .rd_data(odd_data),
+          .wr_en  (write_reg && write_parity_reg),
+          .wr_addr(write_addr_reg),
+          .wr_data(write_data_reg)
+      );
+
+      dwd_focus_convert #(
+          .INFO_W(4)
+      ) u_convert (
+          .clk      (clk),
+          .in_valid (conv_valid_reg),
+          .in_info  (conv_lane_reg),
+          .in_shift (conv_shift_reg),
+          .in_start (conv_parity_reg ? odd_data : even_data),
+          .in_end   (conv_parity_reg ? even_data : odd_data),
+          .out_valid(conv_unit_valid[u]),
+          .out_info (conv_unit_lane[4*u+:4]),
+          .out_diffs(conv_out_diffs[274*u+:274])
+      );
+    end
+  endgenerate
+
+  // Unit 0 speaks for the round, every unit runs in step
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      round_done <= 1'b0;
+    end else begin
+      round_done <= unit0_take && unit0_kind == KIND_PAIR && !unit0_hold && unit0_lane == LAST_LANE;
+    end
+  end
+
+  assign conv_out_valid = conv_unit_valid[0];
+  assign conv_out_lane  = conv_unit_lane[3:0];
+
+endmodule
