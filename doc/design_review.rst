@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could show.
+A second reading of the plan and the requirements added S1 to S5. Each row
+gives the failing case, its severity, the fix now in the design (or the reason
+for none) and the test or run that covers it. A test marked *planned* does not
+run yet and is listed in ``known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - 128 channels x 8 beams at 60 MSPS (the cost limit), a 45-degree plane
+       wave on straight lines and 16,384 outputs. Delays advance 0.854 samples
+       per output while the engine spends one sample period per output, so the
+       lag reaches about 2,050 samples and the event overruns without any
+       output stall.
+     - high
+     - None is possible within 2,048 samples per channel at the cost limit.
+       ``envelope.rst`` states the channel memory lag bound as part of the
+       rating and names the conflict between the block's own figures.
+     - ``window_overrun_*`` (overrun reported, the event's blocks dropped);
+       planned: a top-level steered plane wave just inside the bound, and one
+       beyond it whose next event must be bit-exact.
+   * - R2
+     - 256 channels x 8 beams at 30 MSPS. All 16 groups complete their words
+       in the same sample time, so a bank takes 16 writes in a row and the
+       window has no read-ahead left. Lanes reach 87 to 89 % busy and the event
+       overruns.
+     - high
+     - Group ``g`` completes its words in sample times congruent to ``g``
+       modulo 4 (a per-group packing phase), and each lane has a refill buffer
+       of a few words behind its window.
+     - ``chmem_*`` (write order and landing), ``window_utilization_*``;
+       planned: top-level utilization at 256 x 8 at 30 MSPS with a 16-sample
+       pass spread.
+   * - R3
+     - Back-to-back events. The third event is fetched into the entry that the
+       first still needs for its IQ settings, line addresses and status slot.
+     - high
+     - An event table of four entries indexed by the event tag, each freed
+       only after its status write.
+     - ``seq_*`` (ring with fetch-ahead and wrap); planned: top-level
+       back-to-back events of 128 and 256 outputs at 480 cycles of AXI latency.
+   * - R4
+     - Focused transmit at 30 mm with a beam 1.05 mm off axis. The
+       virtual-source model jumps 82 samples at the focal depth, and a new
+       tile's anchor can step back or jump past a clamped stepper.
+     - high
+     - A continuous focused model (see S1), a per-(group, pass) RAM that
+       carries each pair's last delay across tiles, and a clamp of every step
+       to 0 to 16 sixteenths, the first step of a block included.
+     - ``focus-study`` (focused lines off axis), ``focus-large``,
+       ``focus-small``; the delay invariant in ``dwd_focus_checker``.
+   * - R5
+     - Small build, 16 channels x 16 beams at 60 MSPS in RF. Each beam unit
+       must drain 1/2 sample per cycle, twice the figure the plan gave, so an
+       IQ unit sized from it holds every pass.
+     - medium
+     - Demand stated per build. RF runs at one sample per cycle and IQ at
+       twice the build's own demand (4 taps per cycle large, 8 small).
+     - planned: small-build utilization in RF and in IQ with D = 2.
+   * - R6
+     - Compounding events k and k+1 on the same lines with 128 outputs. Event
+       k+1 reads its segments while k's writes are still in the engine or in
+       staging, so it adds onto the old sum and angle k is lost with clean
+       status.
+     - high
+     - A compounding read is issued only after every earlier event has
+       delivered its last output to staging, and is held while a staged or
+       outstanding write of an earlier event touches the same 2 KiB block.
+     - ``dma_large``, ``dma_small``, ``dma_large_slow`` (accumulate events on
+       the lines of the events just before them, bus latency up to 480).
+   * - R7
+     - A fire arrives while no event is fetched. It is dropped, and from then
+       on every descriptor is applied to the next transmit with clean status.
+     - high
+     - Each fire binds to the oldest fetched event. A fire that finds none is
+       owed to the next descriptor, which is consumed with status MISSED.
+     - ``seq_*`` (two fires on an empty ring, then three descriptors).
+   * - R8
+     - The index-0 event of a compounding set is INVALID or aborts, so later
+       accumulate events add onto last frame's data and report clean.
+     - high
+     - Later events of the set are flagged COMPOUND_BROKEN up to the next
+       index 0. A failed event's lines are undefined.
+     - ``seq_*`` (INVALID inside a compounding set); planned: OVERRUN inside
+       a set at the top level, next set bit-exact.
+   * - R9
+     - A fire arrives 42 samples into a capture whose first tile needs sample
+       100. The first-tile hold never releases, the packed samples 40 and 41
+       never land, and the engine hangs.
+     - high
+     - The hold also releases when the capture ends. At the end the partly
+       packed word is written with zero padding, and the tracker knows the
+       exact end, so taps past it read as zero and flag RANGE.
+     - ``chmem_*`` (early fires, odd lengths, no wait after a capture ends),
+       ``window_random_*``; planned: top-level early fire with RANGE and
+       FIRE_EARLY checked.
+   * - R10
+     - A 32-beam event followed by an 8-beam event. Staging divided per event
+       is repartitioned while the first event's segments wait for the bus.
+     - high
+     - Staging is a pool of slots tagged by event and beam, each freed when
+       its burst's data has gone out.
+     - ``dma_*`` (full-width event then an 8-beam event, latency up to 480).
+   * - R11
+     - Three anchors per 64-output block with quadratic stepping: 0.19 % to
+       0.65 % of delays wrong, worst 15 steps.
+     - high
+     - Anchors return the distance with two derivatives and steppers follow a
+       quintic Hermite polynomial in forward differences. The numerical study
+       fixed order, spacing and widths.
+     - ``focus-study`` (table in ``focusing.rst``).
+   * - R12
+     - 64 channels x 16 beams at 60 MSPS in RF needs 8 bytes per cycle. Small
+       bursts at 480 cycles of latency and line addresses just past 4 KiB
+       boundaries fall below it.
+     - high
+     - Segments end on 2 KiB boundaries (see S3), with 64 KiB of staging
+       in the large build.
+     - ``dma_*`` (unaligned lines, burst size and 4 KiB checks); planned:
+       top-level run at that point with constant latency 480.
+   * - R13
+     - 32 channels x 24 beams at 60 MSPS in RF meets the cost rule and needs
+       12 bytes per cycle, which the plan's 8-byte rule excluded.
+     - high
+     - The DMA is built for the whole bus. Only points above 16 bytes per
+       cycle are outside the rating.
+     - planned: top-level run at that point with latency up to 480.
+   * - S1
+     - Any join of the two virtual-source branches has a mean slope above one
+       sample per output on a beam that misses the focus, so the clamp leaves
+       the delay up to 42 steps short and never recovers it.
+     - high
+     - The focused transmit distance is the projection of the point on the
+       transmit axis, continuous with slope at most 1, in the hardware and in
+       the double-precision reference alike.
+     - ``focus-study`` (focused lines off axis, none off by more than a step).
+   * - S2
+     - Fires after an abort (or a descriptor read error, or before the first
+       ring start) become fire debt, so after a restart every transmit is
+       beamformed with the descriptor of a later event.
+     - high
+     - Fires count only while the ring is enabled. Others are ignored and
+       counted, and the debt is cleared at every ring start.
+     - ``seq_*`` (fires while stopped, restart, IGNORED_FIRES and FIRE_DEBT
+       checked).
+   * - S3
+     - Eight 1 KiB bursts at 480 cycles of latency carry 15.1 bytes per cycle,
+       below the 16 that 16 channels x 32 beams at 60 MSPS in RF need.
+     - high
+     - Segments end on 2 KiB boundaries (bursts of up to 128 beats), which
+       carry 26.9 bytes per cycle at that latency.
+     - ``dma_*`` (bursts up to 128 beats, none crossing 4 KiB); planned:
+       top-level throughput at that point.
+   * - S4
+     - 128 channels x 8 beams at 60 MSPS, f-number 0.5, lines from the skin.
+       While the aperture grows, each tile needs data further ahead than the
+       first-tile hold covered, so lanes wait in every tile and are busy only
+       93.5 % of the time.
+     - high
+     - The descriptor's hold field lets software hold the first block for the
+       whole line's start lag, on top of the hardware's own first-tile need.
+     - ``window_random_*`` (hold released by landing or by capture end);
+       planned: top-level utilization at that point.
+   * - S5
+     - Anchors 32 outputs apart near the skin: a line from depth 0 at 10 MSPS
+       with an element 2 sample lengths off the beam origin is 5 steps off at
+       output 16, and the pool has no room for more anchors.
+     - high
+     - The first tile of a line near the skin gets denser anchors, and the
+       planner takes extra time for them before the event's first block.
+     - ``focus-study`` (near-skin rows of the table).
