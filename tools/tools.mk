@@ -12,3 +12,4 @@ EQUIV            := eqcheck
 ROUTER           := laypnr
 
 TOOLS_NEEDED     := poppy gatesyn verilator slang
+SIM_BUILD        := $(SIM) --lint-only
