@@ -123,7 +123,7 @@ All ports belong to the clock ``clk``.
    * - ``s_apb_prdata``
      - out
      - 32
-     - read data, zero on an error
+     - read data, zero on an error and in a write
    * - ``s_apb_pready``
      - out
      - 1

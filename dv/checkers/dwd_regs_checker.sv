@@ -57,6 +57,10 @@ module dwd_regs_checker (
   zero_data_on_error :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_prdata == 32'd0);
 
+  zero_data_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_pready && s_apb_pwrite |-> s_apb_prdata == 32'd0);
+
   access_within_32 :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable && !s_apb_pready |-> ##[1:32] s_apb_pready);
