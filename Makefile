@@ -3,6 +3,7 @@
 include tools/tools.mk
 
 BUILD_DIR   ?= build
+RTL_DIR     ?= rtl
 BUILDS      := large small
 LANES_large := 16
 UNITS_large := 8
@@ -45,6 +46,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 -include dv/tb/*/test.mk
 -include dv/harness/test.mk
+include dv/mutants/mutants.mk
 
 test: test-unit test-top
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)

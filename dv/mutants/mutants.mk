@@ -1,0 +1,46 @@
+# Mutation runs of the unit tests
+
+RTL_DIR      ?= rtl
+MUTANTS_DIR  ?= $(BUILD_DIR)/mutants
+MUTANTS_JOBS ?= 4
+MUTANTS_ARGS ?=
+
+mutants:
+	$(if $(SIM_BUILD),,$(error SIM_BUILD, a simulator command that only builds, is not set))
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --waivers dv/mutants/waivers.tsv \
+	  --proofs dv/mutants/equivalence/proofs.tsv --rtl $(RTL_DIR) --build $(MUTANTS_DIR) \
+	  --build-sim "$(SIM_BUILD)" --jobs $(MUTANTS_JOBS) $(MUTANTS_ARGS)
+
+# Draws, one per unit, each run once when the unit's own tests first pass.
+# A later draw for the same unit takes a new seed and --add.
+MUTANTS_SHARE_tile_acc   := 1
+MUTANTS_CONTROL_tile_acc := 0
+MUTANTS_SEED_tile_acc    := 1
+MUTANTS_TESTS_tile_acc   := tile_acc_large tile_acc_small
+MUTANTS_FILES_tile_acc   := rtl/dwd_tile_acc.v
+
+MUTANTS_SHARE_seq   := 5
+MUTANTS_CONTROL_seq := 3
+MUTANTS_SEED_seq    := 1
+MUTANTS_TESTS_seq   := seq_large seq_small
+MUTANTS_FILES_seq   := rtl/dwd_seq.v rtl/dwd_seq_fetch.v rtl/dwd_seq_flags.v rtl/dwd_regs.v \
+  rtl/dwd_axi_master.v
+
+MUTANTS_SHARE_chmem   := 1
+MUTANTS_CONTROL_chmem := 1
+MUTANTS_SEED_chmem    := 1
+MUTANTS_TESTS_chmem   := chmem_large chmem_small
+MUTANTS_FILES_chmem   := rtl/dwd_chmem.v rtl/dwd_chmem_bank.v rtl/dwd_arrival_tracker.v
+
+MUTANTS_SHARE_dma   := 2
+MUTANTS_CONTROL_dma := 1
+MUTANTS_SEED_dma    := 1
+MUTANTS_TESTS_dma   := dma_large dma_small dma_large_slow
+MUTANTS_FILES_dma   := rtl/dwd_dma.v rtl/dwd_dma_stage.v
+
+mutants-draw-%:
+	python3 dv/mutants/draw.py --unit $* --share $(MUTANTS_SHARE_$*) \
+	  --control $(MUTANTS_CONTROL_$*) --seed $(MUTANTS_SEED_$*) --tests "$(MUTANTS_TESTS_$*)" \
+	  --table dv/mutants/mutants.tsv $(MUTANTS_FILES_$*)
+
+.PHONY: mutants

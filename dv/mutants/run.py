@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Run the mutant table against the unit tests, each mutant in a copy of the RTL."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from draw import read_rows  # noqa: E402
+
+NOT_KILLED = ("survived", "timeout", "error")
+
+
+def read_waivers(path):
+    waivers = {}
+    if not os.path.exists(path):
+        return waivers
+    with open(path) as handle:
+        for text in handle:
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != 2 or not fields[1].strip():
+                raise SystemExit("{}: a waiver needs an id and a reason: {}".format(path, text))
+            waivers[fields[0]] = fields[1]
+    if len(waivers) > 2:
+        raise SystemExit("{}: at most two mutants may be waived".format(path))
+    return waivers
+
+
+def read_proofs(path):
+    proofs = {}
+    if not os.path.exists(path):
+        return proofs
+    with open(path) as handle:
+        for text in handle:
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != 2:
+                raise SystemExit("{}: a proof row needs an id and an sby file: {}".format(path, text))
+            proofs[fields[0]] = os.path.join(os.path.dirname(path), fields[1])
+    return proofs
+
+
+def prove(row, proof, build):
+    """Run the row's equivalence proof; only a passing proof makes it equivalent."""
+    work = os.path.join(build, row["id"], "proof")
+    log = os.path.join(build, row["id"], "proof.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(
+            ["sby", "-f", "-d", work, os.path.basename(proof)],
+            cwd=os.path.dirname(os.path.abspath(proof)),
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+        )
+    return result.returncode == 0
+
+
+def run_make(test, rtl_dir, build_dir, extra, timeout, log):
+    """Run one make test target; returns pass, fail, timeout or error."""
+    results = os.path.join(build_dir, "results")
+    for mark in ("pass", "fail"):
+        path = os.path.join(results, "{}.{}".format(test, mark))
+        if os.path.exists(path):
+            os.remove(path)
+    command = [
+        "make", "--no-print-directory", "run-" + test,
+        "RTL_DIR=" + rtl_dir, "BUILD_DIR=" + build_dir,
+    ] + extra
+    with open(log, "a") as handle:
+        handle.write("$ {}\n".format(" ".join(command)))
+        handle.flush()
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    if process.returncode != 0:
+        return "error"
+    if os.path.exists(os.path.join(results, test + ".fail")):
+        return "fail"
+    if os.path.exists(os.path.join(results, test + ".pass")):
+        return "pass"
+    return "error"
+
+
+def apply(row, source, copy):
+    """Copy the RTL and change the row's line; returns a note or None if it cannot apply."""
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    shutil.copytree(source, copy)
+    relative = os.path.relpath(row["file"], "rtl")
+    path = os.path.join(copy, relative)
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    note = ""
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        # The old text may have moved with edits above it; take it only where it is unique
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return None
+        number = places[0]
+        note = "moved to line {}".format(number)
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return note
+
+
+def run_row(row, args, limits):
+    scratch = os.path.join(args.build, row["id"])
+    copy = os.path.join(scratch, "rtl")
+    log = os.path.join(scratch, "run.log")
+    os.makedirs(scratch, exist_ok=True)
+    if os.path.exists(log):
+        os.remove(log)
+    note = apply(row, args.rtl, copy)
+    if note is None:
+        return row, "line gone", "", ""
+
+    tests = row["test"].split()
+    for test in tests:
+        state = run_make(test, copy, os.path.join(scratch, "build"),
+                         ["SIM=" + args.build_sim], limits[test], log)
+        if state != "pass":
+            return row, "no build", test, note
+
+    for test in tests:
+        state = run_make(test, copy, os.path.join(scratch, "build"), [], limits[test], log)
+        if state == "fail":
+            return row, "killed", test, note
+        if state in ("timeout", "error"):
+            return row, state, test, note
+    return row, "survived", "", note
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--proofs", default="dv/mutants/equivalence/proofs.tsv")
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--build", required=True, help="scratch and results folder")
+    parser.add_argument("--build-sim", required=True, help="simulator command that only builds")
+    parser.add_argument("--unit", action="append", help="only this unit (repeatable)")
+    parser.add_argument("--id", action="append", help="only this row (repeatable)")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+
+    rows = read_rows(args.table)
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    if not rows:
+        sys.exit("no mutant rows selected from {}".format(args.table))
+    waivers = read_waivers(args.waivers)
+
+    # Every test must pass on the unchanged RTL first, or no verdict means anything
+    tests = sorted({test for row in rows for test in row["test"].split()})
+    baseline = os.path.join(args.build, "baseline")
+    os.makedirs(baseline, exist_ok=True)
+    limits = {}
+    for test in tests:
+        log = os.path.join(baseline, test + ".log")
+        if os.path.exists(log):
+            os.remove(log)
+        start = time.monotonic()
+        state = run_make(test, os.path.abspath(args.rtl), os.path.join(baseline, "build"),
+                         [], 3600, log)
+        took = time.monotonic() - start
+        if state != "pass":
+            sys.exit("{} does not pass on the unchanged RTL ({}), see {}".format(test, state, log))
+        limits[test] = max(120.0, 10.0 * took)
+        print("baseline {} passed in {:.0f} s".format(test, took))
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, args, limits) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            outcomes.append(future.result())
+    outcomes.sort(key=lambda outcome: outcome[0]["id"])
+
+    # A survivor with a passing equivalence proof needs no test
+    proofs = read_proofs(args.proofs)
+    for index, (row, status, test, note) in enumerate(outcomes):
+        if status == "survived" and row["id"] in proofs:
+            if prove(row, proofs[row["id"]], args.build):
+                outcomes[index] = (row, "equivalent", test, note)
+            else:
+                note = (note + "; " if note else "") + "equivalence proof failed"
+                outcomes[index] = (row, status, test, note)
+
+    results = os.path.join(args.build, "results.tsv")
+    failing = []
+    with open(results, "w") as handle:
+        handle.write("id\tunit\tfile\tline\tclass\tstatus\ttest\tnote\n")
+        for row, status, test, note in outcomes:
+            waived = status in NOT_KILLED and row["id"] in waivers
+            if waived:
+                note = (note + "; " if note else "") + "waived: " + waivers[row["id"]]
+            elif status not in ("killed", "equivalent"):
+                failing.append(row["id"])
+            fields = [row["id"], row["unit"], row["file"], row["line"], row["class"],
+                      status, test, note]
+            handle.write("\t".join(fields) + "\n")
+            print("{} {:<9} {:<10} {}:{} {}".format(row["id"], row["unit"], status, row["file"],
+                                                   row["line"], note))
+
+    counts = {}
+    for _, status, _, _ in outcomes:
+        counts[status] = counts.get(status, 0) + 1
+    print("mutants: " + ", ".join("{} {}".format(counts[key], key) for key in sorted(counts)))
+    print("results in " + results)
+    if failing:
+        print("not killed and not waived: " + " ".join(failing))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
