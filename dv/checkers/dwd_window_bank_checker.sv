@@ -1,0 +1,360 @@
+// Window bank invariants, bound into dwd_window_bank
+
+`include "dwd_defs.vh"
+
+module dwd_window_bank_checker #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      fb_valid,
+    input logic                      fb_ready,
+    input logic [              33:0] fb_context,
+    input logic [20*LANES*UNITS-1:0] fb_first_delay,
+    input logic [              15:0] fb_hold_sample,
+    input logic                      ab_valid,
+    input logic                      ab_ready,
+    input logic [              33:0] ab_context,
+    input logic [   LANES*UNITS-1:0] ab_active,
+    input logic                      fc_valid,
+    input logic                      fc_ready,
+    input logic [20*LANES*UNITS-1:0] fc_delay,
+    input logic                      fc_last,
+    input logic                      ac_valid,
+    input logic                      ac_ready,
+    input logic [16*LANES*UNITS-1:0] ac_weight,
+    input logic [   LANES*UNITS-1:0] ac_zero,
+    input logic                      ac_last,
+
+    input logic [                    LANES-1:0] rq_valid,
+    input logic [                    LANES-1:0] rq_ready,
+    input logic [                  2*LANES-1:0] rq_tag,
+    input logic [`DWD_GROUP_W(LANES)*LANES-1:0] rq_group,
+    input logic [                 16*LANES-1:0] rq_word,
+    input logic [                    LANES-1:0] rs_valid,
+    input logic [                 64*LANES-1:0] rs_data,
+    input logic [                  2*LANES-1:0] rs_status,
+
+    input logic             cap_valid,
+    input logic             cap_start,
+    input logic [      1:0] cap_tag,
+    input logic             cap_end,
+    input logic [      1:0] cap_report_tag,
+    input logic [     15:0] cap_end_samples,
+    input logic [UNITS-1:0] acc_free,
+    input logic             drop_valid,
+    input logic [      1:0] drop_tag,
+
+    input logic                   ln_valid,
+    input logic [           33:0] ln_context,
+    input logic [            5:0] ln_index,
+    input logic                   ln_last,
+    input logic [  512*LANES-1:0] ln_window,
+    input logic [   32*LANES-1:0] ln_late,
+    input logic [LANES*UNITS-1:0] ln_zero,
+
+    // Internal
+    input logic                go_reg,
+    input logic                c_first,
+    input logic [         1:0] c_id_reg,
+    input logic [   LANES-1:0] c_step,
+    input logic [16*LANES-1:0] c_min,
+    input logic [         1:0] next_id_reg,
+    input logic                fc_move,
+    input logic                r3_move,
+    input logic                r3_last_reg,
+    input logic [         5:0] prep_index_reg,
+    input logic [         1:0] prep_id_reg,
+    input logic [    2*34-1:0] slot_context_reg,
+    input logic [ 2*LANES-1:0] slot_lanes_reg
+);
+
+  localparam integer GROUP_W = `DWD_GROUP_W(LANES);
+  localparam integer PAIRS = LANES * UNITS;
+
+  // Streams hold until taken
+  fb_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid && !fb_ready |=> fb_valid && $stable(
+      {fb_context, fb_first_delay, fb_hold_sample}
+  ));
+
+  ab_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_valid && !ab_ready |=> ab_valid && $stable(
+      {ab_context, ab_active}
+  ));
+
+  fc_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_valid && !fc_ready |=> fc_valid && $stable(
+      {fc_delay, fc_last}
+  ));
+
+  ac_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ac_valid && !ac_ready |=> ac_valid && $stable(
+      {ac_weight, ac_zero, ac_last}
+  ));
+
+  // Focus and apod walk the same blocks
+  headers_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid && fb_ready |-> ab_valid && ab_ready && (fb_context == ab_context));
+
+  wire [33:0] prep_context = slot_context_reg[prep_id_reg[0]*34+:34];
+
+  fc_last_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_move |-> fc_last == ({1'b0, prep_index_reg} == prep_context[22:16] - 7'd1));
+
+  ac_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_move |-> ac_last == r3_last_reg);
+
+  ln_last_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ln_valid |-> ln_last == ({1'b0, ln_index} == ln_context[22:16] - 7'd1));
+
+  // Requests hold until accepted
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_request
+      rq_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rq_valid[lane] && !rq_ready[lane] |=> rq_valid[lane] &&
+          $stable(
+          {rq_tag[lane*2+:2], rq_group[lane*GROUP_W+:GROUP_W], rq_word[lane*16+:16]}
+      ));
+    end
+  endgenerate
+
+  // A block start waits for a free buffer in every unit of the pass. The
+  // decision sees acc_free registered, and the beat leaves two cycles later.
+  pass_starts_on_free_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ln_valid && ln_context[23] && (ln_index == 6'd0) |->
+      &($past(
+      acc_free, 3
+  ) | ~ln_context[26+:UNITS]));
+
+  // Block bases from the focus header, by block id
+  logic [16*LANES-1:0] header_min[4];
+  logic [LANES-1:0] header_lanes[4];
+
+  always_ff @(posedge clk) begin
+    if (fb_valid && fb_ready) begin
+      for (int j = 0; j < LANES; j++) begin
+        logic [15:0] least;
+        logic any;
+        least = 16'hFFFF;
+        any   = 1'b0;
+        for (int u = 0; u < UNITS; u++) begin
+          if (ab_active[j*UNITS+u]) begin
+            any = 1'b1;
+            if (fb_first_delay[(j*UNITS+u)*20+4+:16] < least)
+              least = fb_first_delay[(j*UNITS+u)*20+4+:16];
+          end
+        end
+        header_min[next_id_reg][j*16+:16] <= least;
+        header_lanes[next_id_reg][j] <= any;
+      end
+    end
+  end
+
+  // The base of every active lane starts at the header's base and moves by 0
+  // or 1 per output
+  logic [16*LANES-1:0] last_min;
+  logic [16*LANES-1:0] beat_min;
+  logic [         1:0] beat_id;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && go_reg) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (header_lanes[c_id_reg][j]) begin
+          if (c_first) begin
+            assert (c_min[j*16+:16] == header_min[c_id_reg][j*16+:16])
+            else $error("window_bank: lane %0d first base differs from the block header", j);
+          end else begin
+            assert ((c_min[j*16+:16] - last_min[j*16+:16]) == {15'd0, c_step[j]})
+            else
+              $error(
+                  "window_bank: lane %0d base moved from %0d to %0d",
+                  j,
+                  last_min[j*16+:16],
+                  c_min[j*16+:16]
+              );
+          end
+        end
+      end
+      last_min <= c_min;
+      beat_min <= c_min;
+      beat_id  <= c_id_reg;
+    end
+  end
+
+  // Shadow of every answered word, by capture generation of the tag
+  logic   [63:0] shadow_data  [longint];
+  logic   [ 1:0] shadow_status[longint];
+  longint        pending      [LANES]   [$];
+  int            generation   [    4];
+  logic   [ 3:0] ended;
+  logic   [15:0] end_samples  [    4];
+
+  function automatic longint word_key(int tag, int j, int group, int word);
+    return {16'(generation[tag]), 2'(tag), 8'(j), 8'(group), 30'(word)};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 4; t++) generation[t] <= 0;
+      ended <= 4'd0;
+      for (int j = 0; j < LANES; j++) pending[j].delete();
+    end else begin
+      for (int j = 0; j < LANES; j++) begin
+        if (rs_valid[j]) begin
+          assert (pending[j].size() > 0)
+          else $error("window_bank: lane %0d answer with no request", j);
+          if (pending[j].size() > 0) begin
+            longint key;
+            key = pending[j].pop_front();
+            shadow_data[key] = rs_data[j*64+:64];
+            shadow_status[key] = rs_status[j*2+:2];
+          end
+        end
+        if (rq_valid[j] && rq_ready[j]) begin
+          pending[j].push_back(
+              word_key(rq_tag[j*2+:2], j, rq_group[j*GROUP_W+:GROUP_W], $signed(rq_word[j*16+:16])
+              ));
+        end
+      end
+      if (cap_end) begin
+        ended[cap_report_tag] <= 1'b1;
+        end_samples[cap_report_tag] <= cap_end_samples;
+      end
+      if (cap_valid && cap_start) begin
+        generation[cap_tag] <= generation[cap_tag] + 1;
+        ended[cap_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Every active lane of a beat shows exactly samples base..base+31 as
+  // answered, with the late marks of outside words and of the capture end
+  always_ff @(posedge clk) begin
+    if (rst_n && ln_valid) begin
+      int tag;
+      int group;
+      int phase;
+      tag   = ln_context[1:0];
+      group = ln_context[12+:GROUP_W];
+      phase = (3 - group) & 3;
+      for (int j = 0; j < LANES; j++) begin
+        if (header_lanes[beat_id][j]) begin
+          for (int k = 0; k < 32; k++) begin
+            int sample;
+            int word;
+            int position;
+            longint key;
+            logic [15:0] value;
+            logic late;
+            sample   = int'(beat_min[j*16+:16]) - 3 + k;
+            word     = (sample + phase) >>> 2;
+            position = (sample + phase) & 3;
+            key      = word_key(tag, j, group, word);
+            if (!shadow_data.exists(key)) begin
+              $error("window_bank: lane %0d sample %0d shown but never fetched", j, sample);
+              break;
+            end
+            value = shadow_data[key][position*16+:16];
+            late = ((shadow_status[key] == `DWD_RD_OUTSIDE) && (sample >= 0)) ||
+                (ended[tag] && (sample >= int'(end_samples[tag])));
+            assert (ln_window[(j*32+k)*16+:16] == value && ln_late[j*32+k] == late)
+            else begin
+              $error("window_bank: lane %0d sample %0d shows %h late %b, fetched %h late %b", j,
+                     sample, ln_window[(j*32+k)*16+:16], ln_late[j*32+k], value, late);
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pairs that are not active are gated
+  always_ff @(posedge clk) begin
+    if (rst_n && ln_valid) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (!header_lanes[beat_id][j]) begin
+          assert (&ln_zero[j*UNITS+:UNITS])
+          else $error("window_bank: lane %0d has no active pair but is not gated", j);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind dwd_window_bank dwd_window_bank_checker #(
+    .LANES(LANES),
+    .UNITS(UNITS)
+) u_window_bank_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fb_valid        (fb_valid),
+    .fb_ready        (fb_ready),
+    .fb_context      (fb_context),
+    .fb_first_delay  (fb_first_delay),
+    .fb_hold_sample  (fb_hold_sample),
+    .ab_valid        (ab_valid),
+    .ab_ready        (ab_ready),
+    .ab_context      (ab_context),
+    .ab_active       (ab_active),
+    .fc_valid        (fc_valid),
+    .fc_ready        (fc_ready),
+    .fc_delay        (fc_delay),
+    .fc_last         (fc_last),
+    .ac_valid        (ac_valid),
+    .ac_ready        (ac_ready),
+    .ac_weight       (ac_weight),
+    .ac_zero         (ac_zero),
+    .ac_last         (ac_last),
+    .rq_valid        (rq_valid),
+    .rq_ready        (rq_ready),
+    .rq_tag          (rq_tag),
+    .rq_group        (rq_group),
+    .rq_word         (rq_word),
+    .rs_valid        (rs_valid),
+    .rs_data         (rs_data),
+    .rs_status       (rs_status),
+    .cap_valid       (cap_valid),
+    .cap_start       (cap_start),
+    .cap_tag         (cap_tag),
+    .cap_end         (cap_end),
+    .cap_report_tag  (cap_report_tag),
+    .cap_end_samples (cap_end_samples),
+    .acc_free        (acc_free),
+    .drop_valid      (drop_valid),
+    .drop_tag        (drop_tag),
+    .ln_valid        (ln_valid),
+    .ln_context      (ln_context),
+    .ln_index        (ln_index),
+    .ln_last         (ln_last),
+    .ln_window       (ln_window),
+    .ln_late         (ln_late),
+    .ln_zero         (ln_zero),
+    .go_reg          (go_reg),
+    .c_first         (c_first),
+    .c_id_reg        (c_id_reg),
+    .c_step          (c_step),
+    .c_min           (c_min),
+    .next_id_reg     (next_id_reg),
+    .fc_move         (fc_move),
+    .r3_move         (r3_move),
+    .r3_last_reg     (r3_last_reg),
+    .prep_index_reg  (prep_index_reg),
+    .prep_id_reg     (prep_id_reg),
+    .slot_context_reg(slot_context_reg),
+    .slot_lanes_reg  (slot_lanes_reg)
+);

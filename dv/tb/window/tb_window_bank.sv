@@ -1,0 +1,809 @@
+// Window bank testbench: synthetic focus and apod streams, a capture and
+// channel memory model, and a reference model of every beat
+module tb_window_bank #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8,
+    // 0 random events, 1 utilization at the cost limit, 2 overrun and drop
+    parameter integer SCENARIO = 0
+);
+
+  localparam integer PAIRS = LANES * UNITS;
+  localparam integer GROUP_W = (LANES == 16) ? 4 : 3;
+  localparam integer GROUPS_MAX = (LANES == 16) ? 16 : 8;
+  localparam integer EVENTS_MAX = 12;
+  localparam integer LATENCY = 3;
+  localparam integer TIMEOUT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Design ports
+  logic                     fb_valid;
+  logic                     fb_ready;
+  logic [             33:0] fb_context;
+  logic [     20*PAIRS-1:0] fb_first_delay;
+  logic [             15:0] fb_hold_sample;
+  logic                     ab_valid;
+  logic                     ab_ready;
+  logic [             33:0] ab_context;
+  logic [        PAIRS-1:0] ab_active;
+  logic                     fc_valid;
+  logic                     fc_ready;
+  logic [     20*PAIRS-1:0] fc_delay;
+  logic                     fc_last;
+  logic                     ac_valid;
+  logic                     ac_ready;
+  logic [     16*PAIRS-1:0] ac_weight;
+  logic [        PAIRS-1:0] ac_zero;
+  logic                     ac_last;
+  logic [        LANES-1:0] rq_valid;
+  logic [        LANES-1:0] rq_ready;
+  logic [      2*LANES-1:0] rq_tag;
+  logic [GROUP_W*LANES-1:0] rq_group;
+  logic [     16*LANES-1:0] rq_word;
+  logic [        LANES-1:0] rs_valid;
+  logic [     64*LANES-1:0] rs_data;
+  logic [      2*LANES-1:0] rs_status;
+  logic [             15:0] landed_samples;
+  logic [              1:0] landed_tag;
+  logic                     cap_valid;
+  logic                     cap_start;
+  logic [              1:0] cap_tag;
+  logic                     cap_end;
+  logic [              1:0] cap_report_tag;
+  logic [             15:0] cap_end_samples;
+  logic [        UNITS-1:0] acc_free;
+  logic                     ln_valid;
+  logic [             33:0] ln_context;
+  logic [              5:0] ln_index;
+  logic                     ln_last;
+  logic [    512*LANES-1:0] ln_window;
+  logic [     32*LANES-1:0] ln_late;
+  logic [      5*PAIRS-1:0] ln_offset;
+  logic [        PAIRS-1:0] ln_over;
+  logic [      4*PAIRS-1:0] ln_phase;
+  logic [     16*PAIRS-1:0] ln_weight;
+  logic [        PAIRS-1:0] ln_zero;
+  logic                     drop_valid;
+  logic [              1:0] drop_tag;
+  logic                     flag_valid_window;
+  logic [              1:0] flag_tag_window;
+  logic [             10:0] flag_bits_window;
+
+  dwd_window_bank #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fb_valid         (fb_valid),
+      .fb_ready         (fb_ready),
+      .fb_context       (fb_context),
+      .fb_first_delay   (fb_first_delay),
+      .fb_hold_sample   (fb_hold_sample),
+      .ab_valid         (ab_valid),
+      .ab_ready         (ab_ready),
+      .ab_context       (ab_context),
+      .ab_active        (ab_active),
+      .fc_valid         (fc_valid),
+      .fc_ready         (fc_ready),
+      .fc_delay         (fc_delay),
+      .fc_last          (fc_last),
+      .ac_valid         (ac_valid),
+      .ac_ready         (ac_ready),
+      .ac_weight        (ac_weight),
+      .ac_zero          (ac_zero),
+      .ac_last          (ac_last),
+      .rq_valid         (rq_valid),
+      .rq_ready         (rq_ready),
+      .rq_tag           (rq_tag),
+      .rq_group         (rq_group),
+      .rq_word          (rq_word),
+      .rs_valid         (rs_valid),
+      .rs_data          (rs_data),
+      .rs_status        (rs_status),
+      .landed_samples   (landed_samples),
+      .landed_tag       (landed_tag),
+      .cap_valid        (cap_valid),
+      .cap_start        (cap_start),
+      .cap_tag          (cap_tag),
+      .cap_end          (cap_end),
+      .cap_report_tag   (cap_report_tag),
+      .cap_end_samples  (cap_end_samples),
+      .acc_free         (acc_free),
+      .ln_valid         (ln_valid),
+      .ln_context       (ln_context),
+      .ln_index         (ln_index),
+      .ln_last          (ln_last),
+      .ln_window        (ln_window),
+      .ln_late          (ln_late),
+      .ln_offset        (ln_offset),
+      .ln_over          (ln_over),
+      .ln_phase         (ln_phase),
+      .ln_weight        (ln_weight),
+      .ln_zero          (ln_zero),
+      .drop_valid       (drop_valid),
+      .drop_tag         (drop_tag),
+      .flag_valid_window(flag_valid_window),
+      .flag_tag_window  (flag_tag_window),
+      .flag_bits_window (flag_bits_window)
+  );
+
+  // Events
+  int events;
+  int ev_groups   [EVENTS_MAX];
+  int ev_beams    [EVENTS_MAX];
+  int ev_passes   [EVENTS_MAX];
+  int ev_tiles    [EVENTS_MAX];
+  int ev_outputs  [EVENTS_MAX];
+  int ev_length   [EVENTS_MAX];
+  int ev_cps      [EVENTS_MAX];
+  int ev_hold     [EVENTS_MAX];
+  int ev_lane_span[EVENTS_MAX];
+  int ev_spread   [EVENTS_MAX];
+  int ev_rate_low [EVENTS_MAX];
+  int ev_far      [EVENTS_MAX];
+  int ev_lost_word[EVENTS_MAX];
+  int ev_fire     [EVENTS_MAX];
+  int ev_streamed [EVENTS_MAX];
+  bit ev_dropped  [EVENTS_MAX];
+  int tag_event   [         4];
+
+  int errors = 0;
+  int checked = 0;
+  int cycle = 0;
+  bit gaps;
+  bit stalls;
+
+  function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c,
+                                      int unsigned d);
+    int unsigned h;
+    h = a * 32'h9E3779B1 + 32'h7F4A7C15;
+    h = (h ^ (h >> 15)) * 32'h85EBCA6B + b;
+    h = (h ^ (h >> 13)) * 32'hC2B2AE35 + c;
+    h = (h ^ (h >> 16)) * 32'h27D4EB2F + d;
+    h = (h ^ (h >> 15)) * 32'h165667B1;
+    return h ^ (h >> 16);
+  endfunction
+
+  function automatic int blocks_of(int e);
+    return ev_tiles[e] * ev_passes[e] * ev_groups[e];
+  endfunction
+
+  function automatic int tile_of(int e, int b);
+    return b / (ev_passes[e] * ev_groups[e]);
+  endfunction
+
+  function automatic int pass_of(int e, int b);
+    return (b / ev_groups[e]) % ev_passes[e];
+  endfunction
+
+  function automatic int group_of(int e, int b);
+    return b % ev_groups[e];
+  endfunction
+
+  function automatic int count_of(int e, int b);
+    int rest;
+    rest = ev_outputs[e] - 64 * tile_of(e, b);
+    return (rest > 64) ? 64 : rest;
+  endfunction
+
+  function automatic logic [33:0] context_of(int e, int b);
+    logic [33:0] c;
+    int p;
+    int g;
+    p = pass_of(e, b);
+    g = group_of(e, b);
+    c = '0;
+    c[1:0] = e[1:0];
+    c[9:2] = tile_of(e, b);
+    c[11:10] = p;
+    c[15:12] = g;
+    c[22:16] = count_of(e, b);
+    c[23] = (g == 0);
+    c[24] = (g == ev_groups[e] - 1);
+    c[25] = (b == blocks_of(e) - 1);
+    for (int u = 0; u < UNITS; u++) c[26+u] = (p * UNITS + u < ev_beams[e]);
+    return c;
+  endfunction
+
+  // Delay of a pair in sixteenths, never decreasing and never more than one
+  // sample per output
+  function automatic int delay_of(int e, int g, int j, int beam, int n);
+    int unsigned h;
+    int offset;
+    int rate;
+    h = mix(e, g, j, beam);
+    offset = mix(e, g, j, 77) % ev_lane_span[e] + h % (ev_spread[e] + 1);
+    if (ev_far[e] != 0 && h[31:27] == 0) offset = offset + 26 + h[3:0];
+    rate = ev_rate_low[e] + (h >> 8) % (257 - ev_rate_low[e]);
+    return offset * 16 + ((h >> 20) & 15) + (n * rate) / 16;
+  endfunction
+
+  function automatic bit active_of(int e, int b, int j, int u);
+    int beam;
+    beam = pass_of(e, b) * UNITS + u;
+    if (beam >= ev_beams[e]) return 1'b0;
+    if (mix(e, b, j, 5) % 8 == 0) return 1'b0;
+    return (mix(e, b, j, u + 11) % 10) < 8;
+  endfunction
+
+  function automatic logic [15:0] sample_of(int e, int g, int j, int s);
+    if (s < 0 || s >= ev_length[e]) return 16'd0;
+    return mix(e + 100, g, j, s) & 16'hFFFF;
+  endfunction
+
+  function automatic int landed_of(int e, int t);
+    int n;
+    if (ev_fire[e] < 0 || t <= ev_fire[e]) return 0;
+    n = (t - ev_fire[e]) / ev_cps[e];
+    return (n > ev_length[e]) ? ev_length[e] : n;
+  endfunction
+
+  function automatic bit ended_of(int e, int t);
+    return ev_fire[e] >= 0 && t >= ev_fire[e] + ev_length[e] * ev_cps[e];
+  endfunction
+
+  // Scenario set-up
+  initial begin
+    gaps   = (SCENARIO != 1);
+    stalls = (SCENARIO != 1);
+    for (int t = 0; t < 4; t++) tag_event[t] = -1;
+    if (SCENARIO == 1) begin
+      events = 1;
+      ev_groups[0] = GROUPS_MAX;
+      ev_beams[0] = UNITS;
+      ev_tiles[0] = 12;
+      ev_outputs[0] = 64 * 12;
+      ev_cps[0] = GROUPS_MAX;
+      ev_lane_span[0] = 24;
+      ev_spread[0] = 16;
+      ev_rate_low[0] = 256;
+      ev_far[0] = 0;
+      ev_length[0] = 64 * 12 + 80;
+      ev_lost_word[0] = -1;
+    end else begin
+      events = (SCENARIO == 2) ? 6 : 9;
+      for (int e = 0; e < events; e++) begin
+        ev_groups[e] = 1 + $urandom % ((e % 3 == 0) ? GROUPS_MAX : 4);
+        ev_beams[e] = 1 + $urandom % (2 * UNITS);
+        ev_tiles[e] = 1 + $urandom % 3;
+        ev_outputs[e] = 64 * (ev_tiles[e] - 1) + 1 + $urandom % 64;
+        ev_cps[e] = 8 + $urandom % 8;
+        ev_lane_span[e] = 1 + $urandom % 40;
+        ev_spread[e] = $urandom % 20;
+        ev_rate_low[e] = 128 + $urandom % 129;
+        ev_far[e] = ($urandom % 3 == 0);
+        ev_length[e] = ev_outputs[e] + 10 + $urandom % 60;
+        ev_lost_word[e] = (SCENARIO == 2 && (e == 1 || e == 4)) ? 8 + $urandom % 8 : -1;
+      end
+    end
+    for (int e = 0; e < events; e++) begin
+      int need;
+      ev_passes[e] = (ev_beams[e] + UNITS - 1) / UNITS;
+      ev_fire[e] = -1;
+      ev_streamed[e] = -1;
+      ev_dropped[e] = 1'b0;
+      need = 0;
+      for (int g = 0; g < ev_groups[e]; g++)
+      for (int j = 0; j < LANES; j++)
+      for (int b = 0; b < ev_beams[e]; b++) begin
+        int last;
+        last = (ev_outputs[e] < 64) ? ev_outputs[e] - 1 : 63;
+        if (delay_of(e, g, j, b, last) / 16 + 5 > need) need = delay_of(e, g, j, b, last) / 16 + 5;
+      end
+      ev_hold[e] = (SCENARIO == 1) ? need + 32 : need / 2 + $urandom % (need / 2 + 1);
+    end
+  end
+
+  // Fires: one capture at a time, and a tag returns only once its event is done
+  int fire_next = 0;
+  int capture_event = -1;
+  int expect_event = 0;
+  int fb_event = 0;
+  int ab_event = 0;
+  int fc_event = 0;
+  int ac_event = 0;
+  int gap_until = 20;
+
+  function automatic bit finished(int e);
+    if (expect_event > e) return 1'b1;
+    return ev_dropped[e] && fb_event > e && ab_event > e && fc_event > e && ac_event > e &&
+        ev_streamed[e] >= 0 && cycle > ev_streamed[e] + 50;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    cap_valid <= 1'b0;
+    cap_end <= 1'b0;
+    if (rst_n && fire_next < events && cycle >= gap_until && (capture_event < 0 || ended_of(
+            capture_event, cycle
+        )) && (fire_next < 4 || finished(
+            fire_next - 4
+        ))) begin
+      ev_fire[fire_next] <= cycle;
+      tag_event[fire_next%4] <= fire_next;
+      capture_event <= fire_next;
+      cap_valid <= 1'b1;
+      cap_start <= 1'b1;
+      cap_tag <= fire_next[1:0];
+      fire_next <= fire_next + 1;
+      gap_until <= cycle + 50 + $urandom % 300;
+    end
+    for (int e = 0; e < events; e++) begin
+      if (ev_fire[e] >= 0 && cycle == ev_fire[e] + ev_length[e] * ev_cps[e]) begin
+        cap_end <= 1'b1;
+        cap_report_tag <= e[1:0];
+        cap_end_samples <= ev_length[e];
+      end
+    end
+  end
+
+  // Inputs that depend on the cycle count settle at the falling edge
+  always @(negedge clk) begin
+    landed_samples = (capture_event >= 0) ? landed_of(capture_event, cycle) : 0;
+    landed_tag = (capture_event >= 0) ? capture_event[1:0] : 2'd0;
+  end
+
+  // Payloads are built here and driven with nonblocking assignments, so the
+  // design samples the old beat at the same edge
+  logic [        33:0] fb_context_n;
+  logic [20*PAIRS-1:0] fb_first_delay_n;
+  logic [        15:0] fb_hold_sample_n;
+  logic [        33:0] ab_context_n;
+  logic [   PAIRS-1:0] ab_active_n;
+  logic [20*PAIRS-1:0] fc_delay_n;
+  logic                fc_last_n;
+  logic [16*PAIRS-1:0] ac_weight_n;
+  logic [   PAIRS-1:0] ac_zero_n;
+  logic                ac_last_n;
+
+  // Focus and apod headers
+  int                  fb_block = 0;
+  int                  ab_block = 0;
+
+  task automatic fill_fb(int e, int b);
+    int n;
+    n = 64 * tile_of(e, b);
+    fb_context_n = context_of(e, b);
+    fb_hold_sample_n = ev_hold[e];
+    for (int j = 0; j < LANES; j++)
+      for (int u = 0; u < UNITS; u++) begin
+        fb_first_delay_n[(j*UNITS+u)*20+:20] =
+            delay_of(e, group_of(e, b), j, pass_of(e, b) * UNITS + u, n);
+      end
+  endtask
+
+  task automatic fill_ab(int e, int b);
+    ab_context_n = context_of(e, b);
+    for (int j = 0; j < LANES; j++)
+      for (int u = 0; u < UNITS; u++) ab_active_n[j*UNITS+u] = active_of(e, b, j, u);
+  endtask
+
+  function automatic bit fired(int e);
+    return e < events && ev_fire[e] >= 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fb_valid <= 1'b0;
+      ab_valid <= 1'b0;
+    end else begin
+      if (fb_valid && fb_ready) begin
+        fb_block = fb_block + 1;
+        if (fb_block == blocks_of(fb_event)) begin
+          fb_block = 0;
+          fb_event = fb_event + 1;
+        end
+        fb_valid <= 1'b0;
+      end else if (!fb_valid && fired(fb_event) && (!gaps || $urandom % 4 == 0)) begin
+        fill_fb(fb_event, fb_block);
+        fb_context <= fb_context_n;
+        fb_first_delay <= fb_first_delay_n;
+        fb_hold_sample <= fb_hold_sample_n;
+        fb_valid <= 1'b1;
+      end
+      if (ab_valid && ab_ready) begin
+        ab_block = ab_block + 1;
+        if (ab_block == blocks_of(ab_event)) begin
+          ab_block = 0;
+          ab_event = ab_event + 1;
+        end
+        ab_valid <= 1'b0;
+      end else if (!ab_valid && fired(ab_event) && (!gaps || $urandom % 4 == 0)) begin
+        fill_ab(ab_event, ab_block);
+        ab_context <= ab_context_n;
+        ab_active  <= ab_active_n;
+        ab_valid   <= 1'b1;
+      end
+    end
+  end
+
+  // Per-output streams, at full rate unless gaps are on
+  int fc_block = 0;
+  int fc_index = 0;
+  int ac_block = 0;
+  int ac_index = 0;
+
+  task automatic fill_fc(int e, int b, int i);
+    int n;
+    n = 64 * tile_of(e, b) + i;
+    fc_last_n = (i == count_of(e, b) - 1);
+    for (int j = 0; j < LANES; j++)
+      for (int u = 0; u < UNITS; u++) begin
+        fc_delay_n[(j*UNITS+u)*20+:20] =
+            delay_of(e, group_of(e, b), j, pass_of(e, b) * UNITS + u, n);
+      end
+  endtask
+
+  task automatic fill_ac(int e, int b, int i);
+    int n;
+    n = 64 * tile_of(e, b) + i;
+    ac_last_n = (i == count_of(e, b) - 1);
+    for (int j = 0; j < LANES; j++)
+      for (int u = 0; u < UNITS; u++) begin
+        int unsigned h;
+        bit act;
+        h = mix(e + 200, n, j, pass_of(e, b) * UNITS + u + 64 * group_of(e, b));
+        act = active_of(e, b, j, u);
+        ac_weight_n[(j*UNITS+u)*16+:16] = h[15:0];
+        ac_zero_n[j*UNITS+u] = !act || (h[31:29] == 0);
+      end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fc_valid <= 1'b0;
+      ac_valid <= 1'b0;
+    end else begin
+      if (fc_valid && fc_ready) begin
+        fc_index = fc_index + 1;
+        if (fc_index == count_of(fc_event, fc_block)) begin
+          fc_index = 0;
+          fc_block = fc_block + 1;
+          if (fc_block == blocks_of(fc_event)) begin
+            if (ev_streamed[fc_event] < cycle) ev_streamed[fc_event] = cycle;
+            fc_block = 0;
+            fc_event = fc_event + 1;
+          end
+        end
+      end
+      if (!fc_valid || fc_ready) begin
+        if (fired(fc_event) && (!gaps || $urandom % 3 != 0)) begin
+          fill_fc(fc_event, fc_block, fc_index);
+          fc_delay <= fc_delay_n;
+          fc_last  <= fc_last_n;
+          fc_valid <= 1'b1;
+        end else begin
+          fc_valid <= 1'b0;
+        end
+      end
+      if (ac_valid && ac_ready) begin
+        ac_index = ac_index + 1;
+        if (ac_index == count_of(ac_event, ac_block)) begin
+          ac_index = 0;
+          ac_block = ac_block + 1;
+          if (ac_block == blocks_of(ac_event)) begin
+            if (ev_streamed[ac_event] < cycle) ev_streamed[ac_event] = cycle;
+            ac_block = 0;
+            ac_event = ac_event + 1;
+          end
+        end
+      end
+      if (!ac_valid || ac_ready) begin
+        if (fired(ac_event) && (!gaps || $urandom % 3 != 0)) begin
+          fill_ac(ac_event, ac_block, ac_index);
+          ac_weight <= ac_weight_n;
+          ac_zero   <= ac_zero_n;
+          ac_last   <= ac_last_n;
+          ac_valid  <= 1'b1;
+        end else begin
+          ac_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Channel memory: a word is accepted once it can be answered, never while
+  // the bank is writing, and answered a fixed latency later
+  logic [LANES-1:0] bank_busy;
+  logic [LANES-1:0] pipe_valid[LATENCY];
+  logic [64*LANES-1:0] pipe_data[LATENCY];
+  logic [2*LANES-1:0] pipe_status[LATENCY];
+
+  function automatic bit lost_word(int e, int word);
+    return ev_lost_word[e] >= 0 && word >= ev_lost_word[e];
+  endfunction
+
+  function automatic bit answerable(int e, int g, int word);
+    int phase;
+    phase = (3 - g) & 3;
+    if (word < 0 || ended_of(e, cycle) || lost_word(e, word)) return 1'b1;
+    return landed_of(e, cycle) >= 4 * word + 4 - phase;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      int e;
+      e = tag_event[rq_tag[j*2+:2]];
+      rq_ready[j] = !bank_busy[j] && e >= 0 &&
+          answerable(e, rq_group[j*GROUP_W+:GROUP_W], $signed(rq_word[j*16+:16]));
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      if (SCENARIO == 1) begin
+        bank_busy[j] <= ((cycle + 1) % ev_cps[0]) < (ev_groups[0] + 3) / 4;
+      end else begin
+        bank_busy[j] <= stalls && ($urandom % 4 == 0);
+      end
+    end
+    for (int k = LATENCY - 1; k > 0; k--) begin
+      pipe_valid[k]  <= pipe_valid[k-1];
+      pipe_data[k]   <= pipe_data[k-1];
+      pipe_status[k] <= pipe_status[k-1];
+    end
+    for (int j = 0; j < LANES; j++) begin
+      pipe_valid[0][j] <= rst_n && rq_valid[j] && rq_ready[j];
+      pipe_data[0][j*64+:64] <= 64'd0;
+      pipe_status[0][j*2+:2] <= 2'd0;
+      if (rq_valid[j] && rq_ready[j]) begin
+        int e;
+        int g;
+        int word;
+        int phase;
+        e = tag_event[rq_tag[j*2+:2]];
+        g = rq_group[j*GROUP_W+:GROUP_W];
+        word = $signed(rq_word[j*16+:16]);
+        phase = (3 - g) & 3;
+        if (lost_word(e, word)) begin
+          pipe_status[0][j*2+:2] <= 2'd2;
+        end else if (word < 0 || 4 * word - phase >= ev_length[e]) begin
+          pipe_status[0][j*2+:2] <= 2'd1;
+        end else begin
+          for (int q = 0; q < 4; q++) begin
+            pipe_data[0][j*64+q*16+:16] <= sample_of(e, g, j, 4 * word + q - phase);
+          end
+        end
+      end
+    end
+  end
+
+  assign rs_valid  = pipe_valid[LATENCY-1];
+  assign rs_data   = pipe_data[LATENCY-1];
+  assign rs_status = pipe_status[LATENCY-1];
+
+  // Accumulators: two buffers per unit, freed a while after the last group of
+  // their pass or after a drop of their event
+  int buffer_state [UNITS][2];
+  int buffer_tag   [UNITS][2];
+  int buffer_free_at [UNITS][2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UNITS; u++) begin
+        for (int k = 0; k < 2; k++) buffer_state[u][k] = 0;
+      end
+      acc_free <= '1;
+    end else begin
+      for (int u = 0; u < UNITS; u++) begin
+        bit any_free;
+        for (int k = 0; k < 2; k++) begin
+          if (buffer_state[u][k] == 2 && buffer_free_at[u][k] == cycle) buffer_state[u][k] = 0;
+          if (drop_valid && buffer_state[u][k] == 1 && buffer_tag[u][k] == drop_tag) begin
+            buffer_state[u][k]   = 2;
+            buffer_free_at[u][k] = cycle + 10;
+          end
+        end
+        if (ln_valid && ln_context[26+u] && ln_context[23] && ln_index == 0) begin
+          int pick;
+          pick = (buffer_state[u][0] == 0) ? 0 : (buffer_state[u][1] == 0) ? 1 : -1;
+          if (pick < 0) begin
+            $error("unit %0d started a pass with no free buffer", u);
+            errors++;
+          end else begin
+            buffer_state[u][pick] = 1;
+            buffer_tag[u][pick]   = ln_context[1:0];
+          end
+        end
+        if (ln_valid && ln_context[26+u] && ln_context[24] && ln_last) begin
+          for (int k = 0; k < 2; k++) begin
+            if (buffer_state[u][k] == 1 && buffer_tag[u][k] == ln_context[1:0]) begin
+              buffer_state[u][k]   = 2;
+              buffer_free_at[u][k] = cycle + 20 + $urandom % ((SCENARIO == 1) ? 200 : 400);
+              break;
+            end
+          end
+        end
+        any_free = (buffer_state[u][0] == 0) || (buffer_state[u][1] == 0);
+        acc_free[u] <= any_free;
+      end
+    end
+  end
+
+  // Reference model of every beat
+  int expect_block = 0;
+  int expect_index = 0;
+  int first_beat = -1;
+  int last_beat = -1;
+  int busy = 0;
+  int flags_seen = 0;
+
+  task automatic advance_expect();
+    expect_index++;
+    if (expect_index == count_of(expect_event, expect_block)) begin
+      expect_index = 0;
+      expect_block++;
+      if (expect_block == blocks_of(expect_event)) begin
+        expect_block = 0;
+        expect_event++;
+      end
+    end
+  endtask
+
+  task automatic check_beat();
+    int e;
+    int b;
+    int n;
+    int g;
+    e = expect_event;
+    while (e < events && ev_dropped[e] && !(ln_context == context_of(
+        e, expect_block
+    ) && ln_index == expect_index)) begin
+      expect_event++;
+      expect_block = 0;
+      expect_index = 0;
+      e = expect_event;
+    end
+    if (e >= events) begin
+      $error("beat after the last event");
+      errors++;
+      return;
+    end
+    b = expect_block;
+    if (ln_context !== context_of(
+            e, b
+        ) || ln_index != expect_index || ln_last != (expect_index == count_of(
+            e, b
+        ) - 1)) begin
+      $error("beat out of order: context %h index %0d, expected event %0d block %0d index %0d",
+             ln_context, ln_index, e, b, expect_index);
+      errors++;
+      advance_expect();
+      return;
+    end
+    if (b == 0) begin
+      if (expect_index == 0 && landed_of(
+              e, cycle - 4
+          ) < ev_hold[e] && !ended_of(
+              e, cycle - 4
+          )) begin
+        $error("event %0d started before its hold", e);
+        errors++;
+      end
+    end
+    n = 64 * tile_of(e, b) + expect_index;
+    g = group_of(e, b);
+    for (int j = 0; j < LANES; j++) begin
+      int base;
+      bit any;
+      base = 1 << 30;
+      any  = 1'b0;
+      for (int u = 0; u < UNITS; u++) begin
+        if (active_of(e, b, j, u)) begin
+          int d;
+          d   = delay_of(e, g, j, pass_of(e, b) * UNITS + u, n) / 16 - 3;
+          any = 1'b1;
+          if (d < base) base = d;
+        end
+      end
+      if (any) begin
+        for (int k = 0; k < 32; k++) begin
+          logic [15:0] want;
+          bit late;
+          want = sample_of(e, g, j, base + k);
+          late = (base + k >= ev_length[e]);
+          if (ln_window[(j*32+k)*16+:16] !== want || ln_late[j*32+k] !== late) begin
+            $error(
+                "event %0d block %0d index %0d lane %0d sample %0d: %h late %b, expected %h late %b",
+                e, b, expect_index, j, k, ln_window[(j*32+k)*16+:16], ln_late[j*32+k], want, late);
+            errors++;
+            break;
+          end
+        end
+      end
+      for (int u = 0; u < UNITS; u++) begin
+        int p;
+        int d;
+        int offset;
+        bit act;
+        bit over;
+        logic [15:0] weight;
+        bit zero;
+        int unsigned h;
+        p = j * UNITS + u;
+        d = delay_of(e, g, j, pass_of(e, b) * UNITS + u, n);
+        act = active_of(e, b, j, u);
+        offset = d / 16 - 3 - base;
+        over = act && offset > 24;
+        h = mix(e + 200, n, j, pass_of(e, b) * UNITS + u + 64 * g);
+        weight = h[15:0];
+        zero = !act || (h[31:29] == 0);
+        if (ln_zero[p] !== zero || ln_over[p] !== over || ln_phase[p*4+:4] !== d[3:0] ||
+            ln_weight[p*16+:16] !== weight ||
+            (act && !over && ln_offset[p*5+:5] !== offset[4:0])) begin
+          $error(
+              "event %0d block %0d index %0d pair %0d: offset %0d over %b zero %b phase %0d, expected %0d %b %b %0d",
+              e, b, expect_index, p, ln_offset[p*5+:5], ln_over[p], ln_zero[p], ln_phase[p*4+:4],
+              offset, over, zero, d[3:0]);
+          errors++;
+        end
+      end
+    end
+    checked++;
+    advance_expect();
+  endtask
+
+  always @(posedge clk) begin
+    drop_valid <= 1'b0;
+    if (rst_n && ln_valid) begin
+      if (first_beat < 0) first_beat = cycle;
+      last_beat = cycle;
+      busy++;
+      check_beat();
+    end
+    if (rst_n && flag_valid_window) begin
+      int e;
+      e = tag_event[flag_tag_window];
+      flags_seen++;
+      if (flag_bits_window != 11'd1 << 3 || e < 0 || ev_lost_word[e] < 0 || ev_dropped[e]) begin
+        $error("unexpected flag %h for tag %0d", flag_bits_window, flag_tag_window);
+        errors++;
+      end
+      ev_dropped[e] = 1'b1;
+      drop_valid <= 1'b1;
+      drop_tag   <= flag_tag_window;
+    end
+  end
+
+  initial begin
+    int lost;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (expect_event < events && cycle < TIMEOUT) @(posedge clk);
+    repeat (20) @(posedge clk);
+    lost = 0;
+    for (int e = 0; e < events; e++) if (ev_lost_word[e] >= 0) lost++;
+    if (expect_event < events) begin
+      $error("timed out at event %0d block %0d index %0d (streams at %0d %0d %0d %0d, fired %0d)",
+             expect_event, expect_block, expect_index, fb_event, ab_event, fc_event, ac_event,
+             fire_next);
+      $display(
+          "p_live %b p_id %0d w_id %0d next_id %0d prep_id %0d hdr %0d r1 %b r2 %b c %b c_id %0d c_index %0d go %b dropped %b p_complete %b hold_met %b",
+          dut.p_live_reg, dut.p_id_reg, dut.w_id_reg, dut.next_id_reg, dut.prep_id_reg,
+          dut.hdr_state_reg, dut.r1_valid_reg, dut.r2_valid_reg, dut.c_valid_reg, dut.c_id_reg,
+          dut.c_index_reg, dut.go_reg, dut.dropped_reg, dut.p_complete_reg, dut.slot_hold_met_reg);
+      errors++;
+    end
+    if (flags_seen != lost) begin
+      $error("%0d overrun flags, expected %0d", flags_seen, lost);
+      errors++;
+    end
+    if (SCENARIO == 1) begin
+      real ratio;
+      ratio = real'(busy) / real'(last_beat - first_beat + 1);
+      $display("utilization %0d of %0d cycles, %f", busy, last_beat - first_beat + 1, ratio);
+      if (ratio < 0.98) begin
+        $error("utilization below 98%%");
+        errors++;
+      end
+    end
+    $display("%0d beats checked, %0d errors", checked, errors);
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule
