@@ -1,0 +1,363 @@
+Apodization
+===========
+
+The apodization generator gives every (channel, beam) pair of a block a 16-bit
+weight and a zero flag at each output, and before the block it publishes an
+activity mask of the pairs that may have a non-zero weight. A pair has a
+weight when its element lies inside the beam's aperture, which grows with
+depth at the programmed f-number, and when the element accepts the focal point
+within the acceptance angle. The weight itself comes from the 256-entry window
+table at the element's position across the aperture.
+
+We evaluate the window only at three anchors of each block (outputs 0, 32 and
+64) and step the weight linearly in between. The aperture and acceptance tests
+are exact integer tests at every output, and both are stepped with additions.
+Everything below is integer arithmetic. ``>>>`` is an arithmetic shift right,
+which rounds toward minus infinity, and ``floor`` divisions are exact.
+
+Inputs
+------
+
+=====================  ==========================  ==============================
+name                   source                      format
+=====================  ==========================  ==============================
+``S``                  header w4 ``[25:0]``        samples per mm, unsigned Q6.20
+``n0``                 header w2 ``[31:16]``       half-samples, unsigned
+``N``                  header w2 ``[13:0]`` + 1    outputs per line
+``slope``              header w11 ``[15:0]``       ``1/(2 f#)``, unsigned Q1.15
+``cos_accept``         header w11 ``[31:16]``      unsigned Q1.15, 0 is off
+``h_min``              header w12 ``[19:0]``       mm, unsigned Q7.12
+``ox``, ``oz``         beam w0, w1 ``[19:0]``      mm, signed Q7.12
+``ds``, ``dc``         beam w2 ``[15:0]``,         direction sine and cosine,
+                       ``[31:16]``                 signed Q1.15
+``cb``                 beam w3 ``[19:0]``          aperture centre, mm, signed Q7.12
+``drift``              beam w4 ``[15:0]``          signed Q1.15
+``x``, ``z``, ``a``    element words 0, 1, 2       mm, signed Q7.12 ``[19:0]``
+``ns``, ``nc``         element word 3              normal sine ``[15:0]`` and
+                                                   cosine ``[31:16]``, signed Q1.15
+``win[k]``             window table, k = 0..255    unsigned 16 bits
+=====================  ==========================  ==============================
+
+The element table and the window table are read from the bank named in the
+event's CONTROL word. Channel ``c = group*LANES + lane`` uses element ``c``,
+and beam ``b = pass*UNITS + u`` runs on unit ``u``.
+
+Sample units
+------------
+
+A length in mm becomes a length in samples by the scale ``S``. We keep 12
+fraction bits:
+
+.. code-block:: text
+
+   conv(v) = (v * S) >>> 20          v in Q7.12 mm, result in Q.12 samples
+
+The product needs 46 bits and the result fits 26 bits signed. ``h_min`` is
+converted the same way as an unsigned value. Several quantities below are held
+in 2^-16 sample units, which we write with a ``16`` suffix, or in half-samples
+(the unit of ``R``).
+
+Each output ``i`` of a block (``0 <= i < count``) of tile ``t`` has the radial
+index ``R = n0 + 64*t + i``, so the output point lies at ``r = R/2`` samples
+from the beam origin. ``R`` is below 2^17. ``R0 = n0 + 64*t`` is the index of
+output 0 of the block.
+
+Event constants
+~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   Hm16 = 16 * conv(h_min)
+   c    = min(cos_accept, 32767)
+   s    = isqrt(2^30 - c*c)               floor square root, 255 to 32768
+
+Element terms
+~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   A12  = conv(a)                         aperture coordinate, Q.12 samples
+   A16  = 16 * A12
+   Ehx  = conv(x) >>> 11                  element position, half-samples
+   Ehz  = conv(z) >>> 11
+   w1x  = (s*ns - c*nc) >>> 15            w1z = (s*nc + c*ns) >>> 15
+   w2x  = (s*ns + c*nc) >>> 15            w2z = (s*nc - c*ns) >>> 15
+
+``w1`` and ``w2`` are the element normal turned by the acceptance angle toward
+either side, scaled by ``s``. Every component fits 18 bits signed.
+
+Beam terms
+~~~~~~~~~~
+
+.. code-block:: text
+
+   C16(R) = 16*conv(cb) + drift*R         aperture centre
+   H16(R) = max(Hm16, slope*R)            aperture half-width
+   Phx    = (16*conv(ox) + R0*ds) >>> 15  output 0 of the block, half-samples
+   Phz    = (16*conv(oz) + R0*dc) >>> 15
+
+``C16`` fits 34 bits signed and ``H16`` 33 bits unsigned.
+
+Aperture test
+-------------
+
+Pair (e, b) is inside the aperture at output ``i`` when
+
+.. code-block:: text
+
+   |A16 - C16(R)| <= H16(R)
+
+Because ``A16`` is a multiple of 16 this is the same as
+``lo <= A12 <= hi`` with ``lo = ceil((C16 - H16)/16)`` and
+``hi = floor((C16 + H16)/16)``, which is how the hardware compares: ``lo`` and
+``hi`` are stepped once per beam and every lane compares its own ``A12``.
+
+Acceptance test
+---------------
+
+When ``cos_accept`` is 0 every pair is accepted. Otherwise, per pair of the
+block,
+
+.. code-block:: text
+
+   Vx  = Phx - Ehx                        Vz = Phz - Ehz
+   g1  = Vx*w1x + Vz*w1z                  g2 = Vx*w2x + Vz*w2z
+   dd1 = (ds*w1x + dc*w1z) >>> 15         dd2 = (ds*w2x + dc*w2z) >>> 15
+
+and the pair is accepted at output ``i`` when ``g1 + i*dd1 >= 0`` and
+``g2 + i*dd2 >= 0``. ``g1`` and ``g2`` fit 38 bits signed, ``dd1`` and ``dd2``
+19 bits signed.
+
+This is the cone test ``(P - E) . n >= cos * |P - E|`` written without a
+square root per pair. With ``along = v . n`` and ``across = v x n`` it reads
+``s*along >= c*|across|``, and the two edges of the cone give the two linear
+functions ``g1`` and ``g2``. Their sum is ``2*s*along`` up to rounding, so
+points behind the element fail the test. The point is taken at output 0 of the block and
+moved along the beam by ``dd`` per output, which keeps the test exact within
+the block. The truncation of ``Ph`` to half-samples moves the cone edge by at
+most one half-sample.
+
+Anchor weights
+--------------
+
+For each anchor ``k`` in (0, 32, 64) we take ``Ra = R0 + k`` and compute the
+window weight ``Wk`` from ``D = A16 - C16(Ra)`` and ``H = H16(Ra)``. The
+position across the aperture is ``u = D/H``, clamped to [-1, 1], and the
+window is read at ``p = (u + 1) * 127.5``. Note that the anchor weights ignore
+both tests, and a pair outside the aperture gets the edge value of the window.
+The per-output tests decide the zero flag.
+
+Reciprocal
+~~~~~~~~~~
+
+``H`` is normalized to 18 bits and its reciprocal is an 18-bit quotient:
+
+.. code-block:: text
+
+   Hr = max(H, 1)
+   e  = bit length of Hr                  1 to 33
+   if e >= 18:  mh = Hr >> (e - 18),      Dn = D >>> (e - 18)
+   else:        mh = Hr << (18 - e),      Dn = D << (18 - e)
+   y  = floor((2^35 - 1) / mh)            2^17 to 2^18 - 1
+
+The hardware computes ``y`` by restoring division in nine pipeline stages of
+two quotient bits each, so the result is exact. There is one reciprocal per
+beam and anchor, and every lane of the beam uses it.
+
+Window position and interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The position ``p`` is kept with 16 fraction bits:
+
+.. code-block:: text
+
+   if Dn >= 2^18:       p = 255 * 2^16
+   elif Dn < -2^18:     p = 0
+   else:                p = clamp(8355840 + ((255 * Dn * y) >>> 20), 0, 255 * 2^16)
+   k = p >> 16          f = p & 0xFFFF
+   if k == 255:         W = win[255]
+   else:                W = win[k] + (((win[k+1] - win[k]) * f + 2^15) >>> 16)
+
+The constant 8,355,840 is 127.5 * 2^16. ``W`` always lies between ``win[k]``
+and ``win[k+1]``, so it fits 16 bits unsigned.
+
+Weights and zero flags
+----------------------
+
+Between anchors the weight is stepped with five fraction bits and rounded:
+
+.. code-block:: text
+
+   i <= 32:   w(i) = (32*W0 + (W1 - W0)*i + 16) >> 5
+   i >  32:   w(i) = (32*W1 + (W2 - W1)*(i - 32) + 16) >> 5
+
+At ``i = 32`` both lines give ``W1``, so the hardware keeps one accumulator
+and only switches the increment. The output of pair (e, b) at output ``i`` is
+
+.. code-block:: text
+
+   weight = w(i)   when the beam exists, the pair is inside the aperture
+                   and the pair is accepted
+   weight = 0      otherwise
+   zero   = (weight == 0)
+
+A beam exists when ``b`` is below the event's beam count. Pairs of a missing
+beam have weight 0 and the zero flag set at every output.
+
+Activity mask
+-------------
+
+``ab_active`` has one bit per pair and is defined exactly, because the window
+bank takes its window base over the pairs with this bit set. With
+``lo``/``hi`` of the aperture test evaluated at ``i = 0`` and ``i = 64``, the
+bit of pair (e, b) is set when all of these hold:
+
+* the beam exists,
+* ``min(lo(0), lo(64)) <= A12 <= max(hi(0), hi(64))``,
+* ``cos_accept`` is 0, or ``max(g1, g1 + 64*dd1) >= 0`` and
+  ``max(g2, g2 + 64*dd2) >= 0``,
+* ``W0``, ``W1`` and ``W2`` are not all zero.
+
+Each condition is necessary for a non-zero weight at some output 0 to 64:
+``hi`` is convex in ``i`` and ``lo`` concave, so their extremes lie at the
+ends, the acceptance functions are linear, and ``w(i)`` lies between the
+anchor weights of its segment. So the mask never misses a pair with a
+non-zero weight. It is a superset only in three ways: the conditions may hold
+at different outputs, output 64 and the outputs beyond ``count`` are included,
+and ``W2`` counts even when ``count`` is 33 or less. In practice the extra
+pairs are the one or two elements at each aperture edge that enter or leave
+within the block.
+
+Output order and flow
+---------------------
+
+The generator walks the blocks of an event in the same order as the focusing
+generator: tiles, then passes, then groups, with group innermost. For each
+block it sends one header on ``ab_*`` and then ``count`` beats on ``ac_*``,
+one output index per beat, with weight and zero flag of pair ``j*U + u`` at
+index ``j*U + u``. ``ac_last`` marks the last output of the block. The two
+streams are independent valid/ready streams, and headers run ahead of the
+weights by up to two blocks.
+
+=====================  ========  ===========================================
+signal                 width     meaning
+=====================  ========  ===========================================
+``ab_valid``           1         block header
+``ab_ready``           1         taken
+``ab_context``         34        block context, packed as in the
+                                 microarchitecture
+``ab_active``          ``P``     activity mask
+``ac_valid``           1         one output of the block
+``ac_ready``           1         taken
+``ac_weight``          ``16 P``  weight of pair ``j*U + u`` at
+                                 ``[16(j*U+u) +: 16]``
+``ac_zero``            ``P``     zero flag per pair
+``ac_last``            1         last output of the block
+=====================  ========  ===========================================
+
+When ``drop_valid`` names the tag of a block that is planned or running, the
+generator discards it at once, including a header or beat that is being
+offered. This is the one case where a valid falls without a transfer.
+
+Hardware outline
+----------------
+
+A block planner works out every pair of a block in ``P/2`` cycles, two pairs
+per cycle. It first steps through the unit beams with their three anchors
+(``3U`` items, one per cycle), which gives ``C16``, ``H16``, the reciprocal
+and the beam's aperture bounds, and then streams the pairs through two pair
+pipelines. Each pair pipeline reads the element words, converts them, forms
+the rotated normals and the acceptance terms, and evaluates the three anchors
+with a window read and interpolation each. The results go into one of two
+plan slots, and the header is offered when the slot is complete.
+
+The stepper copies a plan slot into its working registers at the start of a
+block. Per pair and output it adds the weight increment and the two
+acceptance increments, and compares ``A12`` against the beam's ``lo`` and
+``hi``. The acceptance sums are saturated to 26 bits at the start of a block,
+which keeps their signs exact over 64 outputs since ``|dd|`` is at most 2^17.
+The aperture bounds are stepped per beam as four linear terms,
+``C16 -/+ Hm16`` and ``C16 -/+ slope*R``, so that ``lo`` and ``hi`` are a
+minimum and a maximum of two running sums.
+
+The pairs of a block take ``P/2`` cycles (64 large, 16 small), and the beam
+items of the next block (``3U`` cycles and a pipeline of about 16) run
+alongside, so a block is planned in at most 64 cycles in both builds. Without
+back pressure the generator delivers one output per cycle from the first
+output on, which comes about 80 cycles (small) or 140 cycles (large) after the
+event is taken. A short last tile still costs the planner the full time, so
+the engine can wait at the end of each pass of the last tile.
+
+Table reads of element words 2 and 3 and of the window return the stored bits
+(``[19:0]``, ``[31:0]`` and ``[15:0]``) with the other bits zero. Reads of
+element words 0 and 1 are answered by the focusing generator, although the
+apodization generator keeps its own copy of them.
+
+Accuracy
+--------
+
+``dv/scripts/apod_study.py`` runs the definitions above against double
+precision on fixed seeds (seed 1, large build, two groups, one pass, every
+third block of a 512-output line) for linear, phased and convex arrays and four
+windows. The same-algorithm error compares with double-precision anchors and
+stepping, so it measures only the fixed-point formats. The per-output error
+compares with the window evaluated exactly at every output, so it adds the
+error of stepping between anchors. Errors are in weight LSBs, counted over
+outputs where both versions are inside the aperture and accepted. The last
+column is the fraction of outputs where the zero decision differs.
+
+=======  ========  ========  ========  ============  ============  =========
+array    window    max       rms       max, output   rms, output   decisions
+=======  ========  ========  ========  ============  ============  =========
+linear   Hann      1.56      0.46      344           35            0
+linear   Tukey     2.47      0.40      9200          717           0.0001
+linear   Hamming   1.53      0.47      1006          109           0
+phased   Hann      1.73      0.54      672           107           0
+phased   Tukey     2.49      0.59      6473          508           0
+phased   Hamming   2.16      0.59      4988          853           0
+convex   Hann      1.27      0.42      1705          192           0
+convex   Tukey     2.17      0.41      1570          199           0
+convex   Hamming   1.37      0.41      486           63            0
+=======  ========  ========  ========  ============  ============  =========
+
+A rectangular window has no weight error. Its decision column (up to 0.0005)
+shows the aperture edge moving by the sample-unit floor. The fixed-point
+formats cost at most 2.5 LSB. The larger per-output error comes from
+stepping between anchors 32 outputs apart where the aperture grows quickly
+relative to its width, at shallow depth and on steep window flanks.
+
+Worked example
+--------------
+
+Take ``S = 26`` samples/mm (27,262,976), ``slope = 10923`` (f# 1.5),
+``h_min = 1`` mm, ``cos_accept = 23170`` (45 degrees), the Hann window
+``win[k] = round(65535 * (1 - cos(2 pi k/255))/2)``, and ``n0 = 0``. Beam 0
+starts at the origin, points straight down (``ds = 0``, ``dc = 32767``) and
+has ``cb = 0`` and ``drift = 0``. Element 0 sits at ``x = a = 0.5`` mm,
+``z = 0``, with normal ``(0, 32767)``.
+
+The event constants are ``Hm16 = 1,703,936``, ``c = 23170`` and
+``s = 23170``. The element gives ``A12 = 53,248`` (13 samples), ``A16 =
+851,968``, ``Eh = (26, 0)``, ``w1 = (-23170, 23169)`` and ``w2 = (23169,
+23169)``.
+
+In tile 4 ``R0 = 256``. The three anchors are:
+
+======  =====  ==========  =========  ==  =======  =======  ==========  ===  =====  ======
+anchor  Ra     C16         H16        e   mh       Dn       y           k    f      W
+======  =====  ==========  =========  ==  =======  =======  ==========  ===  =====  ======
+0       256    0           2,796,288  22  174,768  53,248   196,602     166  22706  51,635
+32      288    0           3,145,824  22  196,614  53,248   174,757     162  1974   54,374
+64      320    0           3,495,360  22  218,460  53,248   157,281     158  37818  56,387
+======  =====  ==========  =========  ==  =======  =======  ==========  ===  =====  ======
+
+At anchor 0, for instance, ``p = 8,355,840 + ((255 * 53,248 * 196,602) >>>
+20) = 10,901,682``, so ``k = 166`` and ``f = 22,706``, and
+``W0 = 51,864 + ((51,202 - 51,864) * 22,706 + 32,768) >>> 16 = 51,635``.
+
+For acceptance, ``Ph = (0, 255)``, ``V = (-26, 255)``, ``g1 = 6,510,515``,
+``g2 = 5,305,701`` and ``dd1 = dd2 = 23,168``, so the element accepts the
+whole block. It is inside the aperture at every output (``|A16| = 851,968``
+against ``H16 >= 2,796,288``), and its mask bit is set. The weights run
+51,635, 51,721, 51,806, 51,892 and so on, reach ``W1 = 54,374`` at output
+32 and 56,324 at output 63.

@@ -1,0 +1,189 @@
+// Stream, zero flag and activity mask checks for the apodization generator
+
+module dwd_apod_checker #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      drop_valid,
+    input logic [               1:0] drop_tag,
+    input logic                      ab_valid,
+    input logic                      ab_ready,
+    input logic [              33:0] ab_context,
+    input logic [   LANES*UNITS-1:0] ab_active,
+    input logic                      ac_valid,
+    input logic                      ac_ready,
+    input logic [LANES*UNITS*16-1:0] ac_weight,
+    input logic [   LANES*UNITS-1:0] ac_zero,
+    input logic                      ac_last,
+    input logic [               1:0] ac_tag
+);
+
+  localparam integer PAIRS = LANES * UNITS;
+
+  // Valid and payload hold until taken, unless a drop of their own tag
+  // withdraws them
+  wire header_dropped = drop_valid && (drop_tag == ab_context[1:0]);
+  wire beat_dropped = drop_valid && (drop_tag == ac_tag);
+
+  ab_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_valid && !ab_ready |=> header_dropped
+      || (ab_valid && $stable(
+      ab_context
+  ) && $stable(
+      ab_active
+  )));
+
+  ac_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ac_valid && !ac_ready |=> beat_dropped
+      || (ac_valid && $stable(
+      ac_weight
+  ) && $stable(
+      ac_zero
+  ) && $stable(
+      ac_last
+  )));
+
+  // Zero flag set exactly for a zero weight
+  logic [PAIRS-1:0] nonzero;
+  always_comb begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      nonzero[pair] = ac_weight[pair*16+:16] != 16'd0;
+    end
+  end
+
+  zero_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) ac_valid |-> ac_zero == ~nonzero);
+
+  // Every non-zero weight of a block lies in that block's mask, and the block
+  // has the count of outputs its header gives. Headers and blocks are paired
+  // in order. A drop removes the books of its own tag only, because the
+  // weights of one event can still stream while the next event is planned.
+  logic [PAIRS-1:0] header_masks[$];
+  logic [6:0] header_counts[$];
+  logic [1:0] header_tags[$];
+  logic [PAIRS-1:0] block_used[$];
+  logic [6:0] block_counts[$];
+  logic [1:0] block_tags[$];
+  logic [PAIRS-1:0] used;
+  logic [6:0] beats;
+  logic [1:0] beats_tag;
+
+  always_ff @(posedge clk) begin
+    logic [PAIRS-1:0] used_now;
+    logic [6:0] beats_now;
+    if (!rst_n) begin
+      header_masks.delete();
+      header_counts.delete();
+      header_tags.delete();
+      block_used.delete();
+      block_counts.delete();
+      block_tags.delete();
+      used  <= '0;
+      beats <= '0;
+    end else begin
+      used_now  = used;
+      beats_now = beats;
+
+      // A drop withdraws the valids of its own tag, so transfers in the same
+      // cycle belong to other tags and are booked after the removal
+      if (drop_valid) begin
+        for (int entry = header_tags.size() - 1; entry >= 0; entry--) begin
+          if (header_tags[entry] == drop_tag) begin
+            header_masks.delete(entry);
+            header_counts.delete(entry);
+            header_tags.delete(entry);
+          end
+        end
+        for (int entry = block_tags.size() - 1; entry >= 0; entry--) begin
+          if (block_tags[entry] == drop_tag) begin
+            block_used.delete(entry);
+            block_counts.delete(entry);
+            block_tags.delete(entry);
+          end
+        end
+        if (beats_tag == drop_tag) begin
+          used_now  = '0;
+          beats_now = '0;
+        end
+      end
+
+      if (ab_valid && ab_ready) begin
+        header_masks.push_back(ab_active);
+        header_counts.push_back(ab_context[22:16]);
+        header_tags.push_back(ab_context[1:0]);
+      end
+      if (ac_valid && ac_ready) begin
+        beats_tag <= ac_tag;
+        if (ac_last) begin
+          block_used.push_back(used_now | nonzero);
+          block_counts.push_back(beats_now + 7'd1);
+          block_tags.push_back(ac_tag);
+          used_now  = '0;
+          beats_now = '0;
+        end else begin
+          used_now  = used_now | nonzero;
+          beats_now = beats_now + 7'd1;
+        end
+      end
+      used  <= used_now;
+      beats <= beats_now;
+
+      if (header_masks.size() > 0 && block_used.size() > 0) begin
+        block_tag :
+        assert (block_tags[0] == header_tags[0])
+        else
+          $error(
+              "apod: block of tag %0d paired with a header of tag %0d",
+              block_tags[0],
+              header_tags[0]
+          );
+        mask_covers :
+        assert ((block_used[0] & ~header_masks[0]) == '0)
+        else
+          $error(
+              "apod: non-zero weight outside the activity mask, pairs %h",
+              block_used[0] & ~header_masks[0]
+          );
+        block_count :
+        assert (block_counts[0] == header_counts[0])
+        else
+          $error("apod: block of %0d outputs, header count %0d", block_counts[0], header_counts[0]);
+        void'(header_masks.pop_front());
+        void'(header_counts.pop_front());
+        void'(header_tags.pop_front());
+        void'(block_used.pop_front());
+        void'(block_counts.pop_front());
+        void'(block_tags.pop_front());
+      end
+    end
+  end
+
+  // Nothing is offered during reset
+  idle_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ab_valid && !ac_valid);
+
+endmodule
+
+bind dwd_apod dwd_apod_checker #(
+    .LANES(LANES),
+    .UNITS(UNITS)
+) u_apod_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .drop_valid(drop_valid),
+    .drop_tag  (drop_tag),
+    .ab_valid  (ab_valid),
+    .ab_ready  (ab_ready),
+    .ab_context(ab_context),
+    .ab_active (ab_active),
+    .ac_valid  (ac_valid),
+    .ac_ready  (ac_ready),
+    .ac_weight (ac_weight),
+    .ac_zero   (ac_zero),
+    .ac_last   (ac_last),
+    .ac_tag    (stepper.out_tag_reg)
+);

@@ -1,0 +1,477 @@
+// Apodization generator testbench against the vectors of the bit-exact model
+`timescale 1ns / 1ps
+`include "dwd_defs.vh"
+
+module tb_apod;
+
+  parameter integer LANES = 16;
+  parameter integer UNITS = 8;
+
+  localparam integer PAIRS = LANES * UNITS;
+  localparam integer CHANNELS = (LANES == 16) ? 256 : 64;
+  localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
+  localparam integer EVENTS_MAX = 64;
+  localparam integer BLOCKS_MAX = 1024;
+  localparam integer OUTPUTS_MAX = 8192;
+  localparam integer EVENT_CYCLES_MAX = 40000;
+
+  localparam integer ACTION_RUN = 0;
+  localparam integer ACTION_DROP = 1;
+  localparam integer ACTION_RESET = 2;
+  localparam integer ACTION_STRAY = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Ports
+  logic evt_valid = 1'b0;
+  logic [1:0] evt_tag = 2'd0;
+  logic evt_ready_focus = 1'b0;
+  logic evt_ready_apod;
+  logic [1:0] hdr_tag;
+  logic [511:0] hdr_data;
+  logic beam_rd_en;
+  logic [1:0] beam_rd_tag;
+  logic [BEAM_W-1:0] beam_rd_beam;
+  logic [159:0] beam_rd_data;
+  logic tbl_valid = 1'b0;
+  logic [2:0] tbl_table = 3'd0;
+  logic tbl_bank = 1'b0;
+  logic [10:0] tbl_addr = 11'd0;
+  logic tbl_write = 1'b0;
+  logic [31:0] tbl_wdata = 32'd0;
+  logic tbl_ready;
+  logic [31:0] tbl_rdata;
+  logic drop_valid = 1'b0;
+  logic [1:0] drop_tag = 2'd0;
+  logic ab_valid;
+  logic ab_ready = 1'b0;
+  logic [33:0] ab_context;
+  logic [PAIRS-1:0] ab_active;
+  logic ac_valid;
+  logic ac_ready = 1'b0;
+  logic [16*PAIRS-1:0] ac_weight;
+  logic [PAIRS-1:0] ac_zero;
+  logic ac_last;
+
+  dwd_apod #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .evt_valid      (evt_valid),
+      .evt_tag        (evt_tag),
+      .evt_ready_focus(evt_ready_focus),
+      .evt_ready_apod (evt_ready_apod),
+      .hdr_tag        (hdr_tag),
+      .hdr_data       (hdr_data),
+      .beam_rd_en     (beam_rd_en),
+      .beam_rd_tag    (beam_rd_tag),
+      .beam_rd_beam   (beam_rd_beam),
+      .beam_rd_data   (beam_rd_data),
+      .tbl_valid      (tbl_valid),
+      .tbl_table      (tbl_table),
+      .tbl_bank       (tbl_bank),
+      .tbl_addr       (tbl_addr),
+      .tbl_write      (tbl_write),
+      .tbl_wdata      (tbl_wdata),
+      .tbl_ready_apod (tbl_ready),
+      .tbl_rdata_apod (tbl_rdata),
+      .drop_valid     (drop_valid),
+      .drop_tag       (drop_tag),
+      .ab_valid       (ab_valid),
+      .ab_ready       (ab_ready),
+      .ab_context     (ab_context),
+      .ab_active      (ab_active),
+      .ac_valid       (ac_valid),
+      .ac_ready       (ac_ready),
+      .ac_weight      (ac_weight),
+      .ac_zero        (ac_zero),
+      .ac_last        (ac_last)
+  );
+
+  // Event table of the sequencer, per tag
+  logic [31:0] header_of_tag[0:3][0:15];
+  logic [31:0] beams_of_tag[0:3][0:8*32-1];
+
+  always_comb begin
+    for (int word = 0; word < 16; word++) begin
+      hdr_data[word*32+:32] = header_of_tag[hdr_tag][word];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beam_rd_en) begin
+      for (int word = 0; word < 5; word++) begin
+        beam_rd_data[word*32+:32] <= beams_of_tag[beam_rd_tag][beam_rd_beam*8+word];
+      end
+    end
+  end
+
+  // Vectors, two events at a time, since the weights of one event can still
+  // stream while the next is planned
+  string dir;
+  integer plan[0:4*EVENTS_MAX-1];
+  integer events;
+  logic [31:0] header[0:15];
+  logic [31:0] beams[0:8*32-1];
+  logic [31:0] elements[0:4*CHANNELS-1];
+  logic [15:0] window[0:255];
+  logic [33:0] contexts[0:1][0:BLOCKS_MAX-1];
+  logic [PAIRS-1:0] masks[0:1][0:BLOCKS_MAX-1];
+  logic [16*PAIRS-1:0] weights[0:1][0:OUTPUTS_MAX-1];
+  logic [33:0] context_file[0:BLOCKS_MAX-1];
+  logic [PAIRS-1:0] mask_file[0:BLOCKS_MAX-1];
+  logic [16*PAIRS-1:0] weight_file[0:OUTPUTS_MAX-1];
+  integer blocks_expected[0:1];
+  integer outputs_expected[0:1];
+  logic [1:0] tag_of_slot[0:1];
+  integer errors = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $error("%s", message);
+  endtask
+
+  task automatic read_event(input integer number);
+    string  event_dir;
+    integer slot;
+    slot = number % 2;
+    event_dir = $sformatf("%s/event%0d", dir, number);
+    for (int block = 0; block < BLOCKS_MAX; block++) context_file[block] = 'x;
+    $readmemh({event_dir, "/header.hex"}, header);
+    $readmemh({event_dir, "/beams.hex"}, beams);
+    $readmemh({event_dir, "/elements.hex"}, elements);
+    $readmemh({event_dir, "/window.hex"}, window);
+    $readmemh({event_dir, "/contexts.hex"}, context_file);
+    $readmemh({event_dir, "/masks.hex"}, mask_file);
+    $readmemh({event_dir, "/weights.hex"}, weight_file);
+    blocks_expected[slot]  = 0;
+    outputs_expected[slot] = 0;
+    while (blocks_expected[slot] < BLOCKS_MAX && !$isunknown(
+        context_file[blocks_expected[slot]]
+    )) begin
+      contexts[slot][blocks_expected[slot]] = context_file[blocks_expected[slot]];
+      masks[slot][blocks_expected[slot]] = mask_file[blocks_expected[slot]];
+      outputs_expected[slot] += context_file[blocks_expected[slot]][22:16];
+      blocks_expected[slot]++;
+    end
+    for (int output_number = 0; output_number < outputs_expected[slot]; output_number++) begin
+      weights[slot][output_number] = weight_file[output_number];
+    end
+    if (blocks_expected[slot] == 0) $fatal(1, "no blocks in %s", event_dir);
+  endtask
+
+  // Table bus, one access at a time like the register file
+  task automatic table_access(input logic [2:0] table_code, input logic bank, input integer address,
+                              input logic write, input logic [31:0] data, input logic answered,
+                              output logic [31:0] read_data);
+    integer waited;
+    @(negedge clk);
+    tbl_valid = 1'b1;
+    tbl_table = table_code;
+    tbl_bank = bank;
+    tbl_addr = address[10:0];
+    tbl_write = write;
+    tbl_wdata = data;
+    waited = 0;
+    if (answered) begin
+      @(posedge clk);
+      while (!tbl_ready && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!tbl_ready) fail($sformatf("table %0d address %0d never answered", table_code, address));
+      read_data = tbl_rdata;
+    end else begin
+      // Element words 0 and 1 belong to the focusing generator
+      repeat (3) begin
+        @(posedge clk);
+        if (tbl_ready) fail($sformatf("apod answered element word %0d", address % 4));
+      end
+      read_data = 32'd0;
+    end
+    @(negedge clk);
+    tbl_valid = 1'b0;
+  endtask
+
+  task automatic load_tables(input logic bank, input integer channels);
+    logic [31:0] unused;
+    logic [31:0] data;
+    for (int element = 0; element < channels; element++) begin
+      for (int word = 0; word < 4; word++) begin
+        table_access(`DWD_TABLE_ELEMENT, bank, 4 * element + word, 1'b1, elements[4*element+word],
+                     word >= 2, unused);
+      end
+    end
+    for (int entry = 0; entry < 256; entry++) begin
+      table_access(`DWD_TABLE_WINDOW, bank, entry, 1'b1, {16'hdead, window[entry]}, 1'b1, unused);
+    end
+
+    // Read back the stored bits
+    table_access(`DWD_TABLE_ELEMENT, bank, 4 * 3 + 2, 1'b0, 32'd0, 1'b1, data);
+    if (data !== {12'd0, elements[14][19:0]}) fail($sformatf("element word 2 read back %h", data));
+    table_access(`DWD_TABLE_ELEMENT, bank, 4 * 5 + 3, 1'b0, 32'd0, 1'b1, data);
+    if (data !== elements[23]) fail($sformatf("element word 3 read back %h", data));
+    table_access(`DWD_TABLE_WINDOW, bank, 77, 1'b0, 32'd0, 1'b1, data);
+    if (data !== {16'd0, window[77]}) fail($sformatf("window read back %h", data));
+  endtask
+
+  // Random back pressure and focus readiness
+  integer header_ready_percent = 100;
+  integer weight_ready_percent = 100;
+
+  always @(negedge clk) begin
+    ab_ready <= $urandom_range(99) < header_ready_percent;
+    ac_ready <= $urandom_range(99) < weight_ready_percent;
+    evt_ready_focus <= $urandom_range(99) < 60;
+  end
+
+  // Events in flight, oldest first. Headers and beats are each checked in
+  // order against the first event that still owes them.
+  integer pending[$];
+  integer blocks_seen[0:EVENTS_MAX-1];
+  integer outputs_seen[0:EVENTS_MAX-1];
+  integer block_beats[0:EVENTS_MAX-1];
+  integer beat_block[0:EVENTS_MAX-1];
+
+  function automatic integer header_owner();
+    header_owner = -1;
+    foreach (pending[entry]) begin
+      if (header_owner < 0 && blocks_seen[pending[entry]] < blocks_expected[pending[entry]%2]) begin
+        header_owner = pending[entry];
+      end
+    end
+  endfunction
+
+  function automatic integer beat_owner();
+    beat_owner = -1;
+    foreach (pending[entry]) begin
+      if (beat_owner < 0 && outputs_seen[pending[entry]] < outputs_expected[pending[entry]%2]) begin
+        beat_owner = pending[entry];
+      end
+    end
+  endfunction
+
+  function automatic logic in_flight(input integer number);
+    in_flight = 1'b0;
+    foreach (pending[entry]) if (pending[entry] == number) in_flight = 1'b1;
+  endfunction
+
+  task automatic retire(input integer number);
+    for (int entry = pending.size() - 1; entry >= 0; entry--) begin
+      if (pending[entry] == number) pending.delete(entry);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    integer owner;
+    integer slot;
+    integer block;
+    integer index;
+    logic [33:0] expected_context;
+    logic [15:0] expected_weight;
+
+    // Headers
+    owner = header_owner();
+    if (rst_n && ab_valid && owner < 0) fail("header offered with no block owed");
+    if (rst_n && ab_valid && ab_ready && owner >= 0) begin
+      slot = owner % 2;
+      block = blocks_seen[owner];
+      expected_context = contexts[slot][block] | {32'd0, tag_of_slot[slot]};
+      if (ab_context !== expected_context) begin
+        fail(
+            $sformatf(
+            "event %0d block %0d context %h expected %h", owner, block, ab_context, expected_context
+            ));
+      end
+      if (ab_active !== masks[slot][block]) begin
+        fail($sformatf(
+             "event %0d block %0d mask %h expected %h", owner, block, ab_active, masks[slot][block]
+             ));
+      end
+      blocks_seen[owner]++;
+    end
+
+    // Weights
+    owner = beat_owner();
+    if (rst_n && ac_valid && owner < 0) fail("weights offered with no output owed");
+    if (rst_n && ac_valid && ac_ready && owner >= 0) begin
+      slot  = owner % 2;
+      index = outputs_seen[owner];
+      block = beat_block[owner];
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        expected_weight = weights[slot][index][16*pair+:16];
+        if (ac_weight[16*pair+:16] !== expected_weight || ac_zero[pair] !== (expected_weight == 16'd0)) begin
+          fail($sformatf(
+               "event %0d output %0d pair %0d weight %0d zero %b expected %0d",
+               owner,
+               index,
+               pair,
+               ac_weight[16*pair+:16],
+               ac_zero[pair],
+               expected_weight
+               ));
+        end
+      end
+      if (ac_last !== (block_beats[owner] == contexts[slot][block][22:16] - 1)) begin
+        fail($sformatf(
+             "event %0d output %0d last %b at index %0d of block %0d",
+             owner,
+             index,
+             ac_last,
+             block_beats[owner],
+             block
+             ));
+      end
+      outputs_seen[owner]++;
+      if (block_beats[owner] == contexts[slot][block][22:16] - 1) begin
+        block_beats[owner] = 0;
+        beat_block[owner]++;
+      end else begin
+        block_beats[owner]++;
+      end
+    end
+
+    // Events fully delivered
+    foreach (pending[entry]) begin
+      if (blocks_seen[pending[entry]] == blocks_expected[pending[entry]%2]
+          && outputs_seen[pending[entry]] == outputs_expected[pending[entry]%2]) begin
+        $display("event %0d: %0d blocks, %0d outputs checked", pending[entry],
+                 blocks_seen[pending[entry]], outputs_seen[pending[entry]]);
+        retire(pending[entry]);
+        break;
+      end
+    end
+  end
+
+  task automatic wait_cycles_or_done(input integer number, input integer cycles);
+    integer waited;
+    waited = 0;
+    while (waited < cycles && in_flight(
+        number
+    )) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic wait_retired(input integer number);
+    integer waited;
+    waited = 0;
+    while (in_flight(
+        number
+    ) && waited < EVENT_CYCLES_MAX) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (in_flight(number)) $fatal(1, "event %0d timed out", number);
+  endtask
+
+  // Offer one event, then drop, reset or go on as the plan says
+  task automatic run_event(input integer number, input logic [1:0] tag, input integer action,
+                           input integer at);
+    integer waited;
+    integer slot;
+    slot = number % 2;
+    tag_of_slot[slot] = tag;
+    blocks_seen[number] = 0;
+    outputs_seen[number] = 0;
+    block_beats[number] = 0;
+    beat_block[number] = 0;
+    for (int word = 0; word < 16; word++) header_of_tag[tag][word] = header[word];
+    for (int word = 0; word < 8 * 32; word++) beams_of_tag[tag][word] = beams[word];
+
+    @(negedge clk);
+    pending.push_back(number);
+    evt_valid = 1'b1;
+    evt_tag = tag;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(evt_ready_apod && evt_ready_focus) && waited < EVENT_CYCLES_MAX);
+    if (!(evt_ready_apod && evt_ready_focus)) $fatal(1, "event %0d never taken", number);
+    @(negedge clk);
+    evt_valid = 1'b0;
+
+    case (action)
+      ACTION_DROP: begin
+        wait_cycles_or_done(number, at);
+        if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
+        $display("event %0d dropped after %0d of %0d blocks, %0d of %0d outputs", number,
+                 blocks_seen[number], blocks_expected[slot], outputs_seen[number],
+                 outputs_expected[slot]);
+        drop_valid = 1'b1;
+        drop_tag   = tag;
+        retire(number);
+        @(negedge clk);
+        drop_valid = 1'b0;
+      end
+      ACTION_RESET: begin
+        wait_cycles_or_done(number, at);
+        if (!in_flight(number)) fail($sformatf("event %0d ended before its reset", number));
+        $display("event %0d reset after %0d of %0d blocks, %0d of %0d outputs", number,
+                 blocks_seen[number], blocks_expected[slot], outputs_seen[number],
+                 outputs_expected[slot]);
+        rst_n = 1'b0;
+        pending.delete();
+        repeat (2 + $urandom_range(3)) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      ACTION_STRAY: begin
+        // A drop of a tag that is not in flight must change nothing
+        wait_cycles_or_done(number, at);
+        if (!in_flight(number)) fail($sformatf("event %0d ended before the stray drop", number));
+        drop_valid = 1'b1;
+        drop_tag   = tag + 2'd2;
+        @(negedge clk);
+        drop_valid = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    logic [1:0] tag;
+    logic bank;
+    logic last_bank;
+    integer action;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    for (int entry = 0; entry < 4 * EVENTS_MAX; entry++) plan[entry] = 'x;
+    $readmemh({dir, "/plan.hex"}, plan);
+    events = 0;
+    while (events < EVENTS_MAX && !$isunknown(plan[4*events])) events++;
+    if (events == 0) $fatal(1, "no events in %s/plan.hex", dir);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    tag = 2'd0;
+    last_bank = 1'b0;
+    for (int number = 0; number < events; number++) begin
+      // The slot of two events back, and the bank of the last event, must be free
+      if (number >= 2) wait_retired(number - 2);
+      read_event(number);
+      bank = header[0][`DWD_CTL_BANK];
+      if (number >= 1 && bank == last_bank) wait_retired(number - 1);
+      load_tables(bank, LANES * header[0][`DWD_CTL_GROUPS]);
+      header_ready_percent = plan[4*number+2];
+      weight_ready_percent = plan[4*number+3];
+      action = plan[4*number];
+      run_event(number, tag, action, plan[4*number+1]);
+      last_bank = bank;
+      tag = tag + 2'd1;
+    end
+    for (int number = events - 2; number < events; number++) if (number >= 0) wait_retired(number);
+
+    // Nothing is left over
+    repeat (50) @(negedge clk);
+    if (!evt_ready_apod) fail("generator busy after the last event");
+    if (errors != 0) $fatal(1, "apod testbench failed with %0d errors", errors);
+    $display("apod testbench: %0d events, no mismatches", events);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,641 @@
+// Apodization generator. For each block of an event a planner works out the
+// beam terms at the three anchors (one beam and anchor per cycle) and then
+// two (element, beam) pairs per cycle, and leaves the pairs' starting state in
+// a plan slot of the stepper, which steps the weights once per output. Beam
+// terms are double-buffered so that the next block's beams are computed while
+// the current block's pairs stream.
+
+`include "dwd_defs.vh"
+
+module dwd_apod #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Events
+    input  wire                                 evt_valid,
+    input  wire [                          1:0] evt_tag,
+    input  wire                                 evt_ready_focus,
+    output wire                                 evt_ready_apod,
+    output wire [                          1:0] hdr_tag,
+    input  wire [                        511:0] hdr_data,
+    output wire                                 beam_rd_en,
+    output wire [                          1:0] beam_rd_tag,
+    output wire [   ((UNITS == 8) ? 5 : 4)-1:0] beam_rd_beam,
+    input  wire [                        159:0] beam_rd_data,
+    // Table bus
+    input  wire                                 tbl_valid,
+    input  wire [                          2:0] tbl_table,
+    input  wire                                 tbl_bank,
+    input  wire [        `DWD_TABLE_ADDR_W-1:0] tbl_addr,
+    input  wire                                 tbl_write,
+    input  wire [                         31:0] tbl_wdata,
+    output wire                                 tbl_ready_apod,
+    output wire [                         31:0] tbl_rdata_apod,
+    // Drop
+    input  wire                                 drop_valid,
+    input  wire [                          1:0] drop_tag,
+    // Block headers and weights
+    output wire                                 ab_valid,
+    input  wire                                 ab_ready,
+    output wire [                         33:0] ab_context,
+    output wire [              LANES*UNITS-1:0] ab_active,
+    output wire                                 ac_valid,
+    input  wire                                 ac_ready,
+    output wire [LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
+    output wire [              LANES*UNITS-1:0] ac_zero,
+    output wire                                 ac_last
+);
+
+  `include "dwd_build.vh"
+
+  localparam integer BEAM_W_P = (UNITS == 8) ? 5 : 4;
+  localparam integer ELEMENT_ADDR_W = CHANNEL_W + 1;
+  localparam integer ITEM_W = UNIT_W + 3;
+  localparam integer HALF_UNITS = UNITS / 2;
+  localparam [31:0] UNIT_LAST = UNITS - 1;
+  localparam [31:0] HALF_LAST = HALF_UNITS - 1;
+  localparam [31:0] LANE_LAST = LANES - 1;
+  localparam [4:0] FLUSH_CYCLES = 5'd31;
+  localparam integer INDEX_W_P = 8;
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_HEADER = 3'd1;
+  localparam [2:0] STATE_ROOT = 3'd2;
+  localparam [2:0] STATE_WALK = 3'd3;
+  localparam [2:0] STATE_DRAIN = 3'd4;
+  localparam [2:0] STATE_FLUSH = 3'd5;
+
+  // Event parameters
+  reg [2:0] state_reg;
+  reg [1:0] tag_reg;
+  reg bank_reg;
+  reg [5:0] beams_reg;
+  reg [4:0] groups_reg;
+  reg [13:0] last_output_reg;
+  reg [15:0] start_reg;
+  reg [25:0] scale_reg;
+  reg [15:0] slope_reg;
+  reg accept_enable_reg;
+  reg [14:0] accept_cos_reg;
+  reg [15:0] accept_sin_reg;
+  reg [30:0] root_input_reg;
+  reg [4:0] root_bit_reg;
+  reg [29:0] min_half16_reg;
+  reg [4:0] flush_reg;
+
+  wire [31:0] hdr_control = hdr_data[`DWD_HDR_CONTROL*32+:32];
+  wire [31:0] hdr_output = hdr_data[`DWD_HDR_OUTPUT*32+:32];
+  wire [31:0] hdr_scale = hdr_data[`DWD_HDR_SCALE*32+:32];
+  wire [31:0] hdr_aperture = hdr_data[`DWD_HDR_APERTURE*32+:32];
+  wire [31:0] hdr_aperture_min = hdr_data[`DWD_HDR_APERTURE_MIN*32+:32];
+  wire [15:0] cos_field = hdr_aperture[`DWD_AP_ACCEPT_COS];
+  wire [14:0] cos_clamped = cos_field[15] ? 15'h7FFF : cos_field[14:0];
+
+  assign evt_ready_apod = (state_reg == STATE_IDLE);
+  assign hdr_tag = tag_reg;
+
+  wire event_taken = evt_valid && evt_ready_apod && evt_ready_focus;
+  wire drop_here = drop_valid && (drop_tag == tag_reg) && (state_reg != STATE_IDLE)
+      && (state_reg != STATE_FLUSH);
+
+  // Minimum half-width in 2^-16 sample units
+  wire signed [26:0] min_half12;
+
+  dwd_apod_conv min_half_conv (
+      .clk(clk),
+      .enable(1'b1),
+      .in_value({1'b0, hdr_aperture_min[19:0]}),
+      .scale(hdr_scale[25:0]),
+      .out_samples(min_half12)
+  );
+
+  // Planner progress, used by the event state
+  wire planner_idle;
+  wire pair_set_release;
+  reg pair_set_reg;
+
+  // Block walk
+  reg [7:0] tile_reg;
+  reg [1:0] pass_reg;
+  reg [3:0] group_reg;
+  reg walk_done_reg;
+
+  wire [7:0] last_tile = last_output_reg[13:6];
+  wire [5:0] last_beam = beams_reg - 6'd1;
+  wire [1:0] last_pass = last_beam[UNIT_W+:2];
+  wire [3:0] last_group = groups_reg[3:0] - 4'd1;
+  wire [6:0] block_count = (tile_reg == last_tile) ? ({1'b0, last_output_reg[5:0]} + 7'd1) : 7'd64;
+  wire block_last = (tile_reg == last_tile) && (pass_reg == last_pass) && (group_reg == last_group);
+  wire [16:0] block_radius = {1'b0, start_reg} + {3'd0, tile_reg, 6'd0};
+
+  reg [7:0] beam_mask;
+  integer mask_unit;
+  always @* begin
+    beam_mask = 8'd0;
+    for (mask_unit = 0; mask_unit < UNITS; mask_unit = mask_unit + 1) begin
+      beam_mask[mask_unit] = ({4'd0, pass_reg} << UNIT_W) + mask_unit[5:0] < beams_reg;
+    end
+  end
+
+  wire [33:0] block_context = {
+    beam_mask,
+    block_last,
+    group_reg == last_group,
+    group_reg == 4'd0,
+    block_count,
+    group_reg,
+    pass_reg,
+    tile_reg,
+    tag_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+      tag_reg <= 2'd0;
+      root_bit_reg <= 5'd0;
+      flush_reg <= 5'd0;
+    end else begin
+      case (state_reg)
+        STATE_IDLE: begin
+          if (event_taken) begin
+            tag_reg   <= evt_tag;
+            state_reg <= STATE_HEADER;
+          end
+        end
+        STATE_HEADER: begin
+          root_bit_reg <= 5'd16;
+          state_reg <= STATE_ROOT;
+        end
+        STATE_ROOT: begin
+          if (root_bit_reg == 5'd0) begin
+            state_reg <= STATE_WALK;
+          end else begin
+            root_bit_reg <= root_bit_reg - 5'd1;
+          end
+        end
+        STATE_WALK: begin
+          if (walk_done_reg) begin
+            state_reg <= STATE_DRAIN;
+          end
+        end
+        STATE_DRAIN: begin
+          if (planner_idle) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        STATE_FLUSH: begin
+          flush_reg <= flush_reg - 5'd1;
+          if (flush_reg == 5'd0) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        default: state_reg <= STATE_IDLE;
+      endcase
+      if (drop_here) begin
+        state_reg <= STATE_FLUSH;
+        flush_reg <= FLUSH_CYCLES;
+      end
+    end
+  end
+
+  // Header fields, and the sine of the acceptance angle bit by bit
+  wire [15:0] root_trial = accept_sin_reg | (16'd1 << (root_bit_reg - 5'd1));
+  wire [31:0] root_square = root_trial * root_trial;
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_HEADER) begin
+      bank_reg <= hdr_control[`DWD_CTL_BANK];
+      beams_reg <= hdr_control[`DWD_CTL_BEAMS];
+      groups_reg <= hdr_control[`DWD_CTL_GROUPS];
+      last_output_reg <= hdr_output[`DWD_OUT_COUNT];
+      start_reg <= hdr_output[`DWD_OUT_START];
+      scale_reg <= hdr_scale[25:0];
+      slope_reg <= hdr_aperture[`DWD_AP_SLOPE];
+      accept_enable_reg <= (cos_field != 16'd0);
+      accept_cos_reg <= cos_clamped;
+      accept_sin_reg <= 16'd0;
+      root_input_reg <= 31'h40000000 - cos_clamped * cos_clamped;
+    end else if (state_reg == STATE_ROOT && root_bit_reg != 5'd0) begin
+      if ({1'b0, root_square} <= {2'b0, root_input_reg}) begin
+        accept_sin_reg <= root_trial;
+      end
+    end
+    if (state_reg == STATE_ROOT && root_bit_reg == 5'd0) begin
+      min_half16_reg <= {min_half12[25:0], 4'd0};
+    end
+  end
+
+  // Beam sets in use by the walk
+  reg [1:0] set_busy_reg;
+  reg [33:0] set_context_reg[0:1];
+  wire [1:0] set_ready;
+
+
+  // Beam phase: one (unit, anchor) item per cycle into the beam pipeline
+  reg beam_active_reg;
+  reg beam_set_reg;
+  reg [UNIT_W-1:0] beam_unit_reg;
+  reg [1:0] beam_anchor_reg;
+  reg [16:0] beam_radius_reg;
+  reg [1:0] beam_pass_reg;
+  reg feed_valid_reg;
+  reg [ITEM_W-1:0] feed_item_reg;
+  reg [16:0] feed_radius_reg;
+  reg feed_present_reg;
+
+  wire beam_start = (state_reg == STATE_WALK) && !walk_done_reg && !beam_active_reg
+      && !set_busy_reg[beam_set_reg];
+  wire beam_issue = beam_active_reg;
+  wire beam_item_last = (beam_unit_reg == UNIT_LAST[UNIT_W-1:0]) && (beam_anchor_reg == 2'd2);
+  wire [5:0] beam_number = ({4'd0, beam_pass_reg} << UNIT_W) + {{(6 - UNIT_W) {1'b0}}, beam_unit_reg};
+
+  assign beam_rd_en   = beam_issue;
+  assign beam_rd_tag  = tag_reg;
+  assign beam_rd_beam = beam_number[BEAM_W_P-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beam_active_reg <= 1'b0;
+      beam_set_reg <= 1'b0;
+      beam_unit_reg <= {UNIT_W{1'b0}};
+      beam_anchor_reg <= 2'd0;
+      walk_done_reg <= 1'b0;
+      tile_reg <= 8'd0;
+      pass_reg <= 2'd0;
+      group_reg <= 4'd0;
+      set_busy_reg <= 2'b00;
+      feed_valid_reg <= 1'b0;
+    end else begin
+      feed_valid_reg <= beam_issue && !drop_here;
+      if (state_reg == STATE_HEADER) begin
+        walk_done_reg <= 1'b0;
+        tile_reg <= 8'd0;
+        pass_reg <= 2'd0;
+        group_reg <= 4'd0;
+        beam_set_reg <= 1'b0;
+      end
+      if (beam_start) begin
+        beam_active_reg <= 1'b1;
+        beam_unit_reg <= {UNIT_W{1'b0}};
+        beam_anchor_reg <= 2'd0;
+        beam_radius_reg <= block_radius;
+        beam_pass_reg <= pass_reg;
+        set_busy_reg[beam_set_reg] <= 1'b1;
+        set_context_reg[beam_set_reg] <= block_context;
+        if (block_last) begin
+          walk_done_reg <= 1'b1;
+        end else if (group_reg != last_group) begin
+          group_reg <= group_reg + 4'd1;
+        end else begin
+          group_reg <= 4'd0;
+          if (pass_reg != last_pass) begin
+            pass_reg <= pass_reg + 2'd1;
+          end else begin
+            pass_reg <= 2'd0;
+            tile_reg <= tile_reg + 8'd1;
+          end
+        end
+      end
+      if (beam_issue) begin
+        if (beam_anchor_reg == 2'd2) begin
+          beam_anchor_reg <= 2'd0;
+          beam_unit_reg   <= beam_unit_reg + 1'b1;
+        end else begin
+          beam_anchor_reg <= beam_anchor_reg + 2'd1;
+        end
+        if (beam_item_last) begin
+          beam_active_reg <= 1'b0;
+          beam_set_reg <= !beam_set_reg;
+        end
+      end
+      if (pair_set_release) begin
+        set_busy_reg[pair_set_reg] <= 1'b0;
+      end
+      if (drop_here || state_reg == STATE_FLUSH) begin
+        beam_active_reg <= 1'b0;
+        set_busy_reg <= 2'b00;
+        beam_set_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    feed_item_reg <= {beam_set_reg, beam_unit_reg, beam_anchor_reg};
+    feed_radius_reg <= beam_radius_reg + {10'd0, beam_anchor_reg, 5'd0};
+    feed_present_reg <= (beam_number < beams_reg);
+  end
+
+  // Pair phase: two pairs per cycle, lane j with units 2k and 2k+1
+  reg pair_active_reg;
+  reg pair_slot_reg;
+  reg [LANE_W-1:0] pair_lane_reg;
+  reg [UNIT_W-2:0] pair_half_reg;
+  reg [3:0] pair_group_reg;
+  reg issue_valid_reg;
+  reg issue_last_reg;
+  reg issue_set_reg;
+  reg issue_slot_reg;
+  reg [LANE_W-1:0] issue_lane_reg;
+  reg [UNIT_W-2:0] issue_half_reg;
+  reg [5:0] pipeline_count_reg;
+
+  wire stepper_fill_ready;
+  wire stepper_fill_slot;
+  wire pair_item_last = (pair_lane_reg == LANE_LAST[LANE_W-1:0]) && (pair_half_reg == HALF_LAST[UNIT_W-2:0]);
+  assign pair_set_release = pair_active_reg && pair_item_last;
+  wire pair_next_set = pair_active_reg ? !pair_set_reg : pair_set_reg;
+
+  // The next block starts in the cycle after the last item of this one
+  wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
+      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN);
+
+  // A slot opened in the cycle of a drop would miss the stepper's own drop
+  // and never close, which stalls every later block, so none is opened then
+  wire fill_open = pair_start && !drop_here;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_active_reg <= 1'b0;
+      pair_set_reg <= 1'b0;
+      issue_valid_reg <= 1'b0;
+      issue_last_reg <= 1'b0;
+    end else begin
+      issue_valid_reg <= pair_active_reg && !drop_here;
+      issue_last_reg  <= pair_active_reg && pair_item_last;
+      if (pair_active_reg) begin
+        if (pair_half_reg == HALF_LAST[UNIT_W-2:0]) begin
+          pair_half_reg <= {(UNIT_W - 1) {1'b0}};
+          pair_lane_reg <= pair_lane_reg + 1'b1;
+        end else begin
+          pair_half_reg <= pair_half_reg + 1'b1;
+        end
+        if (pair_item_last) begin
+          pair_active_reg <= 1'b0;
+          pair_set_reg <= !pair_set_reg;
+        end
+      end
+      if (pair_start) begin
+        pair_active_reg <= 1'b1;
+        pair_set_reg <= pair_next_set;
+        pair_slot_reg <= stepper_fill_slot;
+        pair_lane_reg <= {LANE_W{1'b0}};
+        pair_half_reg <= {(UNIT_W - 1) {1'b0}};
+        pair_group_reg <= set_context_reg[pair_next_set][15:12];
+      end
+      if (drop_here || state_reg == STATE_FLUSH) begin
+        pair_active_reg <= 1'b0;
+        pair_set_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    issue_set_reg  <= pair_set_reg;
+    issue_slot_reg <= pair_slot_reg;
+    issue_lane_reg <= pair_lane_reg;
+    issue_half_reg <= pair_half_reg;
+  end
+
+  // Items in the pair pipelines, so that the event ends only when they are out
+  wire pair_out_valid;
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == STATE_FLUSH) begin
+      pipeline_count_reg <= 6'd0;
+    end else begin
+      pipeline_count_reg <= pipeline_count_reg + {5'd0, pair_active_reg} - {5'd0, pair_out_valid};
+    end
+  end
+
+  assign planner_idle = !beam_active_reg && !pair_active_reg && (set_busy_reg == 2'b00)
+      && (pipeline_count_reg == 6'd0) && !issue_valid_reg;
+
+  // Beam terms of the block, two sets
+  wire [2*UNIT_W-1:0] read_units = {issue_half_reg, 1'b1, issue_half_reg, 1'b0};
+  wire [1:0] set_present;
+  wire [2*108-1:0] set_centre16;
+  wire [2*54-1:0] set_recip;
+  wire [2*18-1:0] set_exponent;
+  wire [2*27-1:0] set_low_first;
+  wire [2*27-1:0] set_high_first;
+  wire [2*27-1:0] set_low_last;
+  wire [2*27-1:0] set_high_last;
+  wire [2*144-1:0] set_sums;
+  wire [2*20-1:0] set_point_x;
+  wire [2*20-1:0] set_point_z;
+  wire [2*16-1:0] set_sin;
+  wire [2*16-1:0] set_cos;
+  wire [2*16-1:0] set_drift;
+
+  dwd_apod_beam_sets #(
+      .UNITS(UNITS)
+  ) beam_sets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(state_reg == STATE_FLUSH),
+      .feed_valid(feed_valid_reg),
+      .feed_item(feed_item_reg),
+      .feed_radius(feed_radius_reg),
+      .feed_present(feed_present_reg),
+      .beam_rd_data(beam_rd_data),
+      .scale(scale_reg),
+      .min_half16(min_half16_reg),
+      .slope(slope_reg),
+      .set_ready(set_ready),
+      .release_valid(pair_set_release),
+      .release_set(pair_set_reg),
+      .read_set(issue_set_reg),
+      .read_units(read_units),
+      .read_present(set_present),
+      .read_centre16(set_centre16),
+      .read_recip(set_recip),
+      .read_exponent(set_exponent),
+      .read_low_first(set_low_first),
+      .read_high_first(set_high_first),
+      .read_low_last(set_low_last),
+      .read_high_last(set_high_last),
+      .read_sums(set_sums),
+      .read_point_x(set_point_x),
+      .read_point_z(set_point_z),
+      .read_sin(set_sin),
+      .read_cos(set_cos),
+      .read_drift(set_drift)
+  );
+
+  // Element and window tables
+  wire [ELEMENT_ADDR_W-1:0] pair_element_addr = {
+    bank_reg, pair_group_reg[GROUP_W-1:0], pair_lane_reg
+  };
+
+  wire [19:0] element_x_data;
+  wire [19:0] element_z_data;
+  wire [19:0] element_a_data;
+  wire [31:0] element_n_data;
+  wire [2*3*8-1:0] pipe_win_index;
+  wire [2*3*16-1:0] pipe_win_low;
+  wire [2*3*16-1:0] pipe_win_high;
+
+  dwd_apod_tables #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tbl_valid(tbl_valid),
+      .tbl_table(tbl_table),
+      .tbl_bank(tbl_bank),
+      .tbl_addr(tbl_addr),
+      .tbl_write(tbl_write),
+      .tbl_wdata(tbl_wdata),
+      .tbl_ready_apod(tbl_ready_apod),
+      .tbl_rdata_apod(tbl_rdata_apod),
+      .element_rd_plan(pair_active_reg),
+      .element_rd_index(pair_element_addr),
+      .element_x(element_x_data),
+      .element_z(element_z_data),
+      .element_a(element_a_data),
+      .element_normal(element_n_data),
+      .window_bank(bank_reg),
+      .window_index(pipe_win_index),
+      .window_low(pipe_win_low),
+      .window_high(pipe_win_high)
+  );
+
+  // Pair pipelines
+  wire [1:0] pipe_valid;
+  wire [2*(INDEX_W_P+2)-1:0] pipe_index;
+  wire [2*16-1:0] pipe_weight0;
+  wire [2*17-1:0] pipe_step0;
+  wire [2*17-1:0] pipe_step1;
+  wire [2*26-1:0] pipe_accept1;
+  wire [2*26-1:0] pipe_accept2;
+  wire [2*19-1:0] pipe_accept_step1;
+  wire [2*19-1:0] pipe_accept_step2;
+  wire [2*26-1:0] pipe_aperture;
+  wire [1:0] pipe_active;
+
+  wire [1:0] beam_write_valid;
+  wire [2*UNIT_W-1:0] beam_write_unit;
+  wire [1:0] beam_write_present;
+  wire [2*27-1:0] beam_write_low;
+  wire [2*27-1:0] beam_write_high;
+  wire [2*4*36-1:0] beam_write_sums;
+  wire [2*16-1:0] beam_write_drift;
+
+  genvar way;
+  generate
+    for (way = 0; way < 2; way = way + 1) begin : g_way
+      localparam [0:0] WAY_BIT = way;
+      wire [UNIT_W-1:0] unit = {issue_half_reg, WAY_BIT};
+      wire [7:0] index = ({{(8 - LANE_W) {1'b0}}, issue_lane_reg} << UNIT_W) + {{(8 - UNIT_W) {1'b0}}, unit};
+
+      dwd_apod_pair #(
+          .INDEX_W(INDEX_W_P + 2)
+      ) pair_pipe (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(issue_valid_reg),
+          .in_index({issue_last_reg, issue_slot_reg, index}),
+          .in_element_x(element_x_data),
+          .in_element_z(element_z_data),
+          .in_element_a(element_a_data),
+          .in_normal_sin(element_n_data[15:0]),
+          .in_normal_cos(element_n_data[31:16]),
+          .in_present(set_present[way]),
+          .in_centre16(set_centre16[way*108+:108]),
+          .in_recip(set_recip[way*54+:54]),
+          .in_exponent(set_exponent[way*18+:18]),
+          .in_low_first(set_low_first[way*27+:27]),
+          .in_high_first(set_high_first[way*27+:27]),
+          .in_low_last(set_low_last[way*27+:27]),
+          .in_high_last(set_high_last[way*27+:27]),
+          .in_point_x(set_point_x[way*20+:20]),
+          .in_point_z(set_point_z[way*20+:20]),
+          .in_sin(set_sin[way*16+:16]),
+          .in_cos(set_cos[way*16+:16]),
+          .scale(scale_reg),
+          .accept_sin(accept_sin_reg),
+          .accept_cos(accept_cos_reg),
+          .accept_enable(accept_enable_reg),
+          .win_index(pipe_win_index[way*24+:24]),
+          .win_low(pipe_win_low[way*48+:48]),
+          .win_high(pipe_win_high[way*48+:48]),
+          .out_valid(pipe_valid[way]),
+          .out_index(pipe_index[way*(INDEX_W_P+2)+:INDEX_W_P+2]),
+          .out_weight0(pipe_weight0[way*16+:16]),
+          .out_step0(pipe_step0[way*17+:17]),
+          .out_step1(pipe_step1[way*17+:17]),
+          .out_accept1(pipe_accept1[way*26+:26]),
+          .out_accept2(pipe_accept2[way*26+:26]),
+          .out_accept_step1(pipe_accept_step1[way*19+:19]),
+          .out_accept_step2(pipe_accept_step2[way*19+:19]),
+          .out_aperture(pipe_aperture[way*26+:26]),
+          .out_active(pipe_active[way])
+      );
+
+      // Beam terms go to the slot with the first lane of the block
+      assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}});
+      assign beam_write_unit[way*UNIT_W+:UNIT_W] = unit;
+      assign beam_write_present[way] = set_present[way];
+      assign beam_write_low[way*27+:27] = set_low_first[way*27+:27];
+      assign beam_write_high[way*27+:27] = set_high_first[way*27+:27];
+      assign beam_write_sums[way*144+:144] = set_sums[way*144+:144];
+      assign beam_write_drift[way*16+:16] = set_drift[way*16+:16];
+    end
+  endgenerate
+
+  assign pair_out_valid = pipe_valid[0];
+
+  wire [INDEX_W_P+1:0] out_index0 = pipe_index[0+:INDEX_W_P+2];
+  wire fill_close = pipe_valid[0] && out_index0[INDEX_W_P+1] && (state_reg != STATE_FLUSH);
+
+  dwd_apod_stepper #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) stepper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_ready(stepper_fill_ready),
+      .fill_slot(stepper_fill_slot),
+      .fill_open(fill_open),
+      .fill_context(set_context_reg[pair_next_set]),
+      .fill_slope(slope_reg),
+      .fill_accept_enable(accept_enable_reg),
+      .fill_close(fill_close),
+      .fill_close_slot(out_index0[INDEX_W_P]),
+      .pair_valid(pipe_valid & {2{state_reg != STATE_FLUSH}}),
+      .pair_slot({pipe_index[INDEX_W_P+2+INDEX_W_P], out_index0[INDEX_W_P]}),
+      .pair_index({pipe_index[INDEX_W_P+2+:INDEX_W_P], out_index0[INDEX_W_P-1:0]}),
+      .pair_weight0(pipe_weight0),
+      .pair_step0(pipe_step0),
+      .pair_step1(pipe_step1),
+      .pair_accept1(pipe_accept1),
+      .pair_accept2(pipe_accept2),
+      .pair_accept_step1(pipe_accept_step1),
+      .pair_accept_step2(pipe_accept_step2),
+      .pair_aperture(pipe_aperture),
+      .pair_active(pipe_active),
+      .beam_valid(beam_write_valid),
+      .beam_slot({2{issue_slot_reg}}),
+      .beam_unit(beam_write_unit),
+      .beam_present(beam_write_present),
+      .beam_low(beam_write_low),
+      .beam_high(beam_write_high),
+      .beam_sums(beam_write_sums),
+      .beam_drift(beam_write_drift),
+      .drop_valid(drop_valid),
+      .drop_tag(drop_tag),
+      .ab_valid(ab_valid),
+      .ab_ready(ab_ready),
+      .ab_context(ab_context),
+      .ab_active(ab_active),
+      .ac_valid(ac_valid),
+      .ac_ready(ac_ready),
+      .ac_weight(ac_weight),
+      .ac_zero(ac_zero),
+      .ac_last(ac_last)
+  );
+
+endmodule

@@ -1,0 +1,204 @@
+// Beam terms of one block for every unit at the three anchors, held in two
+// sets so that the next block's beams are worked out while the pairs of the
+// current block stream. The beam pipeline takes one (unit, anchor) item per
+// cycle, and a set is ready once its last reciprocal is written.
+
+module dwd_apod_beam_sets #(
+    parameter integer UNITS = 8
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                flush,
+    // Items into the beam pipeline
+    input  wire                                feed_valid,
+    input  wire [  ((UNITS == 8) ? 3 : 2)+2:0] feed_item,
+    input  wire [                        16:0] feed_radius,
+    input  wire                                feed_present,
+    input  wire [                       159:0] beam_rd_data,
+    input  wire [                        25:0] scale,
+    input  wire [                        29:0] min_half16,
+    input  wire [                        15:0] slope,
+    // Set hand-over
+    output reg  [                         1:0] set_ready,
+    input  wire                                release_valid,
+    input  wire                                release_set,
+    // Two units of one set per cycle, for the pair pipelines
+    input  wire                                read_set,
+    input  wire [2*((UNITS == 8) ? 3 : 2)-1:0] read_units,
+    output wire [                         1:0] read_present,
+    output wire [                   2*108-1:0] read_centre16,
+    output wire [                    2*54-1:0] read_recip,
+    output wire [                    2*18-1:0] read_exponent,
+    output wire [                    2*27-1:0] read_low_first,
+    output wire [                    2*27-1:0] read_high_first,
+    output wire [                    2*27-1:0] read_low_last,
+    output wire [                    2*27-1:0] read_high_last,
+    output wire [                   2*144-1:0] read_sums,
+    output wire [                    2*20-1:0] read_point_x,
+    output wire [                    2*20-1:0] read_point_z,
+    output wire [                    2*16-1:0] read_sin,
+    output wire [                    2*16-1:0] read_cos,
+    output wire [                    2*16-1:0] read_drift
+);
+
+  localparam integer UNIT_W = (UNITS == 8) ? 3 : 2;
+  localparam integer ITEM_W = UNIT_W + 3;
+  localparam [31:0] LATE_LAST = 3 * UNITS - 1;
+
+  reg [4:0] set_late_count_reg[0:1];
+  reg set_present_reg[0:1][0:UNITS-1];
+  reg [3*36-1:0] set_centre16_reg[0:1][0:UNITS-1];
+  reg [3*18-1:0] set_recip_reg[0:1][0:UNITS-1];
+  reg [3*6-1:0] set_exponent_reg[0:1][0:UNITS-1];
+  reg [26:0] set_low_first_reg[0:1][0:UNITS-1];
+  reg [26:0] set_high_first_reg[0:1][0:UNITS-1];
+  reg [26:0] set_low_last_reg[0:1][0:UNITS-1];
+  reg [26:0] set_high_last_reg[0:1][0:UNITS-1];
+  reg [4*36-1:0] set_sums_reg[0:1][0:UNITS-1];
+  reg [19:0] set_point_x_reg[0:1][0:UNITS-1];
+  reg [19:0] set_point_z_reg[0:1][0:UNITS-1];
+  reg [15:0] set_sin_reg[0:1][0:UNITS-1];
+  reg [15:0] set_cos_reg[0:1][0:UNITS-1];
+  reg [15:0] set_drift_reg[0:1][0:UNITS-1];
+
+  wire early_valid;
+  wire [ITEM_W-1:0] early_item;
+  wire [35:0] early_centre16;
+  wire [26:0] early_low;
+  wire [26:0] early_high;
+  wire [4*36-1:0] early_sums;
+  wire [19:0] early_point_x;
+  wire [19:0] early_point_z;
+  wire late_valid;
+  wire [ITEM_W-1:0] late_item;
+  wire [17:0] late_recip;
+  wire [5:0] late_exponent;
+
+  dwd_apod_beam #(
+      .TAG_W(ITEM_W)
+  ) beam_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(feed_valid),
+      .in_item(feed_item),
+      .in_radius(feed_radius),
+      .in_origin_x(beam_rd_data[19:0]),
+      .in_origin_z(beam_rd_data[32+:20]),
+      .in_sin(beam_rd_data[64+:16]),
+      .in_cos(beam_rd_data[80+:16]),
+      .in_centre(beam_rd_data[96+:20]),
+      .in_drift(beam_rd_data[128+:16]),
+      .scale(scale),
+      .min_half16(min_half16),
+      .slope(slope),
+      .early_valid(early_valid),
+      .early_item(early_item),
+      .early_centre16(early_centre16),
+      .early_low(early_low),
+      .early_high(early_high),
+      .early_sums(early_sums),
+      .early_point_x(early_point_x),
+      .early_point_z(early_point_z),
+      .late_valid(late_valid),
+      .late_item(late_item),
+      .late_recip(late_recip),
+      .late_exponent(late_exponent)
+  );
+
+  // Direction, drift and presence wait alongside the beam pipeline
+  reg [15:0] sin_delay_reg[0:4];
+  reg [15:0] cos_delay_reg[0:4];
+  reg [15:0] drift_delay_reg[0:4];
+  reg present_delay_reg[0:4];
+  integer delay;
+
+  always @(posedge clk) begin
+    sin_delay_reg[0] <= beam_rd_data[64+:16];
+    cos_delay_reg[0] <= beam_rd_data[80+:16];
+    drift_delay_reg[0] <= beam_rd_data[128+:16];
+    present_delay_reg[0] <= feed_present;
+    for (delay = 1; delay < 5; delay = delay + 1) begin
+      sin_delay_reg[delay] <= sin_delay_reg[delay-1];
+      cos_delay_reg[delay] <= cos_delay_reg[delay-1];
+      drift_delay_reg[delay] <= drift_delay_reg[delay-1];
+      present_delay_reg[delay] <= present_delay_reg[delay-1];
+    end
+  end
+
+  wire early_set = early_item[ITEM_W-1];
+  wire [UNIT_W-1:0] early_unit = early_item[2+:UNIT_W];
+  wire [1:0] early_anchor = early_item[1:0];
+  wire late_set = late_item[ITEM_W-1];
+  wire [UNIT_W-1:0] late_unit = late_item[2+:UNIT_W];
+  wire [1:0] late_anchor = late_item[1:0];
+
+  always @(posedge clk) begin
+    if (early_valid) begin
+      set_centre16_reg[early_set][early_unit][early_anchor*36+:36] <= early_centre16;
+      if (early_anchor == 2'd0) begin
+        set_low_first_reg[early_set][early_unit] <= early_low;
+        set_high_first_reg[early_set][early_unit] <= early_high;
+        set_sums_reg[early_set][early_unit] <= early_sums;
+        set_point_x_reg[early_set][early_unit] <= early_point_x;
+        set_point_z_reg[early_set][early_unit] <= early_point_z;
+        set_sin_reg[early_set][early_unit] <= sin_delay_reg[4];
+        set_cos_reg[early_set][early_unit] <= cos_delay_reg[4];
+        set_drift_reg[early_set][early_unit] <= drift_delay_reg[4];
+        set_present_reg[early_set][early_unit] <= present_delay_reg[4];
+      end
+      if (early_anchor == 2'd2) begin
+        set_low_last_reg[early_set][early_unit]  <= early_low;
+        set_high_last_reg[early_set][early_unit] <= early_high;
+      end
+    end
+    if (late_valid) begin
+      set_recip_reg[late_set][late_unit][late_anchor*18+:18]  <= late_recip;
+      set_exponent_reg[late_set][late_unit][late_anchor*6+:6] <= late_exponent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      set_ready <= 2'b00;
+      set_late_count_reg[0] <= 5'd0;
+      set_late_count_reg[1] <= 5'd0;
+    end else begin
+      if (late_valid) begin
+        if (set_late_count_reg[late_set] == LATE_LAST[4:0]) begin
+          set_late_count_reg[late_set] <= 5'd0;
+          set_ready[late_set] <= 1'b1;
+        end else begin
+          set_late_count_reg[late_set] <= set_late_count_reg[late_set] + 5'd1;
+        end
+      end
+      if (release_valid) begin
+        set_ready[release_set] <= 1'b0;
+      end
+    end
+  end
+
+
+  // Read ports
+  genvar way;
+  generate
+    for (way = 0; way < 2; way = way + 1) begin : g_read
+      wire [UNIT_W-1:0] unit = read_units[way*UNIT_W+:UNIT_W];
+
+      assign read_present[way] = set_present_reg[read_set][unit];
+      assign read_centre16[way*108+:108] = set_centre16_reg[read_set][unit];
+      assign read_recip[way*54+:54] = set_recip_reg[read_set][unit];
+      assign read_exponent[way*18+:18] = set_exponent_reg[read_set][unit];
+      assign read_low_first[way*27+:27] = set_low_first_reg[read_set][unit];
+      assign read_high_first[way*27+:27] = set_high_first_reg[read_set][unit];
+      assign read_low_last[way*27+:27] = set_low_last_reg[read_set][unit];
+      assign read_high_last[way*27+:27] = set_high_last_reg[read_set][unit];
+      assign read_sums[way*144+:144] = set_sums_reg[read_set][unit];
+      assign read_point_x[way*20+:20] = set_point_x_reg[read_set][unit];
+      assign read_point_z[way*20+:20] = set_point_z_reg[read_set][unit];
+      assign read_sin[way*16+:16] = set_sin_reg[read_set][unit];
+      assign read_cos[way*16+:16] = set_cos_reg[read_set][unit];
+      assign read_drift[way*16+:16] = set_drift_reg[read_set][unit];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,457 @@
+// Plan of one (element, beam) pair per cycle: converts the element words,
+// turns the normal by the acceptance angle, forms the acceptance sums and
+// evaluates the window at the three anchors of the block. The result is the
+// starting state of the pair's stepper and its activity bit.
+
+module dwd_apod_pair #(
+    parameter integer INDEX_W = 8
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               in_valid,
+    input  wire [INDEX_W-1:0] in_index,
+    input  wire [       19:0] in_element_x,
+    input  wire [       19:0] in_element_z,
+    input  wire [       19:0] in_element_a,
+    input  wire [       15:0] in_normal_sin,
+    input  wire [       15:0] in_normal_cos,
+    input  wire               in_present,
+    input  wire [   3*36-1:0] in_centre16,
+    input  wire [   3*18-1:0] in_recip,
+    input  wire [    3*6-1:0] in_exponent,
+    input  wire [       26:0] in_low_first,
+    input  wire [       26:0] in_high_first,
+    input  wire [       26:0] in_low_last,
+    input  wire [       26:0] in_high_last,
+    input  wire [       19:0] in_point_x,
+    input  wire [       19:0] in_point_z,
+    input  wire [       15:0] in_sin,
+    input  wire [       15:0] in_cos,
+    input  wire [       25:0] scale,
+    input  wire [       15:0] accept_sin,
+    input  wire [       14:0] accept_cos,
+    input  wire               accept_enable,
+    output wire [    3*8-1:0] win_index,
+    input  wire [   3*16-1:0] win_low,
+    input  wire [   3*16-1:0] win_high,
+    output wire               out_valid,
+    output wire [INDEX_W-1:0] out_index,
+    output wire [       15:0] out_weight0,
+    output wire [       16:0] out_step0,
+    output wire [       16:0] out_step1,
+    output wire [       25:0] out_accept1,
+    output wire [       25:0] out_accept2,
+    output wire [       18:0] out_accept_step1,
+    output wire [       18:0] out_accept_step2,
+    output wire [       25:0] out_aperture,
+    output wire               out_active
+);
+
+  localparam integer STAGES = 11;
+  localparam signed [27:0] CENTRE = 28'sd8355840;
+  localparam signed [27:0] TOP = 28'sd16711680;
+  localparam signed [39:0] ACCEPT_LIMIT = 40'sd16777216;
+
+  reg [STAGES-1:0] valid_reg;
+  reg [INDEX_W-1:0] index_reg[1:STAGES];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {STAGES{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[STAGES-2:0], in_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    index_reg[1] <= in_index;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      index_reg[stage] <= index_reg[stage-1];
+    end
+  end
+
+  // Stage 1: inputs
+  reg signed [19:0] element_x_1_reg, element_z_1_reg, element_a_1_reg;
+  reg signed [15:0] normal_sin_1_reg, normal_cos_1_reg;
+  reg present_1_reg;
+  reg [3*36-1:0] centre16_1_reg;
+  reg [3*18-1:0] recip_1_reg;
+  reg [3*6-1:0] exponent_1_reg;
+  reg signed [26:0] low_first_1_reg, high_first_1_reg, low_last_1_reg, high_last_1_reg;
+  reg signed [19:0] point_x_1_reg, point_z_1_reg;
+  reg signed [15:0] sin_1_reg, cos_1_reg;
+
+  always @(posedge clk) begin
+    element_x_1_reg <= in_element_x;
+    element_z_1_reg <= in_element_z;
+    element_a_1_reg <= in_element_a;
+    normal_sin_1_reg <= in_normal_sin;
+    normal_cos_1_reg <= in_normal_cos;
+    present_1_reg <= in_present;
+    centre16_1_reg <= in_centre16;
+    recip_1_reg <= in_recip;
+    exponent_1_reg <= in_exponent;
+    low_first_1_reg <= in_low_first;
+    high_first_1_reg <= in_high_first;
+    low_last_1_reg <= in_low_last;
+    high_last_1_reg <= in_high_last;
+    point_x_1_reg <= in_point_x;
+    point_z_1_reg <= in_point_z;
+    sin_1_reg <= in_sin;
+    cos_1_reg <= in_cos;
+  end
+
+  // Stage 2 and 3: element conversions and the turned normals
+  wire signed [26:0] element_x12;
+  wire signed [26:0] element_z12;
+  wire signed [26:0] element_a12;
+
+  dwd_apod_conv x_conv (
+      .clk(clk),
+      .enable(1'b1),
+      .in_value({element_x_1_reg[19], element_x_1_reg}),
+      .scale(scale),
+      .out_samples(element_x12)
+  );
+
+  dwd_apod_conv z_conv (
+      .clk(clk),
+      .enable(1'b1),
+      .in_value({element_z_1_reg[19], element_z_1_reg}),
+      .scale(scale),
+      .out_samples(element_z12)
+  );
+
+  dwd_apod_conv a_conv (
+      .clk(clk),
+      .enable(1'b1),
+      .in_value({element_a_1_reg[19], element_a_1_reg}),
+      .scale(scale),
+      .out_samples(element_a12)
+  );
+
+  reg signed [32:0] sin_sin_2_reg, cos_cos_2_reg, sin_cos_2_reg, cos_sin_2_reg;
+  reg present_2_reg, present_3_reg;
+  reg [3*36-1:0] centre16_2_reg, centre16_3_reg;
+  reg [3*18-1:0] recip_2_reg, recip_3_reg;
+  reg [3*6-1:0] exponent_2_reg, exponent_3_reg;
+  reg signed [26:0] low_2_reg, high_2_reg, low_3_reg, high_3_reg;
+  reg signed [19:0] point_x_2_reg, point_z_2_reg, point_x_3_reg, point_z_3_reg;
+  reg signed [15:0] sin_2_reg, cos_2_reg, sin_3_reg, cos_3_reg;
+  reg signed [17:0] turn1_x_3_reg, turn1_z_3_reg, turn2_x_3_reg, turn2_z_3_reg;
+
+  wire signed [16:0] accept_sin_signed = {1'b0, accept_sin};
+  wire signed [16:0] accept_cos_signed = {2'b0, accept_cos};
+
+  wire signed [33:0] turn1_x = {sin_sin_2_reg[32], sin_sin_2_reg} - {cos_cos_2_reg[32], cos_cos_2_reg};
+  wire signed [33:0] turn1_z = {sin_cos_2_reg[32], sin_cos_2_reg} + {cos_sin_2_reg[32], cos_sin_2_reg};
+  wire signed [33:0] turn2_x = {sin_sin_2_reg[32], sin_sin_2_reg} + {cos_cos_2_reg[32], cos_cos_2_reg};
+  wire signed [33:0] turn2_z = {sin_cos_2_reg[32], sin_cos_2_reg} - {cos_sin_2_reg[32], cos_sin_2_reg};
+
+  always @(posedge clk) begin
+    sin_sin_2_reg <= accept_sin_signed * normal_sin_1_reg;
+    cos_cos_2_reg <= accept_cos_signed * normal_cos_1_reg;
+    sin_cos_2_reg <= accept_sin_signed * normal_cos_1_reg;
+    cos_sin_2_reg <= accept_cos_signed * normal_sin_1_reg;
+    present_2_reg <= present_1_reg;
+    centre16_2_reg <= centre16_1_reg;
+    recip_2_reg <= recip_1_reg;
+    exponent_2_reg <= exponent_1_reg;
+    low_2_reg <= (low_first_1_reg < low_last_1_reg) ? low_first_1_reg : low_last_1_reg;
+    high_2_reg <= (high_first_1_reg > high_last_1_reg) ? high_first_1_reg : high_last_1_reg;
+    point_x_2_reg <= point_x_1_reg;
+    point_z_2_reg <= point_z_1_reg;
+    sin_2_reg <= sin_1_reg;
+    cos_2_reg <= cos_1_reg;
+
+    turn1_x_3_reg <= turn1_x[32:15];
+    turn1_z_3_reg <= turn1_z[32:15];
+    turn2_x_3_reg <= turn2_x[32:15];
+    turn2_z_3_reg <= turn2_z[32:15];
+    present_3_reg <= present_2_reg;
+    centre16_3_reg <= centre16_2_reg;
+    recip_3_reg <= recip_2_reg;
+    exponent_3_reg <= exponent_2_reg;
+    low_3_reg <= low_2_reg;
+    high_3_reg <= high_2_reg;
+    point_x_3_reg <= point_x_2_reg;
+    point_z_3_reg <= point_z_2_reg;
+    sin_3_reg <= sin_2_reg;
+    cos_3_reg <= cos_2_reg;
+  end
+
+  // Stage 4: anchor offsets, acceptance vector, aperture bound check
+  reg signed [35:0] offset_4_reg[0:2];
+  reg [3*18-1:0] recip_4_reg;
+  reg [3*6-1:0] exponent_4_reg;
+  reg signed [25:0] aperture_4_reg;
+  reg aperture_possible_4_reg;
+  reg present_4_reg;
+  reg signed [33:0] step_product_4_reg[0:3];
+  reg signed [19:0] vector_x_4_reg, vector_z_4_reg;
+  reg signed [17:0] turn_4_reg[0:3];
+
+  wire signed [35:0] aperture16 = {{9{element_a12[26]}}, element_a12} <<< 4;
+  wire signed [26:0] element_hx = element_x12 >>> 11;
+  wire signed [26:0] element_hz = element_z12 >>> 11;
+  integer anchor;
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      offset_4_reg[anchor] <= aperture16 - $signed(centre16_3_reg[anchor*36+:36]);
+    end
+    recip_4_reg <= recip_3_reg;
+    exponent_4_reg <= exponent_3_reg;
+    aperture_4_reg <= element_a12[25:0];
+    aperture_possible_4_reg <= ($signed(
+        element_a12
+    ) >= low_3_reg) && ($signed(
+        element_a12
+    ) <= high_3_reg);
+    present_4_reg <= present_3_reg;
+    step_product_4_reg[0] <= sin_3_reg * turn1_x_3_reg;
+    step_product_4_reg[1] <= cos_3_reg * turn1_z_3_reg;
+    step_product_4_reg[2] <= sin_3_reg * turn2_x_3_reg;
+    step_product_4_reg[3] <= cos_3_reg * turn2_z_3_reg;
+    vector_x_4_reg <= point_x_3_reg - element_hx[19:0];
+    vector_z_4_reg <= point_z_3_reg - element_hz[19:0];
+    turn_4_reg[0] <= turn1_x_3_reg;
+    turn_4_reg[1] <= turn1_z_3_reg;
+    turn_4_reg[2] <= turn2_x_3_reg;
+    turn_4_reg[3] <= turn2_z_3_reg;
+  end
+
+  // Stage 5: normalized offsets, acceptance products and steps
+  reg signed [18:0] normal_offset_5_reg[0:2];
+  reg above_5_reg[0:2];
+  reg below_5_reg[0:2];
+  reg [3*18-1:0] recip_5_reg;
+  reg signed [25:0] aperture_5_reg;
+  reg aperture_possible_5_reg;
+  reg present_5_reg;
+  reg signed [37:0] accept_product_5_reg[0:3];
+  reg signed [18:0] accept_step_5_reg[0:1];
+
+  wire signed [34:0] step_sum1 = step_product_4_reg[0] + step_product_4_reg[1];
+  wire signed [34:0] step_sum2 = step_product_4_reg[2] + step_product_4_reg[3];
+  wire signed [53:0] shifted[0:2];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_shift
+      wire [5:0] exponent = exponent_4_reg[slot*6+:6];
+      wire signed [53:0] offset_wide = {{18{offset_4_reg[slot][35]}}, offset_4_reg[slot]};
+      assign shifted[slot] = (exponent >= 6'd18) ? (offset_wide >>> (exponent - 6'd18))
+          : (offset_wide <<< (6'd18 - exponent));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      normal_offset_5_reg[anchor] <= shifted[anchor][18:0];
+      above_5_reg[anchor] <= (shifted[anchor] >= 54'sd262144);
+      below_5_reg[anchor] <= (shifted[anchor] < -54'sd262144);
+    end
+    recip_5_reg <= recip_4_reg;
+    aperture_5_reg <= aperture_4_reg;
+    aperture_possible_5_reg <= aperture_possible_4_reg;
+    present_5_reg <= present_4_reg;
+    accept_product_5_reg[0] <= vector_x_4_reg * turn_4_reg[0];
+    accept_product_5_reg[1] <= vector_z_4_reg * turn_4_reg[1];
+    accept_product_5_reg[2] <= vector_x_4_reg * turn_4_reg[2];
+    accept_product_5_reg[3] <= vector_z_4_reg * turn_4_reg[3];
+    accept_step_5_reg[0] <= step_sum1[33:15];
+    accept_step_5_reg[1] <= step_sum2[33:15];
+  end
+
+  // Stage 6: position products and acceptance sums
+  reg signed [37:0] position_product_6_reg[0:2];
+  reg above_6_reg[0:2];
+  reg below_6_reg[0:2];
+  reg signed [25:0] aperture_6_reg;
+  reg aperture_possible_6_reg;
+  reg present_6_reg;
+  reg signed [39:0] accept_6_reg[0:1];
+  reg signed [18:0] accept_step_6_reg[0:1];
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      position_product_6_reg[anchor] <= normal_offset_5_reg[anchor] * $signed(
+          {1'b0, recip_5_reg[anchor*18+:18]}
+      );
+      above_6_reg[anchor] <= above_5_reg[anchor];
+      below_6_reg[anchor] <= below_5_reg[anchor];
+    end
+    aperture_6_reg <= aperture_5_reg;
+    aperture_possible_6_reg <= aperture_possible_5_reg;
+    present_6_reg <= present_5_reg;
+    accept_6_reg[0] <= {{2{accept_product_5_reg[0][37]}}, accept_product_5_reg[0]}
+        + {{2{accept_product_5_reg[1][37]}}, accept_product_5_reg[1]};
+    accept_6_reg[1] <= {{2{accept_product_5_reg[2][37]}}, accept_product_5_reg[2]}
+        + {{2{accept_product_5_reg[3][37]}}, accept_product_5_reg[3]};
+    accept_step_6_reg[0] <= accept_step_5_reg[0];
+    accept_step_6_reg[1] <= accept_step_5_reg[1];
+  end
+
+  // Stage 7: window positions, acceptance at the block ends, saturation
+  reg [7:0] position_index_7_reg[0:2];
+  reg [15:0] position_fraction_7_reg[0:2];
+  reg signed [25:0] aperture_7_reg;
+  reg aperture_possible_7_reg;
+  reg accept_possible_7_reg;
+  reg present_7_reg;
+  reg signed [25:0] accept_7_reg[0:1];
+  reg signed [18:0] accept_step_7_reg[0:1];
+
+  wire [27:0] position[0:2];
+  wire accept_side[0:1];
+  wire signed [25:0] accept_clamped[0:1];
+
+  generate
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_position
+      wire signed [45:0] product_wide = {
+        {8{position_product_6_reg[slot][37]}}, position_product_6_reg[slot]
+      };
+      wire signed [45:0] scaled = (product_wide <<< 8) - product_wide;
+      wire signed [45:0] shifted_scaled = scaled >>> 20;
+      wire signed [27:0] centred = shifted_scaled[27:0] + CENTRE;
+      assign position[slot] = (above_6_reg[slot] || centred > TOP) ? TOP
+          : (below_6_reg[slot] || centred < 0) ? 28'd0 : centred;
+    end
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_accept
+      wire signed [39:0] step_wide = {{21{accept_step_6_reg[slot][18]}}, accept_step_6_reg[slot]};
+      wire signed [39:0] accept_end = accept_6_reg[slot] + (step_wide <<< 6);
+      assign accept_side[slot] = !accept_6_reg[slot][39] || !accept_end[39];
+      assign accept_clamped[slot] = (accept_6_reg[slot] > ACCEPT_LIMIT) ? ACCEPT_LIMIT[25:0]
+          : (accept_6_reg[slot] < -ACCEPT_LIMIT) ? -ACCEPT_LIMIT[25:0] : accept_6_reg[slot][25:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      position_index_7_reg[anchor] <= position[anchor][23:16];
+      position_fraction_7_reg[anchor] <= position[anchor][15:0];
+    end
+    accept_7_reg[0] <= accept_clamped[0];
+    accept_7_reg[1] <= accept_clamped[1];
+    accept_step_7_reg[0] <= accept_step_6_reg[0];
+    accept_step_7_reg[1] <= accept_step_6_reg[1];
+    accept_possible_7_reg <= !accept_enable || (accept_side[0] && accept_side[1]);
+    aperture_7_reg <= aperture_6_reg;
+    aperture_possible_7_reg <= aperture_possible_6_reg;
+    present_7_reg <= present_6_reg;
+  end
+
+  generate
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_port
+      assign win_index[slot*8+:8] = position_index_7_reg[slot];
+    end
+  endgenerate
+
+  // Stage 8: window entries on both sides of the position
+  reg [15:0] low_8_reg[0:2];
+  reg [15:0] high_8_reg[0:2];
+  reg [15:0] fraction_8_reg[0:2];
+  reg signed [25:0] aperture_8_reg;
+  reg possible_8_reg;
+  reg signed [25:0] accept_8_reg[0:1];
+  reg signed [18:0] accept_step_8_reg[0:1];
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      low_8_reg[anchor] <= win_low[anchor*16+:16];
+      high_8_reg[anchor] <= (position_index_7_reg[anchor] == 8'd255) ? win_low[anchor*16+:16] : win_high[anchor*16+:16];
+      fraction_8_reg[anchor] <= position_fraction_7_reg[anchor];
+    end
+    aperture_8_reg <= aperture_7_reg;
+    possible_8_reg <= present_7_reg && aperture_possible_7_reg && accept_possible_7_reg;
+    accept_8_reg[0] <= accept_7_reg[0];
+    accept_8_reg[1] <= accept_7_reg[1];
+    accept_step_8_reg[0] <= accept_step_7_reg[0];
+    accept_step_8_reg[1] <= accept_step_7_reg[1];
+  end
+
+  // Stage 9: interpolation products
+  reg signed [33:0] interp_9_reg[0:2];
+  reg [15:0] low_9_reg[0:2];
+  reg signed [25:0] aperture_9_reg;
+  reg possible_9_reg;
+  reg signed [25:0] accept_9_reg[0:1];
+  reg signed [18:0] accept_step_9_reg[0:1];
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      interp_9_reg[anchor] <= ({{18{1'b0}}, high_8_reg[anchor]} - {{18{1'b0}}, low_8_reg[anchor]})
+          * {{18{1'b0}}, fraction_8_reg[anchor]};
+      low_9_reg[anchor] <= low_8_reg[anchor];
+    end
+    aperture_9_reg <= aperture_8_reg;
+    possible_9_reg <= possible_8_reg;
+    accept_9_reg[0] <= accept_8_reg[0];
+    accept_9_reg[1] <= accept_8_reg[1];
+    accept_step_9_reg[0] <= accept_step_8_reg[0];
+    accept_step_9_reg[1] <= accept_step_8_reg[1];
+  end
+
+  // Stage 10: anchor weights
+  reg [15:0] weight_10_reg[0:2];
+  reg signed [25:0] aperture_10_reg;
+  reg possible_10_reg;
+  reg signed [25:0] accept_10_reg[0:1];
+  reg signed [18:0] accept_step_10_reg[0:1];
+
+  wire [15:0] weight[0:2];
+
+  generate
+    for (slot = 0; slot < 3; slot = slot + 1) begin : g_weight
+      wire signed [33:0] rounded = (interp_9_reg[slot] + 34'sd32768) >>> 16;
+      assign weight[slot] = low_9_reg[slot] + rounded[15:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      weight_10_reg[anchor] <= weight[anchor];
+    end
+    aperture_10_reg <= aperture_9_reg;
+    possible_10_reg <= possible_9_reg;
+    accept_10_reg[0] <= accept_9_reg[0];
+    accept_10_reg[1] <= accept_9_reg[1];
+    accept_step_10_reg[0] <= accept_step_9_reg[0];
+    accept_step_10_reg[1] <= accept_step_9_reg[1];
+  end
+
+  // Stage 11: stepper state and activity bit
+  reg [15:0] weight0_11_reg;
+  reg signed [16:0] step0_11_reg, step1_11_reg;
+  reg signed [25:0] aperture_11_reg;
+  reg active_11_reg;
+  reg signed [25:0] accept_11_reg[0:1];
+  reg signed [18:0] accept_step_11_reg[0:1];
+
+  always @(posedge clk) begin
+    weight0_11_reg <= weight_10_reg[0];
+    step0_11_reg <= $signed({1'b0, weight_10_reg[1]}) - $signed({1'b0, weight_10_reg[0]});
+    step1_11_reg <= $signed({1'b0, weight_10_reg[2]}) - $signed({1'b0, weight_10_reg[1]});
+    aperture_11_reg <= aperture_10_reg;
+    active_11_reg <= possible_10_reg && ((weight_10_reg[0] | weight_10_reg[1] | weight_10_reg[2]) != 16'd0);
+    accept_11_reg[0] <= accept_10_reg[0];
+    accept_11_reg[1] <= accept_10_reg[1];
+    accept_step_11_reg[0] <= accept_step_10_reg[0];
+    accept_step_11_reg[1] <= accept_step_10_reg[1];
+  end
+
+  assign out_valid = valid_reg[STAGES-1];
+  assign out_index = index_reg[STAGES];
+  assign out_weight0 = weight0_11_reg;
+  assign out_step0 = step0_11_reg;
+  assign out_step1 = step1_11_reg;
+  assign out_accept1 = accept_11_reg[0];
+  assign out_accept2 = accept_11_reg[1];
+  assign out_accept_step1 = accept_step_11_reg[0];
+  assign out_accept_step2 = accept_step_11_reg[1];
+  assign out_aperture = aperture_11_reg;
+  assign out_active = active_11_reg;
+
+endmodule

@@ -1,0 +1,397 @@
+// Plan slots and per-output stepping of the apodization weights. The planner
+// fills a slot per block, the slot's header is offered on ab_*, and the
+// stepper copies the slot into its working registers when the block starts.
+// Each output then adds the weight and acceptance increments per pair and the
+// aperture bound increments per beam.
+
+`include "dwd_defs.vh"
+
+module dwd_apod_stepper #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Slot filling
+    output wire                                 fill_ready,
+    output wire                                 fill_slot,
+    input  wire                                 fill_open,
+    input  wire [                         33:0] fill_context,
+    input  wire [                         15:0] fill_slope,
+    input  wire                                 fill_accept_enable,
+    input  wire                                 fill_close,
+    input  wire                                 fill_close_slot,
+    input  wire [                          1:0] pair_valid,
+    input  wire [                          1:0] pair_slot,
+    input  wire [                      2*8-1:0] pair_index,
+    input  wire [                     2*16-1:0] pair_weight0,
+    input  wire [                     2*17-1:0] pair_step0,
+    input  wire [                     2*17-1:0] pair_step1,
+    input  wire [                     2*26-1:0] pair_accept1,
+    input  wire [                     2*26-1:0] pair_accept2,
+    input  wire [                     2*19-1:0] pair_accept_step1,
+    input  wire [                     2*19-1:0] pair_accept_step2,
+    input  wire [                     2*26-1:0] pair_aperture,
+    input  wire [                          1:0] pair_active,
+    input  wire [                          1:0] beam_valid,
+    input  wire [                          1:0] beam_slot,
+    input  wire [ 2*((UNITS == 8) ? 3 : 2)-1:0] beam_unit,
+    input  wire [                          1:0] beam_present,
+    input  wire [                     2*27-1:0] beam_low,
+    input  wire [                     2*27-1:0] beam_high,
+    input  wire [                   2*4*36-1:0] beam_sums,
+    input  wire [                     2*16-1:0] beam_drift,
+    // Drop
+    input  wire                                 drop_valid,
+    input  wire [                          1:0] drop_tag,
+    // Block headers
+    output wire                                 ab_valid,
+    input  wire                                 ab_ready,
+    output wire [                         33:0] ab_context,
+    output wire [              LANES*UNITS-1:0] ab_active,
+    // Weights per output
+    output wire                                 ac_valid,
+    input  wire                                 ac_ready,
+    output wire [LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
+    output wire [              LANES*UNITS-1:0] ac_zero,
+    output wire                                 ac_last
+);
+
+  `include "dwd_build.vh"
+
+  localparam integer CONTEXT_W = 34;
+  localparam integer INDEX_W = 8;
+  localparam integer SLOTS = 2;
+  localparam integer PAIR_W = LANE_W + UNIT_W;
+  localparam integer COUNT_LSB = 16;
+  localparam signed [35:0] BOUND_MAX = (1 << 26) - 1;
+  localparam signed [35:0] BOUND_MIN = -(1 << 26);
+
+  // Slot bookkeeping: two slots, "older" names the one filled first
+  reg [SLOTS-1:0] used_reg;
+  reg [SLOTS-1:0] ready_reg;
+  reg [SLOTS-1:0] sent_reg;
+  reg [SLOTS-1:0] loaded_reg;
+  reg older_reg;
+  reg [CONTEXT_W-1:0] context_reg[0:SLOTS-1];
+  reg [15:0] slope_reg[0:SLOTS-1];
+  reg accept_enable_reg[0:SLOTS-1];
+  reg [PAIRS-1:0] active_reg[0:SLOTS-1];
+
+  wire free_slot = used_reg[0] ? 1'b1 : 1'b0;
+  assign fill_ready = !(used_reg[0] && used_reg[1]);
+  assign fill_slot  = free_slot;
+
+  function pick;
+    input [SLOTS-1:0] want;
+    input older;
+    begin
+      pick = want[older] ? older : !older;
+    end
+  endfunction
+
+  wire [SLOTS-1:0] header_want = used_reg & ~sent_reg;
+  wire [SLOTS-1:0] play_want = used_reg & ~loaded_reg;
+  wire header_slot = pick(header_want, older_reg);
+  wire play_slot = pick(play_want, older_reg);
+  wire header_offer = header_want[header_slot] && ready_reg[header_slot];
+  wire play_offer = play_want[play_slot] && ready_reg[play_slot];
+
+  wire [SLOTS-1:0] dropped;
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_drop
+      assign dropped[slot] = drop_valid && used_reg[slot] && (context_reg[slot][1:0] == drop_tag);
+    end
+  endgenerate
+
+  assign ab_valid   = header_offer && !dropped[header_slot];
+  assign ab_context = context_reg[header_slot];
+  assign ab_active  = active_reg[header_slot];
+
+  // Working block
+  reg running_reg;
+  reg [6:0] position_reg;
+  reg [6:0] count_reg;
+  reg [1:0] tag_reg;
+  reg accept_enable_run_reg;
+  reg [15:0] slope_run_reg;
+
+  reg out_valid_reg;
+  reg out_last_reg;
+  reg [1:0] out_tag_reg;
+
+  wire drop_running = drop_valid && running_reg && (tag_reg == drop_tag);
+  wire drop_out = drop_valid && out_valid_reg && (out_tag_reg == drop_tag);
+  wire advance = running_reg && !drop_running && (!out_valid_reg || ac_ready || drop_out);
+  wire finishing = advance && (position_reg == count_reg - 7'd1);
+  wire load = play_offer && !dropped[play_slot] && (!running_reg || finishing || drop_running);
+  wire [6:0] load_count = context_reg[play_slot][COUNT_LSB+:7];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg   <= {SLOTS{1'b0}};
+      ready_reg  <= {SLOTS{1'b0}};
+      sent_reg   <= {SLOTS{1'b0}};
+      loaded_reg <= {SLOTS{1'b0}};
+      older_reg  <= 1'b0;
+    end else begin
+      if (fill_open) begin
+        used_reg[free_slot] <= 1'b1;
+        ready_reg[free_slot] <= 1'b0;
+        sent_reg[free_slot] <= 1'b0;
+        loaded_reg[free_slot] <= 1'b0;
+        older_reg <= used_reg[!free_slot] ? !free_slot : free_slot;
+      end
+      if (fill_close && used_reg[fill_close_slot]) begin
+        ready_reg[fill_close_slot] <= 1'b1;
+      end
+      if (ab_valid && ab_ready) begin
+        sent_reg[header_slot] <= 1'b1;
+      end
+      if (load) begin
+        loaded_reg[play_slot] <= 1'b1;
+      end
+      if (used_reg[0] && ready_reg[0] && sent_reg[0] && loaded_reg[0]) begin
+        used_reg[0]  <= 1'b0;
+        ready_reg[0] <= 1'b0;
+      end
+      if (used_reg[1] && ready_reg[1] && sent_reg[1] && loaded_reg[1]) begin
+        used_reg[1]  <= 1'b0;
+        ready_reg[1] <= 1'b0;
+      end
+      if (dropped[0]) begin
+        used_reg[0]  <= 1'b0;
+        ready_reg[0] <= 1'b0;
+      end
+      if (dropped[1]) begin
+        used_reg[1]  <= 1'b0;
+        ready_reg[1] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_open) begin
+      context_reg[free_slot] <= fill_context;
+      slope_reg[free_slot] <= fill_slope;
+      accept_enable_reg[free_slot] <= fill_accept_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+      position_reg <= 7'd0;
+      count_reg <= 7'd0;
+      tag_reg <= 2'd0;
+      out_valid_reg <= 1'b0;
+      out_last_reg <= 1'b0;
+      out_tag_reg <= 2'd0;
+      accept_enable_run_reg <= 1'b0;
+      slope_run_reg <= 16'd0;
+    end else begin
+      if (advance) begin
+        position_reg  <= position_reg + 7'd1;
+        out_valid_reg <= 1'b1;
+        out_last_reg  <= finishing;
+        out_tag_reg   <= tag_reg;
+        if (finishing) begin
+          running_reg <= 1'b0;
+        end
+      end else if (drop_out || (out_valid_reg && ac_ready)) begin
+        out_valid_reg <= 1'b0;
+      end
+      if (drop_running) begin
+        running_reg <= 1'b0;
+      end
+      if (load) begin
+        running_reg <= 1'b1;
+        position_reg <= 7'd0;
+        count_reg <= load_count;
+        tag_reg <= context_reg[play_slot][1:0];
+        accept_enable_run_reg <= accept_enable_reg[play_slot];
+        slope_run_reg <= slope_reg[play_slot];
+      end
+    end
+  end
+
+  assign ac_valid = out_valid_reg && !drop_out;
+  assign ac_last  = out_last_reg;
+
+  // Mask bits per pair
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_mask
+      integer way;
+      always @(posedge clk) begin
+        for (way = 0; way < 2; way = way + 1) begin
+          if (pair_valid[way] && used_reg[slot] && (pair_slot[way] == slot)) begin
+            active_reg[slot][pair_index[way*INDEX_W+:PAIR_W]] <= pair_active[way];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Beam terms per unit
+  reg signed [26:0] low_run_reg[0:UNITS-1];
+  reg signed [26:0] high_run_reg[0:UNITS-1];
+  reg present_run_reg[0:UNITS-1];
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
+      reg present_slot_reg[0:SLOTS-1];
+      reg signed [26:0] low_slot_reg[0:SLOTS-1];
+      reg signed [26:0] high_slot_reg[0:SLOTS-1];
+      reg [4*36-1:0] sums_slot_reg[0:SLOTS-1];
+      reg signed [15:0] drift_slot_reg[0:SLOTS-1];
+      reg signed [35:0] sum_reg[0:3];
+      reg signed [15:0] drift_reg;
+      integer way;
+      integer term;
+
+      always @(posedge clk) begin
+        for (way = 0; way < 2; way = way + 1) begin
+          if (beam_valid[way] && beam_unit[way*UNIT_W+:UNIT_W] == unit) begin
+            present_slot_reg[beam_slot[way]] <= beam_present[way];
+            low_slot_reg[beam_slot[way]] <= beam_low[way*27+:27];
+            high_slot_reg[beam_slot[way]] <= beam_high[way*27+:27];
+            sums_slot_reg[beam_slot[way]] <= beam_sums[way*144+:144];
+            drift_slot_reg[beam_slot[way]] <= beam_drift[way*16+:16];
+          end
+        end
+      end
+
+      wire signed [35:0] drift_wide = {{20{drift_reg[15]}}, drift_reg};
+      wire signed [35:0] slope_wide = {20'd0, slope_run_reg};
+      wire signed [35:0] low_sum = (sum_reg[0] < sum_reg[1]) ? sum_reg[0] : sum_reg[1];
+      wire signed [35:0] high_sum = (sum_reg[2] > sum_reg[3]) ? sum_reg[2] : sum_reg[3];
+      wire signed [35:0] low_shifted = low_sum >>> 4;
+      wire signed [35:0] high_shifted = high_sum >>> 4;
+
+      always @(posedge clk) begin
+        if (load) begin
+          present_run_reg[unit] <= present_slot_reg[play_slot];
+          low_run_reg[unit] <= low_slot_reg[play_slot];
+          high_run_reg[unit] <= high_slot_reg[play_slot];
+          for (term = 0; term < 4; term = term + 1) begin
+            sum_reg[term] <= sums_slot_reg[play_slot][term*36+:36];
+          end
+          drift_reg <= drift_slot_reg[play_slot];
+        end else if (advance) begin
+          low_run_reg[unit] <= (low_shifted > BOUND_MAX) ? BOUND_MAX[26:0] :
+              (low_shifted < BOUND_MIN) ? BOUND_MIN[26:0] : low_shifted[26:0];
+          high_run_reg[unit] <= (high_shifted > BOUND_MAX) ? BOUND_MAX[26:0] :
+              (high_shifted < BOUND_MIN) ? BOUND_MIN[26:0] : high_shifted[26:0];
+          sum_reg[0] <= sum_reg[0] + drift_wide;
+          sum_reg[1] <= sum_reg[1] + drift_wide - slope_wide;
+          sum_reg[2] <= sum_reg[2] + drift_wide;
+          sum_reg[3] <= sum_reg[3] + drift_wide + slope_wide;
+        end
+      end
+    end
+  endgenerate
+
+  // Aperture coordinate per lane
+  reg signed [25:0] aperture_run_reg[0:LANES-1];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg signed [25:0] aperture_slot_reg[0:SLOTS-1];
+      integer way;
+
+      always @(posedge clk) begin
+        for (way = 0; way < 2; way = way + 1) begin
+          if (pair_valid[way] && (pair_index[way*INDEX_W+:INDEX_W] >> UNIT_W) == lane) begin
+            aperture_slot_reg[pair_slot[way]] <= pair_aperture[way*26+:26];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load) begin
+          aperture_run_reg[lane] <= aperture_slot_reg[play_slot];
+        end
+      end
+    end
+  endgenerate
+
+  // Pair steppers
+  reg [PAIRS*`DWD_WEIGHT_W-1:0] out_weight_reg;
+  reg [PAIRS-1:0] out_zero_reg;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      localparam integer LANE = pair / UNITS;
+      localparam integer UNIT = pair % UNITS;
+
+      reg [15:0] weight0_slot_reg[0:SLOTS-1];
+      reg signed [16:0] step0_slot_reg[0:SLOTS-1];
+      reg signed [16:0] step1_slot_reg[0:SLOTS-1];
+      reg signed [25:0] accept1_slot_reg[0:SLOTS-1];
+      reg signed [25:0] accept2_slot_reg[0:SLOTS-1];
+      reg signed [18:0] accept_step1_slot_reg[0:SLOTS-1];
+      reg signed [18:0] accept_step2_slot_reg[0:SLOTS-1];
+
+      reg [20:0] weight_sum_reg;
+      reg signed [16:0] step0_reg;
+      reg signed [16:0] step1_reg;
+      reg signed [25:0] accept1_reg;
+      reg signed [25:0] accept2_reg;
+      reg signed [18:0] accept_step1_reg;
+      reg signed [18:0] accept_step2_reg;
+      integer way;
+
+      always @(posedge clk) begin
+        for (way = 0; way < 2; way = way + 1) begin
+          if (pair_valid[way] && pair_index[way*INDEX_W+:INDEX_W] == pair) begin
+            weight0_slot_reg[pair_slot[way]] <= pair_weight0[way*16+:16];
+            step0_slot_reg[pair_slot[way]] <= pair_step0[way*17+:17];
+            step1_slot_reg[pair_slot[way]] <= pair_step1[way*17+:17];
+            accept1_slot_reg[pair_slot[way]] <= pair_accept1[way*26+:26];
+            accept2_slot_reg[pair_slot[way]] <= pair_accept2[way*26+:26];
+            accept_step1_slot_reg[pair_slot[way]] <= pair_accept_step1[way*19+:19];
+            accept_step2_slot_reg[pair_slot[way]] <= pair_accept_step2[way*19+:19];
+          end
+        end
+      end
+
+      wire signed [26:0] aperture_wide = {aperture_run_reg[LANE][25], aperture_run_reg[LANE]};
+      wire in_aperture = (aperture_wide >= low_run_reg[UNIT]) && (aperture_wide <= high_run_reg[UNIT]);
+      wire accepted = !accept_enable_run_reg || (!accept1_reg[25] && !accept2_reg[25]);
+      wire [15:0] weight = weight_sum_reg[20:5];
+      wire contributes = present_run_reg[UNIT] && in_aperture && accepted && (weight != 16'd0);
+      wire signed [16:0] step = (position_reg < 7'd32) ? step0_reg : step1_reg;
+
+      always @(posedge clk) begin
+        if (load) begin
+          weight_sum_reg <= {weight0_slot_reg[play_slot], 5'b10000};
+          step0_reg <= step0_slot_reg[play_slot];
+          step1_reg <= step1_slot_reg[play_slot];
+          accept1_reg <= accept1_slot_reg[play_slot];
+          accept2_reg <= accept2_slot_reg[play_slot];
+          accept_step1_reg <= accept_step1_slot_reg[play_slot];
+          accept_step2_reg <= accept_step2_slot_reg[play_slot];
+        end else if (advance) begin
+          weight_sum_reg <= weight_sum_reg + {{4{step[16]}}, step};
+          accept1_reg <= accept1_reg + {{7{accept_step1_reg[18]}}, accept_step1_reg};
+          accept2_reg <= accept2_reg + {{7{accept_step2_reg[18]}}, accept_step2_reg};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          out_weight_reg[pair*16+:16] <= contributes ? weight : 16'd0;
+          out_zero_reg[pair] <= !contributes;
+        end
+      end
+    end
+  endgenerate
+
+  assign ac_weight = out_weight_reg;
+  assign ac_zero   = out_zero_reg;
+
+endmodule

@@ -1,0 +1,158 @@
+// Element words 2 and 3 and the window table of the apodization generator,
+// with their side of the table bus. The planner reads one element per cycle
+// and six window positions (two entries each) per cycle. Table reads of the
+// element RAMs wait while the planner streams pairs, because both share the
+// read port.
+
+`include "dwd_defs.vh"
+
+module dwd_apod_tables #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    // Table bus
+    input  wire                             tbl_valid,
+    input  wire [                      2:0] tbl_table,
+    input  wire                             tbl_bank,
+    input  wire [    `DWD_TABLE_ADDR_W-1:0] tbl_addr,
+    input  wire                             tbl_write,
+    input  wire [                     31:0] tbl_wdata,
+    output wire                             tbl_ready_apod,
+    output wire [                     31:0] tbl_rdata_apod,
+    // Element reads of the planner
+    input  wire                             element_rd_plan,
+    input  wire [((LANES == 16) ? 8 : 6):0] element_rd_index,
+    output wire [                     19:0] element_x,
+    output wire [                     19:0] element_z,
+    output wire [                     19:0] element_a,
+    output wire [                     31:0] element_normal,
+    // Window reads of the pair pipelines
+    input  wire                             window_bank,
+    input  wire [                  6*8-1:0] window_index,
+    output reg  [                 6*16-1:0] window_low,
+    output reg  [                 6*16-1:0] window_high
+);
+
+  `include "dwd_build.vh"
+
+  localparam integer ELEMENT_ADDR_W = CHANNEL_W + 1;
+  localparam integer ELEMENTS = 2 * CHANNELS_MAX;
+  localparam integer WINDOW_PORTS = 6;
+
+  // Bus decode, bank in the top address bit
+  wire table_element = tbl_valid && (tbl_table == `DWD_TABLE_ELEMENT);
+  wire table_window = tbl_valid && (tbl_table == `DWD_TABLE_WINDOW);
+  wire [ELEMENT_ADDR_W-1:0] table_element_addr = {tbl_bank, tbl_addr[CHANNEL_W+1:2]};
+
+  reg table_ready_reg;
+  reg table_read_reg;
+  reg table_read_word_reg;
+  reg [31:0] table_rdata_reg;
+
+  // Words 0 and 1 are stored here too, but the focusing generator answers them
+  wire table_mine = (table_element && tbl_addr[1]) || table_window;
+  wire table_start = table_mine && !table_ready_reg && !table_read_reg
+      && (tbl_write || table_window || !element_rd_plan);
+  wire element_read = table_start && table_element && !tbl_write;
+  wire [ELEMENT_ADDR_W-1:0] element_rd_addr = element_rd_plan ? element_rd_index : table_element_addr;
+  wire element_rd_en = element_rd_plan || element_read;
+
+  // Element RAMs, one per word
+  dwd_ram_1r1w #(
+      .WIDTH (20),
+      .DEPTH (ELEMENTS),
+      .ADDR_W(ELEMENT_ADDR_W)
+  ) element_x_ram (
+      .clk(clk),
+      .rd_en(element_rd_en),
+      .rd_addr(element_rd_addr),
+      .rd_data(element_x),
+      .wr_en(table_element && tbl_write && tbl_addr[1:0] == 2'd0),
+      .wr_addr(table_element_addr),
+      .wr_data(tbl_wdata[19:0])
+  );
+
+  dwd_ram_1r1w #(
+      .WIDTH (20),
+      .DEPTH (ELEMENTS),
+      .ADDR_W(ELEMENT_ADDR_W)
+  ) element_z_ram (
+      .clk(clk),
+      .rd_en(element_rd_en),
+      .rd_addr(element_rd_addr),
+      .rd_data(element_z),
+      .wr_en(table_element && tbl_write && tbl_addr[1:0] == 2'd1),
+      .wr_addr(table_element_addr),
+      .wr_data(tbl_wdata[19:0])
+  );
+
+  dwd_ram_1r1w #(
+      .WIDTH (20),
+      .DEPTH (ELEMENTS),
+      .ADDR_W(ELEMENT_ADDR_W)
+  ) element_a_ram (
+      .clk(clk),
+      .rd_en(element_rd_en),
+      .rd_addr(element_rd_addr),
+      .rd_data(element_a),
+      .wr_en(table_start && table_element && tbl_write && tbl_addr[1:0] == 2'd2),
+      .wr_addr(table_element_addr),
+      .wr_data(tbl_wdata[19:0])
+  );
+
+  dwd_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ELEMENTS),
+      .ADDR_W(ELEMENT_ADDR_W)
+  ) element_n_ram (
+      .clk(clk),
+      .rd_en(element_rd_en),
+      .rd_addr(element_rd_addr),
+      .rd_data(element_normal),
+      .wr_en(table_start && table_element && tbl_write && tbl_addr[1:0] == 2'd3),
+      .wr_addr(table_element_addr),
+      .wr_data(tbl_wdata)
+  );
+
+  // Window table in flops, read by six anchor evaluations every cycle
+  reg [15:0] window_reg[0:2*`DWD_APOD_WINDOW_ENTRIES-1];
+
+  always @(posedge clk) begin
+    if (table_start && table_window && tbl_write) begin
+      window_reg[{tbl_bank, tbl_addr[7:0]}] <= tbl_wdata[15:0];
+    end
+  end
+
+  integer port;
+  always @* begin
+    for (port = 0; port < WINDOW_PORTS; port = port + 1) begin
+      window_low[port*16+:16]  = window_reg[{window_bank, window_index[port*8+:8]}];
+      window_high[port*16+:16] = window_reg[{window_bank, window_index[port*8+:8]+8'd1}];
+    end
+  end
+
+  // Bus answers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_ready_reg <= 1'b0;
+      table_read_reg  <= 1'b0;
+    end else begin
+      table_ready_reg <= table_start && !element_read;
+      table_read_reg  <= element_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_start) begin
+      table_read_word_reg <= tbl_addr[0];
+      table_rdata_reg <= tbl_write ? 32'd0 : {16'd0, window_reg[{tbl_bank, tbl_addr[7:0]}]};
+    end
+  end
+
+  assign tbl_ready_apod = table_ready_reg || table_read_reg;
+  assign tbl_rdata_apod = table_read_reg ?
+      (table_read_word_reg ? element_normal : {12'd0, element_a}) : table_rdata_reg;
+
+endmodule
