@@ -109,16 +109,17 @@ event's bank and ``w`` the 16-bit unsigned weight (Q0.16):
 .. code-block:: text
 
    s = sum_{k=0}^{7} c[ph][k] * x[k]      products 32 bits, sum 35 bits
-   f = sat18((s + 2^14) >>> 15)           18 bits
-   p = (f * w + 2^15) >>> 16              34-bit product, p 18 bits
+   f = sat20((s + 2^12) >>> 13)           20 bits
+   p = (f * w + 2^15) >>> 16              36-bit product, p 20 bits
 
 ``p`` is 0 when the pair does not contribute or its offset is above 24. The
-product step cannot overflow 18 bits because ``w`` is below 1.
+product step cannot overflow 20 bits because ``w`` is below 1, and the sum of
+256 products stays inside 28 bits.
 
 For example, with the coefficient row ``(-1000, 3000, -7000, 21000, 21000,
 -7000, 3000, -1000)`` and taps ``(0, 100, 400, 1200, 1600, 900, 200, -100)``,
-``s = 50,700,000`` and ``f = (50,700,000 + 16,384) >>> 15 = 1547``. A weight of
-``w = 49152`` (0.75) gives ``p = (1547 * 49152 + 32768) >>> 16 = 1160``.
+``s = 50,700,000`` and ``f = (50,700,000 + 4,096) >>> 13 = 6189``. A weight of
+``w = 49152`` (0.75) gives ``p = (6189 * 49152 + 32768) >>> 16 = 4642``.
 
 Beam summation
 --------------
@@ -243,7 +244,7 @@ Widths
      - 16
      - unsigned Q0.16
    * - FIR output ``f``, product ``p``
-     - 18
+     - 20
      - signed
    * - beam sum ``a``, mixed ``i`` and ``q``
      - 28

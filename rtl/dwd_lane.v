@@ -31,7 +31,8 @@ module dwd_lane (
   localparam integer WEIGHT_W = `DWD_WEIGHT_W;
   localparam integer SCALED_W = FIR_W + WEIGHT_W;
   localparam integer PRODUCT_W = `DWD_PRODUCT_W;
-  localparam integer ROUNDED_W = FIR_SUM_W - 15;
+  localparam integer FIR_SHIFT = 13;
+  localparam integer ROUNDED_W = FIR_SUM_W - FIR_SHIFT;
 
   // Live bit per stage, a gated lane carries zero
   reg                           live_select_reg;
@@ -160,9 +161,10 @@ module dwd_lane (
     end
   end
 
-  // Round and saturate the FIR output to 18 bits
-  assign fir_total = tree_sum_reg + tree_carry_reg + {{(FIR_SUM_W - 15) {1'b0}}, 15'h4000};
-  assign fir_rounded = fir_total[FIR_SUM_W-1:15];
+  // Round and saturate the FIR output
+  assign fir_total = tree_sum_reg + tree_carry_reg +
+      {{(FIR_SUM_W - FIR_SHIFT) {1'b0}}, 1'b1, {(FIR_SHIFT - 1) {1'b0}}};
+  assign fir_rounded = fir_total[FIR_SUM_W-1:FIR_SHIFT];
   assign fir_high = !fir_rounded[ROUNDED_W-1] && (fir_rounded[ROUNDED_W-2:FIR_W-1] != 0);
   assign fir_low = fir_rounded[ROUNDED_W-1] && !(&fir_rounded[ROUNDED_W-2:FIR_W-1]);
   assign fir_saturated = fir_high ? {1'b0, {(FIR_W - 1) {1'b1}}} :

@@ -23,8 +23,8 @@
 `define DWD_FIR_PHASES         16
 `define DWD_WINDOW_SAMPLES     32
 `define DWD_MAX_TAP_OFFSET     24
-`define DWD_FIR_OUT_W          18
-`define DWD_PRODUCT_W          18
+`define DWD_FIR_OUT_W          20
+`define DWD_PRODUCT_W          20
 `define DWD_SUM_W              28
 `define DWD_OUT_W              24
 `define DWD_TILE_OUTPUTS       64
