@@ -1,0 +1,385 @@
+Test plan
+=========
+
+Dwight-DAS is verified at three levels. Unit testbenches drive one unit
+through its interfaces from ``microarchitecture.rst`` with bound checkers on.
+The top-level testbench drives ``dwd_top`` through its ports and compares
+every status record, line word and register answer with the C++ reference
+model (``dv/README.rst``). NumPy scripts then measure the accuracy targets
+against double-precision geometry and delay-and-sum on phantom data. The model
+shares no code with the RTL or with the NumPy scripts, and expected values
+never come from the design.
+
+Every test runs on fixed seeds, on both builds where the unit has a build
+parameter, from a random register state and with assertions on. A test that
+cannot run (missing tool, file or dump, a parse error, a time-out) fails.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test (make target)
+     - what it checks
+   * - ``seq_*``
+     - Ring fetch, fire binding and debt, stop, abort, halt, status order,
+       compounding sets, against a behavioural sequencer model.
+   * - ``chmem_*``
+     - Packing phase, bank write order, arrival tracker answers (arrived,
+       outside capture, overwritten), early capture end, odd lengths.
+   * - ``focus-study``, ``focus-*``
+     - The focusing arithmetic against exact geometry, and the RTL delays
+       bit-exact against the study's integer model.
+   * - ``apod_*``
+     - Weights, zero flags and activity masks bit-exact against the
+       apodization study's integer model.
+   * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``
+     - Window base, refills, prefetch and swap, the engine advance, lane
+       utilization at the cost limit and overrun with drop.
+   * - ``tile_acc_*``, ``formal`` (tile accumulator)
+     - Read-modify-write with forwarding and buffer handover, simulated and
+       proved.
+   * - ``dma_*``
+     - Segments, 2 KiB boundaries, staging, accumulate ordering against
+       in-flight writes, event completion.
+   * - ``top_*_large``, ``top_*_small`` (``make test-top``)
+     - The whole block against the model, one case file per scenario, with
+       random bus latency and back pressure. Every line word, status record,
+       register and counter is compared.
+   * - ``model_selftest``
+     - The model's own arithmetic examples from ``arithmetic.rst``.
+   * - ``phantom-rf`` (planned)
+     - RF lines of the phantom cases against double-precision delay-and-sum,
+       and point targets, with ``dv/scripts/das_reference.py``.
+   * - ``delay-accuracy`` (planned)
+     - The delays of the phantom cases against exact geometry, and the step
+       rule on every delay, with ``dv/scripts/delay_accuracy.py``.
+   * - ``coverage-top``
+     - Line and branch coverage of the top-level tests.
+
+Accuracy targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - target
+     - value
+     - measured by
+   * - delays equal to exact geometry rounded to 1/16 sample, over pairs
+       with a non-zero weight
+     - at least 99.9 %
+     - ``delay_accuracy.py``, ``focus-study``
+   * - largest delay error
+     - one step
+     - ``delay_accuracy.py``, ``focus-study``
+   * - delay step from one output to the next, every pair
+     - 0 to 16 sixteenths
+     - ``delay_accuracy.py``, the model, ``dwd_focus_checker``
+   * - RF against delay-and-sum with the same quantized delays, weights and
+       FIR coefficients (reference a)
+     - -70 dB RMS
+     - ``das_reference.py``
+   * - RF against exact delays and ideal band-limited interpolation
+       (reference b), echoes centred at or below fs/4
+     - -36 dB RMS
+     - ``das_reference.py``
+   * - point target envelope peak on its own line
+     - within one output of its depth
+     - ``das_reference.py``
+
+The RMS errors are taken over the outputs of every line at which at least 32
+channels have a non-zero weight, relative to the reference's RMS over the
+same outputs. Reference (a) differs from the design only by the rounding of
+``f`` and ``p`` in ``arithmetic.rst``, about 2 to 3 LSB RMS of the beam sum
+for 64 to 128 channels. Its figure in dB therefore depends on the signal
+level, and the phantoms set the speckle to -20 dBFS RMS at every channel, as
+a front end with time gain control would. Reference (b) includes every pair
+with a non-zero weight, so it also shows contributions removed for spread.
+
+A point target passes when the envelope peak of its line lies within one
+output of the target's output index and is no more than 1 dB below the
+strongest line at that depth. The second condition is loose on purpose,
+because lines closer than the lateral resolution see nearly the same peak.
+The same check runs on reference (b) to validate the phantom itself.
+
+Phantoms
+--------
+
+``dv/scripts/phantom.py`` turns a case file ``dv/tests/cases/phantom_*.case``
+into a folder of channel data, tables and descriptors. Each scatterer sends a
+Gaussian-modulated pulse that arrives after the transmit plus receive path of
+``focusing.rst``, evaluated in double precision by ``dwd_geometry.py`` on the
+quantized inputs. The pulse peaks ``DELAY_ADJUST/16`` samples after the fire,
+so a scatterer on an output point is in focus at that output. Point targets
+sit on the lines and speckle fills the region the lines cover, with speckle
+cleared within 2 mm of each point. A focused transmit weights every scatterer
+by a simple beam profile around its axis. The FIR table is a least-squares
+fractional-delay design over 0 to 0.32 fs.
+
+.. code-block:: sh
+
+   python3 dv/scripts/phantom.py dv/tests/cases/phantom_*.case --out build/phantom
+   python3 dv/scripts/delay_accuracy.py build/phantom/phantom_*
+   python3 dv/scripts/das_reference.py build/phantom/phantom_*
+
+A phantom folder holds these files. The testbench reads the first four and
+writes the last two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - file
+     - content
+   * - ``setup.txt``
+     - ``key = value`` lines: build, lanes, units, array, transmit, fs in
+       MSPS, centre frequency in MHz, events, channels, clipped samples
+   * - ``tables.txt``
+     - one table word per line: table code, bank, word, value in hex
+   * - ``descriptors.txt``
+     - one descriptor word per line: event, slot word (header 0 to 31, beam
+       ``b`` word ``w`` at ``32 + 8b + w``), value in hex. Lines lie at
+       ``0x2_0000_0000 + 0x10_0000 * event + 0x1_0000 * beam``.
+   * - ``afe.txt``
+     - a header ``channels C samples T fires t0 t1 ...`` and then one line
+       per global sample time with ``C`` 14-bit samples. Event ``e`` must be
+       fired so that sample time ``t_e`` is its sample time 0.
+   * - ``targets.txt``
+     - one point target per line: event, beam, output index (fractional)
+   * - ``lines.txt``
+     - memory dump of every line word: address and 32-bit value in hex
+   * - ``delays.txt``
+     - the model's delay dump (``dump = 1`` in ``dv/README.rst``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - case
+     - build
+     - geometry
+   * - ``phantom_linear_plane_10``
+     - large
+     - 64 channels, plane wave, 8 lines from output 0, 10 MSPS, 2.5 MHz
+   * - ``phantom_linear_plane_steered_60``
+     - large
+     - 128 channels, plane wave and lines at 15 degrees, 60 MSPS, 12 MHz
+   * - ``phantom_linear_focused_20``
+     - large
+     - 128 channels, three focused transmits, 8 lines each, ``n0 = 40``,
+       capture offset 20, 20 MSPS
+   * - ``phantom_linear_diverging_10``
+     - large
+     - 64 channels, diverging wave, 32 lines on four passes, 10 MSPS
+   * - ``phantom_phased_focused_60``
+     - small
+     - 64 channels, focused transmit steered 20 degrees, 60 MSPS, 10 MHz
+   * - ``phantom_phased_diverging_10``
+     - large
+     - 64 channels, diverging wave, 16 sector lines over 40 degrees, 10 MSPS,
+       2.5 MHz
+   * - ``phantom_convex_focused_30``
+     - large
+     - 128 channels, radius 50 mm, two focused transmits along the normals,
+       ``n0 = 100``, capture offset 50, 30 MSPS
+   * - ``phantom_convex_diverging_60``
+     - small
+     - 64 channels, radius 40 mm, diverging from the centre of curvature,
+       60 MSPS, 7.5 MHz
+
+Figures on the reference model
+------------------------------
+
+Until the testbench reads phantom folders, the scripts run on the reference
+model's lines and delays. These figures score the specification's
+arithmetic, not the RTL. Every case has a largest delay error of one step and
+no step outside 0 to 16, and 99.981 % of the 11,249,914 counted delays equal
+the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - delays equal (%)
+     - (a) dB
+     - (a) LSB RMS
+     - (b) dB
+     - points
+   * - ``phantom_linear_plane_10``
+     - 99.993
+     - -81.2
+     - 2.8
+     - -39.6
+     - 6/6
+   * - ``phantom_linear_plane_steered_60``
+     - 99.986
+     - -69.4
+     - 2.2
+     - -36.3
+     - 6/6
+   * - ``phantom_linear_focused_20``
+     - 99.986
+     - -77.5
+     - 3.0
+     - -39.7
+     - 12/12
+   * - ``phantom_linear_diverging_10``
+     - 99.976
+     - -81.0
+     - 2.6
+     - -44.6
+     - 8/8
+   * - ``phantom_phased_focused_60``
+     - 99.985
+     - -74.2
+     - 2.3
+     - -44.5
+     - 4/4
+   * - ``phantom_phased_diverging_10``
+     - 99.976
+     - -73.0
+     - 2.8
+     - -34.8
+     - 8/8
+   * - ``phantom_convex_focused_30``
+     - 99.983
+     - -72.0
+     - 2.6
+     - -42.4
+     - 8/8
+   * - ``phantom_convex_diverging_60``
+     - 99.971
+     - -71.5
+     - 1.9
+     - -41.7
+     - 4/4
+
+Two figures miss their targets. ``phantom_linear_plane_steered_60`` reaches
+-69.4 dB against reference (a), with an error of 2.2 LSB RMS that is the
+rounding of ``arithmetic.rst`` at this signal level. ``phantom_phased_diverging_10``
+reaches -34.8 dB against reference (b). With ``--split`` the script shows that
+the rounding of delays to 1/16 sample alone gives -35.9 dB there and the FIR
+-41.3 dB.
+
+Cover points
+------------
+
+The top-level testbench must reach every cover point below on both builds
+unless the row names one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - cover point
+     - reached by
+   * - large and small build
+     - every ``top_*`` case without a ``builds`` key
+   * - RF and IQ lines, IQ decimation above 1
+     - ``top_plane_rf``, ``top_iq_compound``, ``top_random_*``
+   * - plane, focused and diverging transmits
+     - ``top_plane_rf``, ``top_focused_offaxis``, ``top_random_*``
+   * - linear, phased and convex arrays
+     - ``phantom_*`` through the testbench (planned), the harness builds only
+       linear arrays
+   * - one to four beam passes
+     - ``top_focused_offaxis``, ``top_wide_narrow``, ``top_random_*``
+   * - invalid descriptor of every kind
+     - ``top_invalid``
+   * - early fire, RANGE and FIRE_EARLY
+     - ``top_early_fire``
+   * - capture length not a multiple of 4
+     - ``top_early_fire``
+   * - missed fire and fire debt
+     - ``top_fire_no_event``, ``top_missed_extra``
+   * - fires ignored before enable and while stopped
+     - ``top_fires_stopped``
+   * - ring stop and restart
+     - ``top_fires_stopped``, ``top_abort``
+   * - ring wrap
+     - ``top_ring_wrap``
+   * - software abort
+     - ``top_abort``
+   * - reset in mid-traffic, APB access in the first cycle after reset
+     - ``top_reset_mid``
+   * - overrun and a clean next event
+     - ``top_overrun``
+   * - descriptor read, line write and status write errors
+     - ``top_bus_errors``
+   * - framing error, repeated and missing beat
+     - ``top_framing``
+   * - trims, saturation counters and mute
+     - ``top_trims_mute``
+   * - APB errors, partial strobes and busy banks
+     - ``top_apb``
+   * - compounding against in-flight writes
+     - ``top_iq_compound``
+   * - failed event inside a compounding set
+     - planned (INVALID and OVERRUN inside a set)
+   * - zero-apodization tile
+     - ``top_zero_apod``
+   * - spread overflow
+     - ``top_spread``, ``phantom_linear_plane_steered_60``
+   * - short last tile (count not a multiple of 64)
+     - ``top_early_fire``, ``top_iq_compound``, ``top_random_*``
+   * - back-to-back events at bus latency 480
+     - ``top_back_to_back``
+   * - wide event followed by a narrow one
+     - ``top_wide_narrow``
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - id
+     - test
+   * - R1
+     - ``window_overrun_*``, ``top_overrun``. Planned: a steered plane wave at
+       the cost limit just inside the lag bound, and one beyond it followed by
+       a bit-exact event.
+   * - R2
+     - ``chmem_*``, ``window_utilization_*``. Planned: top-level utilization
+       at 256 x 8 at 30 MSPS.
+   * - R3
+     - ``top_back_to_back``, ``seq_*``
+   * - R4
+     - ``focus-study``, ``focus-*``, ``delay_accuracy.py`` step rule on
+       ``phantom_linear_focused_20`` (lines off the transmit axis),
+       ``dwd_focus_checker``
+   * - R5
+     - Planned: small-build utilization at 16 x 16 at 60 MSPS in RF and in IQ
+       with ``D = 2``.
+   * - R6
+     - ``dma_*``, ``top_iq_compound``
+   * - R7
+     - ``top_fire_no_event``, ``seq_*``
+   * - R8
+     - ``seq_*``. Planned: OVERRUN inside a compounding set at the top level.
+   * - R9
+     - ``top_early_fire``, ``chmem_*``, ``window_random_*``
+   * - R10
+     - ``dma_*``, ``top_wide_narrow``
+   * - R11
+     - ``delay_accuracy.py`` on every phantom case, ``focus-study``
+   * - R12
+     - ``dma_*``. Planned: 64 x 16 at 60 MSPS with constant latency 480.
+   * - R13
+     - Planned: 32 x 24 at 60 MSPS with latency up to 480.
+   * - S1
+     - ``focus-study``, ``delay_accuracy.py`` on the focused phantoms
+   * - S2
+     - ``top_fires_stopped``, ``top_abort``, ``seq_*``
+   * - S3
+     - ``dma_*``. Planned: top-level throughput at 16 x 32 at 60 MSPS.
+   * - S4
+     - ``window_random_*``. Planned: top-level utilization at 128 x 8 at
+       60 MSPS with f-number 0.5 from the skin.
+   * - S5
+     - ``focus-study``, ``delay_accuracy.py`` on the lines from output 0

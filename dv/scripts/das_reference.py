@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Double-precision delay-and-sum of phantom data and the score of beamformed RF lines against it."""
+
+import argparse
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import dwd_geometry as geo  # noqa: E402
+import phantom  # noqa: E402
+
+TARGET_SAME = -70.0
+TARGET_EXACT = -36.0
+MIN_CHANNELS = 32
+SINC_HALF = 32
+SINC_BETA = 10.0
+KERNEL_STEPS = 4096
+PEAK_WINDOW = 12
+LINE_MARGIN = 10 ** (-1 / 20)
+
+
+def signed(values, bits):
+    values = np.asarray(values, dtype=np.int64) & ((1 << bits) - 1)
+    return np.where(values >> (bits - 1), values - (1 << bits), values)
+
+
+def read_dump(path):
+    """Model dump: ring index, beam, output, channel, delay, weight, activity of the tile."""
+    flat = np.fromfile(path, dtype=np.int64, sep=" ")
+    if flat.size == 0 or flat.size % 7:
+        raise ValueError(f"{path}: expected 7 integers per line")
+    return flat.reshape(-1, 7)
+
+
+def read_words(path):
+    words = {}
+    for line in Path(path).read_text().splitlines():
+        address, value = line.split()
+        words[int(address, 16)] = int(value, 16)
+    return words
+
+
+def stored_samples(afe, fire, ev, captured, table, channels):
+    """Capture samples after trims and mute, zero where nothing was captured."""
+    start = fire + ev.offset
+    x = np.zeros((captured, channels), dtype=np.int64)
+    available = max(0, min(captured, afe.shape[0] - start))
+    x[:available] = signed(afe[start:start + available, :channels], 14)
+    trim = table[phantom.TABLE_TRIM][:channels]
+    offset = signed(trim, 16)
+    gain = trim >> 16
+    y = np.clip(((x - offset) * gain + 2048) >> 12, -32768, 32767)
+    mute = table[phantom.TABLE_MUTE]
+    muted = np.array([(mute[c // 32] >> (c % 32)) & 1 for c in range(channels)], dtype=bool)
+    y[:, muted] = 0
+    return y.T.astype(np.float64)
+
+
+def fir_interpolate(samples, delay, coef):
+    """The lanes' taps and polyphase FIR in double precision, without intermediate rounding."""
+    channels, captured = samples.shape
+    whole = delay >> 4
+    phase = delay & 15
+    padded = np.concatenate([np.zeros((channels, 3)), samples, np.zeros((channels, 5))], axis=1)
+    result = np.zeros(delay.shape)
+    for tap in range(8):
+        index = np.clip(whole - 3 + tap, -3, captured + 4) + 3
+        result += coef[phase, tap] * np.take_along_axis(padded, index, axis=1)
+    return result
+
+
+def sinc_kernel():
+    """Kaiser-windowed sinc tabulated at 4096 points per sample, one row per tap."""
+    fraction = np.arange(KERNEL_STEPS + 1) / KERNEL_STEPS
+    taps = np.arange(-SINC_HALF + 1, SINC_HALF + 1)
+    distance = fraction[None, :] - taps[:, None]
+    taper = np.i0(SINC_BETA * np.sqrt(np.clip(1 - (distance / SINC_HALF) ** 2, 0, None))) / np.i0(SINC_BETA)
+    return np.sinc(distance) * taper
+
+
+def ideal_interpolate(samples, delay, kernel):
+    """Band-limited interpolation at real delays with a Kaiser-windowed sinc of 64 taps."""
+    channels, captured = samples.shape
+    padded = np.concatenate([np.zeros((channels, SINC_HALF)), samples, np.zeros((channels, SINC_HALF + 1))],
+                            axis=1)
+    whole = np.floor(delay).astype(np.int64)
+    inside = (whole > -SINC_HALF) & (whole < captured + SINC_HALF)
+    whole = np.clip(whole, -SINC_HALF, captured + SINC_HALF - 1)
+    position = (delay - np.floor(delay)) * KERNEL_STEPS
+    step = np.minimum(position.astype(np.int64), KERNEL_STEPS - 1)
+    blend = position - step
+    result = np.zeros(delay.shape)
+    for row, tap in enumerate(range(-SINC_HALF + 1, SINC_HALF + 1)):
+        weight = kernel[row, step] * (1 - blend) + kernel[row, step + 1] * blend
+        result += weight * np.take_along_axis(padded, whole + tap + SINC_HALF, axis=1)
+    return np.where(inside, result, 0.0)
+
+
+def envelope(line):
+    spectrum = np.fft.fft(line)
+    size = len(line)
+    gain = np.zeros(size)
+    gain[0] = 1
+    gain[1:(size + 1) // 2] = 2
+    if size % 2 == 0:
+        gain[size // 2] = 1
+    return np.abs(np.fft.ifft(spectrum * gain))
+
+
+def peak_position(env, centre):
+    low = max(0, int(round(centre)) - PEAK_WINDOW)
+    high = min(len(env), int(round(centre)) + PEAK_WINDOW + 1)
+    k = low + int(np.argmax(env[low:high]))
+    if 0 < k < len(env) - 1:
+        left, mid, right = env[k - 1], env[k], env[k + 1]
+        bend = left - 2 * mid + right
+        if bend < 0:
+            return k + 0.5 * (left - right) / bend, mid
+    return float(k), env[k]
+
+
+def error_db(design, reference):
+    power = np.mean(reference ** 2)
+    if power == 0:
+        return math.nan
+    return 10 * math.log10(max(np.mean((design - reference) ** 2), 1e-300) / power)
+
+
+class Score:
+    def __init__(self, name):
+        self.name = name
+        self.design, self.same, self.exact = [], [], []
+        self.design_all, self.same_all, self.exact_all = [], [], []
+        self.points = []
+        self.removed = 0
+        self.quantized = []
+
+    def add(self, design, same, exact, scored):
+        self.design.append(design[scored])
+        self.same.append(same[scored])
+        self.exact.append(exact[scored])
+        self.design_all.append(design)
+        self.same_all.append(same)
+        self.exact_all.append(exact)
+
+    def split(self):
+        """Exact-reference error of the FIR alone and of the delay rounding alone, in dB."""
+        if not self.quantized:
+            return math.nan, math.nan
+        cat = np.concatenate
+        return (error_db(cat(self.same), cat(self.quantized)), error_db(cat(self.quantized), cat(self.exact)))
+
+    def lsb(self):
+        cat = np.concatenate
+        error = cat(self.design) - cat(self.same)
+        return math.sqrt(np.mean(error ** 2)) if error.size else math.nan
+
+    def figures(self):
+        cat = np.concatenate
+        scored = sum(len(v) for v in self.design)
+        if scored == 0:
+            return 0, math.nan, math.nan, math.nan, math.nan
+        return (scored, error_db(cat(self.design), cat(self.same)), error_db(cat(self.design), cat(self.exact)),
+                error_db(cat(self.design_all), cat(self.same_all)),
+                error_db(cat(self.design_all), cat(self.exact_all)))
+
+
+def score_folder(folder, lines_name, delays_name, split=False):
+    setup = phantom.read_setup(folder)
+    lanes, units = int(setup["lanes"]), int(setup["units"])
+    events = phantom.read_events(folder)
+    descriptors = phantom.read_descriptors(folder)
+    afe, fires = phantom.read_afe(folder)
+    dump = read_dump(folder / delays_name)
+    words = read_words(folder / lines_name)
+    score = Score(setup["name"])
+    rings = sorted(set(dump[:, 0].tolist()))
+    if len(rings) != len(events):
+        raise ValueError(f"{folder}: dump holds {len(rings)} events, descriptors {len(events)}")
+
+    kernel = sinc_kernel()
+    design_lines = {}
+    lines_exact = {}
+    for e, ev in enumerate(events):
+        head = descriptors[e]
+        table = phantom.read_tables(folder, (head[0] >> 14) & 1)
+        coef = signed(table[phantom.TABLE_FIR], 16).reshape(16, 8) / 32768.0
+        gain = (head[14] & 0xFFFF) / 256.0
+        channels = ev.elements
+        captured = head[1] >> 16
+        samples = stored_samples(afe, fires[e], ev, captured, table, channels)
+        rows = dump[dump[:, 0] == rings[e]]
+        count = ev.count
+        outputs = np.arange(count)
+
+        delay = np.zeros((ev.beams, channels, count), dtype=np.int64)
+        weight = np.zeros((ev.beams, channels, count))
+        active = np.zeros((ev.beams, channels, count), dtype=bool)
+        beam, output, channel = rows[:, 1], rows[:, 2], rows[:, 3]
+        delay[beam, channel, output] = rows[:, 4]
+        weight[beam, channel, output] = rows[:, 5] / 65536.0
+        active[beam, channel, output] = rows[:, 6] != 0
+        if len(rows) != ev.beams * channels * count:
+            raise ValueError(f"{folder}: event {e} dump has {len(rows)} rows, expected {ev.beams * channels * count}")
+
+        # Window base over the active beams of each pass
+        removed = np.zeros(delay.shape, dtype=bool)
+        for first in range(0, ev.beams, units):
+            group = slice(first, min(first + units, ev.beams))
+            low = np.where(active[group], (delay[group] >> 4) - 3, np.iinfo(np.int64).max).min(axis=0)
+            removed[group] = active[group] & ((delay[group] >> 4) - 3 - low[None] > 24)
+        contributing = weight != 0
+        score.removed += int(np.count_nonzero(removed & contributing))
+
+        for b in range(ev.beams):
+            same = fir_interpolate(samples, delay[b], coef)
+            same = gain * np.sum(np.where(contributing[b] & ~removed[b], same * weight[b], 0.0), axis=0)
+            exact_delay = geo.delay(ev, b, outputs)
+            exact = ideal_interpolate(samples, exact_delay, kernel)
+            exact = gain * np.sum(np.where(contributing[b], exact * weight[b], 0.0), axis=0)
+
+            address = head[phantom.HEADER_WORDS + phantom.BEAM_WORDS * b + 5] | \
+                (head[phantom.HEADER_WORDS + phantom.BEAM_WORDS * b + 6] & 0xFF) << 32
+            missing = [n for n in range(count) if address + 4 * n not in words]
+            if missing:
+                raise ValueError(f"{folder}: line of event {e} beam {b} lacks {len(missing)} words")
+            raw = np.array([words[address + 4 * n] for n in range(count)], dtype=np.int64)
+            design = signed(raw, 32)
+            if np.any(design != signed(raw, 24)):
+                raise ValueError(f"{folder}: event {e} beam {b} holds words that are not sign-extended 24-bit")
+
+            scored = np.count_nonzero(contributing[b], axis=0) >= MIN_CHANNELS
+            score.add(design.astype(np.float64), same, exact, scored)
+            if split:
+                quantized = ideal_interpolate(samples, delay[b] / 16.0, kernel)
+                quantized = gain * np.sum(np.where(contributing[b], quantized * weight[b], 0.0), axis=0)
+                score.quantized.append(quantized[scored])
+            lines_exact[(e, b)] = exact
+            design_lines[(e, b)] = design.astype(np.float64)
+
+    # Point targets on the design's lines, and on the exact reference as a check of the phantom.
+    # Lines closer than the lateral resolution see nearly the same peak, so the target's line only
+    # has to come within 1 dB of the strongest line at that depth.
+    for line in (Path(folder) / "targets.txt").read_text().splitlines():
+        e, b, n = line.split()
+        e, b, n = int(e), int(b), float(n)
+        found = {}
+        for kind, lines in (("design", design_lines), ("exact", lines_exact)):
+            peaks = [peak_position(envelope(lines[(e, k)]), n) for k in range(events[e].beams)]
+            position, height = peaks[b]
+            strongest = max(peak for _, peak in peaks)
+            found[kind] = (position, abs(position - n) <= 1.0 and height >= LINE_MARGIN * strongest)
+        score.points.append((e, b, n, found))
+    return score
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folders", nargs="+", type=Path, help="phantom folders written by phantom.py")
+    parser.add_argument("--lines", default="lines.txt", help="memory dump of the lines in each folder")
+    parser.add_argument("--delays", default="delays.txt", help="delay and weight dump in each folder")
+    parser.add_argument("--split", action="store_true",
+                        help="also split the exact-reference error into FIR and delay rounding")
+    args = parser.parse_args()
+
+    failed = False
+    print(f"{'case':32} {'scored':>7} {'same dB':>8} {'LSB':>5} {'exact dB':>9} {'all same':>9} {'all exact':>10} "
+          f"{'removed':>8} {'points':>7}" + (f" {'FIR dB':>7} {'delay dB':>9}" if args.split else ""))
+    for folder in args.folders:
+        try:
+            score = score_folder(folder, args.lines, args.delays, args.split)
+        except (OSError, ValueError, KeyError, IndexError) as problem:
+            print(f"{folder.name:32} cannot score: {problem}")
+            failed = True
+            continue
+        setup = phantom.read_setup(folder)
+        scored, same, exact, same_all, exact_all = score.figures()
+        points_ok = sum(1 for *_, found in score.points if found["design"][1])
+        phantom_ok = all(found["exact"][1] for *_, found in score.points)
+        in_band = float(setup["centre"]) <= float(setup["fs"]) / 4
+        parts = " {:7.1f} {:9.1f}".format(*score.split()) if args.split else ""
+        print(f"{score.name:32} {scored:7d} {same:8.1f} {score.lsb():5.2f} {exact:9.1f} {same_all:9.1f} "
+              f"{exact_all:10.1f} {score.removed:8d} {points_ok:3d}/{len(score.points):<3d}{parts}")
+        for e, b, n, found in score.points:
+            if not found["design"][1] or not found["exact"][1]:
+                print(f"  target event {e} line {b} at {n:.2f}: design peak {found['design'][0]:.2f}, "
+                      f"exact reference peak {found['exact'][0]:.2f}")
+        if scored == 0 or not same <= TARGET_SAME:
+            failed = True
+        if not in_band:
+            print(f"  echoes above fs/4, the {TARGET_EXACT:g} dB target does not apply")
+        elif not exact <= TARGET_EXACT:
+            failed = True
+        if points_ok != len(score.points) or not phantom_ok:
+            failed = True
+    print(f"targets: same arithmetic <= {TARGET_SAME:g} dB, exact delays <= {TARGET_EXACT:g} dB over outputs "
+          f"with at least {MIN_CHANNELS} contributing channels, every point target within one output")
+    print("FAIL" if failed else "PASS")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
