@@ -13,3 +13,14 @@ ROUTER           := laypnr
 
 TOOLS_NEEDED     := poppy gatesyn verilator slang
 SIM_BUILD        := $(SIM) --lint-only
+
+# Synthesis of one top: top, report folder, file list, SDC, parameters,
+# defines, Liberty files (macros last), technology LEF, cells not to use,
+# largest array built from registers
+SYNTH_THREADS    ?= 4
+SYNTH_RUN         = gatesyn tools/synth.tcl top=$(1) out=$(2) list=$(3) sdc=$(4) \
+                    'params=$(5)' 'defines=$(6)' 'libs=$(7)' 'lef=$(8)' 'dont_use=$(9)' \
+                    flop_bits=$(10) threads=$(SYNTH_THREADS)
+
+# Stock layout flow on the router, from a synthesized netlist
+PNR_RUN           = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(ROUTER))
