@@ -63,3 +63,4 @@ clean:
 # Tools the targets need must be present, or the run fails
 tools-check:
 	@for t in $(TOOLS_NEEDED); do command -v $$t >/dev/null 2>&1 || { echo "missing $$t"; exit 1; }; done
+include syn/synth.mk

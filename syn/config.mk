@@ -1,0 +1,21 @@
+# Layout of one synthesized top on ASAP7 (stock flow variables only)
+
+export PLATFORM          = asap7
+export DESIGN_NAME       = $(PNR_TOP)
+export DESIGN_NICKNAME   = $(PNR_TOP)_$(PNR_BUILD)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES     = $(PNR_NETLIST)
+export SDC_FILE          = $(PNR_SDC)
+
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.55
+
+# Both corners, with the memory macros
+export ADDITIONAL_LEFS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
