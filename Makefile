@@ -12,6 +12,8 @@ UNITS_small := 4
 TOP         := dwd_top
 RTL_LIST    := rtl/dwd.f
 SEED        ?= 1
+# A failing checker can report every cycle, so logs are cut here
+LOG_LIMIT   ?= 20000000
 
 .PHONY: all lint elab test test-unit test-top coverage formal mutants synth pnr clean
 all: lint elab test
@@ -36,9 +38,10 @@ elab-%:
 # pass or fail mark for the summary and keeps the log.
 define run_test
 	@mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/logs
-	@rm -f $(BUILD_DIR)/results/$(1).pass $(BUILD_DIR)/results/$(1).fail
+	@rm -f $(BUILD_DIR)/results/$(1).pass $(BUILD_DIR)/results/$(1).fail $(BUILD_DIR)/logs/$(1).rc
 	@echo "test $(1)"
-	@if ( $(2) ) > $(BUILD_DIR)/logs/$(1).log 2>&1; then touch $(BUILD_DIR)/results/$(1).pass; \
+	@{ ( $(2) ) 2>&1; echo $$? > $(BUILD_DIR)/logs/$(1).rc; } | head -c $(LOG_LIMIT) > $(BUILD_DIR)/logs/$(1).log; \
+	  if [ "$$(cat $(BUILD_DIR)/logs/$(1).rc 2>/dev/null)" = 0 ]; then touch $(BUILD_DIR)/results/$(1).pass; \
 	  else tail -n 40 $(BUILD_DIR)/logs/$(1).log; touch $(BUILD_DIR)/results/$(1).fail; fi
 endef
 
