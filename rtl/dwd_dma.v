@@ -79,8 +79,6 @@ module dwd_dma #(
   localparam integer SLOT_W = (SLOTS == 64) ? 6 : 5;
   localparam integer BLOCK_W = 29;
   localparam integer WORD_INFO_W = 2 + BEAM_W + 13 + 128 + 16 + 1;
-  localparam integer OUT_FIFO_DEPTH = 2;
-  localparam integer WRITES_MAX = 8;
 
   // Reciprocals for ceil(N / D), exact for N up to 16,384
   function [17:0] decimation_reciprocal;
@@ -132,91 +130,23 @@ module dwd_dma #(
   genvar unit;
   generate
     for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
-      wire [       1:0] tag = s_ot_tag[2*unit+:2];
-      wire [BEAM_W-1:0] beam = s_ot_beam[BEAM_W*unit+:BEAM_W];
-      wire [      13:0] sample = s_ot_sample[14*unit+:14];
-      wire              line_last = s_ot_line_last[unit];
-      wire [      63:0] data = s_ot_data[64*unit+:64];
-      wire [       1:0] pass = beam[BEAM_W-1:UNIT_W];
-      wire              iq = event_iq_reg[tag];
-      wire              accept = s_ot_valid[unit] && s_ot_ready[unit];
-
-      reg  [      95:0] rf_hold_reg;
-      reg  [      63:0] iq_hold_reg                                   [0:3];
-
-      reg               word_complete;
-      reg  [     127:0] word_data;
-      reg  [      15:0] word_strb;
-      reg  [      12:0] word_offset;
-
-      wire              fifo_s_ready;
-
-      always @(*) begin
-        word_complete = 1'b0;
-        word_data     = 128'd0;
-        word_strb     = 16'd0;
-        word_offset   = 13'd0;
-        if (iq) begin
-          word_offset = sample[13:1];
-          if (sample[0]) begin
-            word_complete = 1'b1;
-            word_data     = {data, iq_hold_reg[pass]};
-            word_strb     = 16'hffff;
-          end else begin
-            word_complete = line_last;
-            word_data     = {64'd0, data};
-            word_strb     = 16'h00ff;
-          end
-        end else begin
-          word_offset   = {1'b0, sample[13:2]};
-          word_complete = (sample[1:0] == 2'd3) || line_last;
-          case (sample[1:0])
-            2'd0: begin
-              word_data = {96'd0, data[31:0]};
-              word_strb = 16'h000f;
-            end
-            2'd1: begin
-              word_data = {64'd0, data[31:0], rf_hold_reg[31:0]};
-              word_strb = 16'h00ff;
-            end
-            2'd2: begin
-              word_data = {32'd0, data[31:0], rf_hold_reg[63:0]};
-              word_strb = 16'h0fff;
-            end
-            default: begin
-              word_data = {data[31:0], rf_hold_reg};
-              word_strb = 16'hffff;
-            end
-          endcase
-        end
-      end
-
-      always @(posedge clk) begin
-        if (accept && !iq && (sample[1:0] != 2'd3)) begin
-          rf_hold_reg[32*sample[1:0]+:32] <= data[31:0];
-        end
-        if (accept && iq && !sample[0]) begin
-          iq_hold_reg[pass] <= data;
-        end
-      end
-
-      // A sample is taken only when its word, if it completes one, has room
-      assign s_ot_ready[unit] = fifo_s_ready;
-
-      dwd_fifo #(
-          .WIDTH  (WORD_INFO_W),
-          .DEPTH  (OUT_FIFO_DEPTH),
-          .LEVEL_W(2)
-      ) u_word_fifo (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(accept && word_complete),
-          .s_ready(fifo_s_ready),
-          .s_data ({line_last, word_strb, word_data, word_offset, beam, tag}),
-          .m_valid(out_valid[unit]),
-          .m_ready(out_ready[unit]),
-          .m_data (out_info[WORD_INFO_W*unit+:WORD_INFO_W]),
-          .level  ()
+      dwd_dma_pack #(
+          .LANES(LANES),
+          .UNITS(UNITS)
+      ) u_pack (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_ot_valid    (s_ot_valid[unit]),
+          .s_ot_ready    (s_ot_ready[unit]),
+          .s_ot_tag      (s_ot_tag[2*unit+:2]),
+          .s_ot_beam     (s_ot_beam[BEAM_W*unit+:BEAM_W]),
+          .s_ot_sample   (s_ot_sample[14*unit+:14]),
+          .s_ot_line_last(s_ot_line_last[unit]),
+          .s_ot_data     (s_ot_data[64*unit+:64]),
+          .event_iq      (event_iq_reg),
+          .m_word_valid  (out_valid[unit]),
+          .m_word_ready  (out_ready[unit]),
+          .m_word_info   (out_info[WORD_INFO_W*unit+:WORD_INFO_W])
       );
     end
   endgenerate
@@ -361,31 +291,87 @@ module dwd_dma #(
   assign b_advance = b_valid_reg && (b_dropped || ((b_hit || free_found) && read_queue_ready &&
       send_queue_ready));
 
-  wire              b_write = b_advance && !b_dropped;
-  wire              b_end_here = (b_line_end_reg[35:7] == b_block);
-
+  wire                     b_write = b_advance && !b_dropped;
+  wire                     b_end_here = (b_line_end_reg[35:7] == b_block);
   // ------------------------------------------------------------------
-  // Read-back queue (accumulate mode)
+  // Read-back issue (accumulate mode)
   // ------------------------------------------------------------------
-  wire              read_push = b_write && b_allocate && event_accumulate_reg[b_tag];
-  wire              read_head_valid;
-  wire [SLOT_W-1:0] read_head;
-  wire              read_pop;
+  wire                     read_push = b_write && b_allocate && event_accumulate_reg[b_tag];
+  wire [       SLOT_W-1:0] read_head;
+  wire [              1:0] read_tag;
+  wire                     read_skip;
+  wire                     in_read_valid;
+  wire [       SLOT_W-1:0] in_read_slot;
+  wire [              1:0] landed_tag;
+  wire                     old_write;
+  wire [              6:0] old_word;
+  wire                     writes_room;
+  wire [              1:0] response_tag;
 
-  dwd_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (SLOTS),
-      .LEVEL_W(7)
-  ) u_read_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(read_push),
-      .s_ready(read_queue_ready),
-      .s_data (b_slot),
-      .m_valid(read_head_valid),
-      .m_ready(read_pop),
-      .m_data (read_head),
-      .level  ()
+  // Burst whose address is not yet accepted
+  reg                      sending_reg;
+  reg  [      BLOCK_W-1:0] aw_block_reg;
+  reg  [              1:0] aw_tag_reg;
+  reg  [              6:0] aw_first_reg;
+  reg  [              7:0] aw_len_reg;
+  wire                     aw_accept = m_wq_valid && m_wq_ready;
+
+  // Slot and event tables seen by the ordering check
+  wire [      2*SLOTS-1:0] slot_tags;
+  wire [BLOCK_W*SLOTS-1:0] slot_blocks;
+  wire [             11:0] event_ages;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_view
+      assign slot_tags[2*slot+:2] = slot_tag_reg[slot];
+      assign slot_blocks[BLOCK_W*slot+:BLOCK_W] = slot_block_reg[slot];
+    end
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_age_view
+      assign event_ages[3*slot+:3] = event_age_reg[slot];
+    end
+  endgenerate
+
+  dwd_dma_order #(
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .BLOCK_W(BLOCK_W)
+  ) u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_push       (read_push),
+      .read_queue_ready(read_queue_ready),
+      .read_slot       (b_slot),
+      .slot_used       (slot_used_reg),
+      .slot_tags       (slot_tags),
+      .slot_blocks     (slot_blocks),
+      .read_head       (read_head),
+      .read_tag        (read_tag),
+      .read_first      (slot_first_reg[read_head]),
+      .read_end        (slot_end_reg[read_head]),
+      .read_skip       (read_skip),
+      .event_open      (event_open_reg),
+      .event_dropped   (event_dropped_reg),
+      .event_delivered (event_delivered),
+      .event_ages      (event_ages),
+      .sending         (sending_reg),
+      .aw_block        (aw_block_reg),
+      .aw_tag          (aw_tag_reg),
+      .aw_accept       (aw_accept),
+      .m_wb_valid      (m_wb_valid),
+      .writes_room     (writes_room),
+      .response_tag    (response_tag),
+      .m_rq_valid      (m_rq_valid),
+      .m_rq_ready      (m_rq_ready),
+      .m_rq_addr       (m_rq_addr),
+      .m_rq_len        (m_rq_len),
+      .m_rd_valid      (m_rd_valid),
+      .m_rd_last       (m_rd_last),
+      .in_read_valid   (in_read_valid),
+      .in_read_slot    (in_read_slot),
+      .landed_tag      (landed_tag),
+      .old_write       (old_write),
+      .old_word        (old_word)
   );
 
   // Send queue of complete slots
@@ -411,113 +397,6 @@ module dwd_dma #(
   );
 
   // ------------------------------------------------------------------
-  // Read-back issue
-  // ------------------------------------------------------------------
-  wire    [        1:0] read_tag = slot_tag_reg[read_head];
-  wire    [BLOCK_W-1:0] read_block = slot_block_reg[read_head];
-  reg                   read_blocked;
-  integer               older_scan;
-
-  // An earlier event still owes outputs, or holds a write on the same block
-  function is_older;
-    input [2:0] age_a;
-    input [2:0] age_b;
-    reg [2:0] difference;
-    begin
-      difference = age_b - age_a;
-      is_older   = (difference != 3'd0) && !difference[2];
-    end
-  endfunction
-
-  // Reads in flight
-  wire [    SLOT_W-1:0] in_read_slot;
-  wire [           6:0] in_read_first;
-  wire                  in_read_valid;
-  wire [           3:0] in_reads_level;
-
-  // Burst whose address is not yet accepted
-  reg                   sending_reg;
-  reg  [   BLOCK_W-1:0] aw_block_reg;
-  reg  [           1:0] aw_tag_reg;
-  reg  [           6:0] aw_first_reg;
-  reg  [           7:0] aw_len_reg;
-
-  // Outstanding write bursts, in response order
-  reg  [   BLOCK_W-1:0] write_block_reg[0:WRITES_MAX-1];
-  reg  [           1:0] write_tag_reg  [0:WRITES_MAX-1];
-  reg  [WRITES_MAX-1:0] write_used_reg;
-  reg  [           2:0] write_head_reg;
-  reg  [           2:0] write_tail_reg;
-
-  always @(*) begin
-    read_blocked = 1'b0;
-    for (older_scan = 0; older_scan < 4; older_scan = older_scan + 1) begin
-      if (event_open_reg[older_scan] && is_older(
-              event_age_reg[older_scan], event_age_reg[read_tag]
-          ) && !event_delivered[older_scan]) begin
-        read_blocked = 1'b1;
-      end
-    end
-    for (slot_scan = 0; slot_scan < SLOTS; slot_scan = slot_scan + 1) begin
-      if (slot_used_reg[slot_scan] && (slot_block_reg[slot_scan] == read_block) && is_older(
-              event_age_reg[slot_tag_reg[slot_scan]], event_age_reg[read_tag]
-          )) begin
-        read_blocked = 1'b1;
-      end
-    end
-    for (older_scan = 0; older_scan < WRITES_MAX; older_scan = older_scan + 1) begin
-      if (write_used_reg[older_scan] && (write_block_reg[older_scan] == read_block) && is_older(
-              event_age_reg[write_tag_reg[older_scan]], event_age_reg[read_tag]
-          )) begin
-        read_blocked = 1'b1;
-      end
-    end
-    if (sending_reg && (aw_block_reg == read_block) && is_older(
-            event_age_reg[aw_tag_reg], event_age_reg[read_tag]
-        )) begin
-      read_blocked = 1'b1;
-    end
-  end
-
-  wire read_skip = read_head_valid && event_dropped_reg[read_tag];
-  assign m_rq_valid = read_head_valid && !event_dropped_reg[read_tag] && !read_blocked &&
-      (in_reads_level != 4'd8);
-  assign m_rq_addr = {read_block, slot_first_reg[read_head], 4'd0};
-  assign m_rq_len = {1'b0, slot_end_reg[read_head] - slot_first_reg[read_head]};
-  assign read_pop = read_skip || (m_rq_valid && m_rq_ready);
-
-  // Reads in flight, in order
-  reg [6:0] read_beat_reg;
-
-  dwd_fifo #(
-      .WIDTH  (SLOT_W + 7),
-      .DEPTH  (8),
-      .LEVEL_W(4)
-  ) u_reads_in_flight (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(m_rq_valid && m_rq_ready),
-      .s_ready(),
-      .s_data ({slot_first_reg[read_head], read_head}),
-      .m_valid(in_read_valid),
-      .m_ready(m_rd_valid && m_rd_last),
-      .m_data ({in_read_first, in_read_slot}),
-      .level  (in_reads_level)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_beat_reg <= 7'd0;
-    end else if (m_rd_valid) begin
-      read_beat_reg <= m_rd_last ? 7'd0 : read_beat_reg + 7'd1;
-    end
-  end
-
-  wire old_write = m_rd_valid && in_read_valid;
-  wire [6:0] old_word = in_read_first + read_beat_reg;
-  wire [1:0] landed_tag = slot_tag_reg[in_read_slot];
-
-  // ------------------------------------------------------------------
   // Burst send
   // ------------------------------------------------------------------
   wire [1:0] send_tag = slot_tag_reg[send_head];
@@ -529,7 +408,6 @@ module dwd_dma #(
   wire stage_wd_ready;
   wire send_slot_read;
 
-  wire writes_room = !write_used_reg[write_tail_reg];
   wire               send_start = send_head_valid && send_read_ok && !event_dropped_reg[send_tag] &&
       stage_send_ready && !sending_reg && writes_room;
 
@@ -685,32 +563,6 @@ module dwd_dma #(
       end
     end
   end
-
-  // ------------------------------------------------------------------
-  // Outstanding writes
-  // ------------------------------------------------------------------
-  wire aw_accept = m_wq_valid && m_wq_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_used_reg <= {WRITES_MAX{1'b0}};
-      write_head_reg <= 3'd0;
-      write_tail_reg <= 3'd0;
-    end else begin
-      if (aw_accept) begin
-        write_used_reg[write_tail_reg]  <= 1'b1;
-        write_block_reg[write_tail_reg] <= aw_block_reg;
-        write_tag_reg[write_tail_reg]   <= aw_tag_reg;
-        write_tail_reg                  <= write_tail_reg + 3'd1;
-      end
-      if (m_wb_valid) begin
-        write_used_reg[write_head_reg] <= 1'b0;
-        write_head_reg                 <= write_head_reg + 3'd1;
-      end
-    end
-  end
-
-  wire [ 1:0] response_tag = write_tag_reg[write_head_reg];
 
   // ------------------------------------------------------------------
   // Event bookkeeping

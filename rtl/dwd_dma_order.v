@@ -1,0 +1,207 @@
+// Read-back issue of the output DMA in accumulate mode. Slots queue here for
+// the read of their old frame memory contents, and a read is held back while
+// an older event still owes outputs, or while a staged, pending or outstanding
+// write of an older event touches the same 2 KiB block. We keep the table of
+// outstanding write bursts here for that check, in response order.
+
+`include "dwd_defs.vh"
+
+module dwd_dma_order #(
+    parameter integer SLOTS   = 64,
+    parameter integer SLOT_W  = 6,
+    parameter integer BLOCK_W = 29
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // slots waiting for their read
+    input  wire              read_push,
+    output wire              read_queue_ready,
+    input  wire [SLOT_W-1:0] read_slot,
+
+    // slot table
+    input wire [        SLOTS-1:0] slot_used,
+    input wire [      2*SLOTS-1:0] slot_tags,
+    input wire [BLOCK_W*SLOTS-1:0] slot_blocks,
+
+    // head of the queue and its word range
+    output wire [SLOT_W-1:0] read_head,
+    output wire [       1:0] read_tag,
+    input  wire [       6:0] read_first,
+    input  wire [       6:0] read_end,
+    output wire              read_skip,
+
+    // event state
+    input wire [ 3:0] event_open,
+    input wire [ 3:0] event_dropped,
+    input wire [ 3:0] event_delivered,
+    input wire [11:0] event_ages,
+
+    // write bursts
+    input  wire               sending,
+    input  wire [BLOCK_W-1:0] aw_block,
+    input  wire [        1:0] aw_tag,
+    input  wire               aw_accept,
+    input  wire               m_wb_valid,
+    output wire               writes_room,
+    output wire [        1:0] response_tag,
+
+    // read client
+    output wire        m_rq_valid,
+    input  wire        m_rq_ready,
+    output wire [39:0] m_rq_addr,
+    output wire [ 7:0] m_rq_len,
+    input  wire        m_rd_valid,
+    input  wire        m_rd_last,
+
+    // old words landing in staging
+    output wire              in_read_valid,
+    output wire [SLOT_W-1:0] in_read_slot,
+    output wire [       1:0] landed_tag,
+    output wire              old_write,
+    output wire [       6:0] old_word
+);
+
+  localparam integer WRITES_MAX = 8;
+
+  integer older_scan;
+  integer slot_scan;
+
+  // read queue
+  wire read_head_valid;
+  wire read_pop;
+
+  dwd_fifo #(
+      .WIDTH  (SLOT_W),
+      .DEPTH  (SLOTS),
+      .LEVEL_W(7)
+  ) u_read_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(read_push),
+      .s_ready(read_queue_ready),
+      .s_data (read_slot),
+      .m_valid(read_head_valid),
+      .m_ready(read_pop),
+      .m_data (read_head),
+      .level  ()
+  );
+
+  wire [BLOCK_W-1:0] read_block = slot_blocks[BLOCK_W*read_head+:BLOCK_W];
+  assign read_tag = slot_tags[2*read_head+:2];
+
+  // outstanding write bursts
+  reg [   BLOCK_W-1:0] write_block_reg[0:WRITES_MAX-1];
+  reg [           1:0] write_tag_reg  [0:WRITES_MAX-1];
+  reg [WRITES_MAX-1:0] write_used_reg;
+  reg [           2:0] write_head_reg;
+  reg [           2:0] write_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_used_reg <= {WRITES_MAX{1'b0}};
+      write_head_reg <= 3'd0;
+      write_tail_reg <= 3'd0;
+    end else begin
+      if (aw_accept) begin
+        write_used_reg[write_tail_reg]  <= 1'b1;
+        write_block_reg[write_tail_reg] <= aw_block;
+        write_tag_reg[write_tail_reg]   <= aw_tag;
+        write_tail_reg                  <= write_tail_reg + 3'd1;
+      end
+      if (m_wb_valid) begin
+        write_used_reg[write_head_reg] <= 1'b0;
+        write_head_reg                 <= write_head_reg + 3'd1;
+      end
+    end
+  end
+
+  assign writes_room  = !write_used_reg[write_tail_reg];
+  assign response_tag = write_tag_reg[write_head_reg];
+
+  // ordering check
+  function is_older;
+    input [2:0] age_a;
+    input [2:0] age_b;
+    reg [2:0] difference;
+    begin
+      difference = age_b - age_a;
+      is_older   = (difference != 3'd0) && !difference[2];
+    end
+  endfunction
+
+  wire [2:0] read_age = event_ages[3*read_tag+:3];
+  reg        read_blocked;
+
+  always @(*) begin
+    read_blocked = 1'b0;
+    for (older_scan = 0; older_scan < 4; older_scan = older_scan + 1) begin
+      if (event_open[older_scan] && is_older(
+              event_ages[3*older_scan+:3], read_age
+          ) && !event_delivered[older_scan]) begin
+        read_blocked = 1'b1;
+      end
+    end
+    for (slot_scan = 0; slot_scan < SLOTS; slot_scan = slot_scan + 1) begin
+      if (slot_used[slot_scan] && (slot_blocks[BLOCK_W*slot_scan+:BLOCK_W] == read_block) &&
+          is_older(
+              event_ages[3*slot_tags[2*slot_scan+:2]+:3], read_age
+          )) begin
+        read_blocked = 1'b1;
+      end
+    end
+    for (older_scan = 0; older_scan < WRITES_MAX; older_scan = older_scan + 1) begin
+      if (write_used_reg[older_scan] && (write_block_reg[older_scan] == read_block) && is_older(
+              event_ages[3*write_tag_reg[older_scan]+:3], read_age
+          )) begin
+        read_blocked = 1'b1;
+      end
+    end
+    if (sending && (aw_block == read_block) && is_older(event_ages[3*aw_tag+:3], read_age)) begin
+      read_blocked = 1'b1;
+    end
+  end
+
+  // read issue
+  wire [3:0] in_reads_level;
+
+  assign read_skip = read_head_valid && event_dropped[read_tag];
+  assign m_rq_valid = read_head_valid && !event_dropped[read_tag] && !read_blocked &&
+      (in_reads_level != 4'd8);
+  assign m_rq_addr = {read_block, read_first, 4'd0};
+  assign m_rq_len = {1'b0, read_end - read_first};
+  assign read_pop = read_skip || (m_rq_valid && m_rq_ready);
+
+  // reads in flight, in order
+  wire [6:0] in_read_first;
+  reg  [6:0] read_beat_reg;
+
+  dwd_fifo #(
+      .WIDTH  (SLOT_W + 7),
+      .DEPTH  (8),
+      .LEVEL_W(4)
+  ) u_reads_in_flight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(m_rq_valid && m_rq_ready),
+      .s_ready(),
+      .s_data ({read_first, read_head}),
+      .m_valid(in_read_valid),
+      .m_ready(m_rd_valid && m_rd_last),
+      .m_data ({in_read_first, in_read_slot}),
+      .level  (in_reads_level)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_beat_reg <= 7'd0;
+    end else if (m_rd_valid) begin
+      read_beat_reg <= m_rd_last ? 7'd0 : read_beat_reg + 7'd1;
+    end
+  end
+
+  assign old_write  = m_rd_valid && in_read_valid;
+  assign old_word   = in_read_first + read_beat_reg;
+  assign landed_tag = slot_tags[2*in_read_slot+:2];
+
+endmodule
