@@ -1,143 +1,253 @@
 Microarchitecture
 =================
 
-This chapter fixes the units of Dwight-DAS and the signals between them. The
-external behaviour is specified in ``interface.rst`` and every arithmetic step
-in ``arithmetic.rst``. Unit internals are left to the unit, but a unit must not
-change a signal listed here without changing this page.
+Dwight-DAS takes the AFE sample streams into a channel memory and runs one
+delay-and-sum engine over it. The engine produces one output index per cycle
+for ``L`` channels and ``U`` beams at once. A window bank keeps a short window
+of every channel, the focusing and apodization generators supply a delay and a
+weight for every (channel, beam) pair and output, and ``U`` beam units
+interpolate, weight and sum. Each beam unit feeds its own IQ demodulator, and
+one DMA writes the lines to frame memory. External behaviour is specified in
+``interface.rst`` and the arithmetic in ``arithmetic.rst``. This chapter
+describes the units and the signals between them as they are in the RTL.
 
 Builds
 ------
 
 One source serves both builds through the top-level parameters ``LANES`` and
-``UNITS``. Only the two sets below are legal. Elaboration stops on any other,
-because the top instantiates a module that does not exist for an illegal set.
+``UNITS``. Only the two sets below elaborate. ``dwd_top`` instantiates a
+module that does not exist for any other set, so elaboration stops there.
 
-=========================================  ===========  ===========
-parameter                                  large        small
-=========================================  ===========  ===========
-``LANES`` (lanes per unit, channels per    16           8
-group)
-``UNITS`` (beam units)                     8            4
-channel groups, maximum                    16           8
-channels, maximum                          256          64
-beam passes, maximum                       4            4
-beams, maximum                             32           16
-square-root units                          8            4
-sample stream width                        256 bits     128 bits
-channel memory bank                        8,192 x 64   4,096 x 64
-DMA staging (2 KiB slots)                  64 slots     32 slots
-=========================================  ===========  ===========
+======================================  ===============  ===============
+quantity                                large            small
+======================================  ===============  ===============
+``LANES`` (lanes per unit, ``L``)       16               8
+``UNITS`` (beam units, ``U``)           8                4
+pairs per cycle ``P = L*U``             128              32
+channel groups, maximum                 16               8
+channels, maximum                       256              64
+beams, maximum (4 passes)               32               16
+square-root units                       8                4
+sample stream width                     256 bits         128 bits
+channel memory bank, per lane           8,192 x 64       4,096 x 64
+DMA staging slots (2 KiB)               64               32
+======================================  ===============  ===============
 
-Derived sizes come from ``rtl/include/dwd_build.vh``, which is included inside
-every module that takes ``LANES`` and ``UNITS``. Fixed widths, descriptor
-fields, status flags and codes come from ``rtl/include/dwd_defs.vh``.
+Build-derived sizes come from ``rtl/include/dwd_build.vh``, which is included
+inside every module that takes ``LANES`` and ``UNITS``. Fixed widths,
+descriptor fields, status flags and codes come from
+``rtl/include/dwd_defs.vh``.
 
 Conventions
 -----------
 
 There is one clock ``clk`` and one synchronous active-low reset ``rst_n``.
-Every control register is reset. RAM contents are not.
+Every control register is reset, and RAM contents are not.
 
 Streams between units use valid/ready. A transfer happens in a cycle where
 both are high. Once valid is high, the payload holds and valid stays high until
-the transfer. A stream marked *valid-only* has no ready and the receiver must
-take every beat.
+the transfer. The one exception is a drop (below), after which the valid of a
+stream carrying the dropped tag can fall without a transfer. A stream marked
+*valid-only* has no ready, and the receiver must take every beat.
 
 Work belongs to an event, named by its 2-bit *tag*, which is the index of its
 entry in the sequencer's event table. Tags are handed out in ring order, so
 events reach every unit in tag order modulo 4. Signals that carry a tag are
 named ``*_tag``.
 
-A *block* is one (tile, pass, group) step of up to 64 outputs. Blocks of an
-event are walked tile, then pass, then group. The context of a block travels
-with it as the fields below, packed in this order from bit 0.
+A *block* is one (tile, pass, group) step of up to 64 outputs. The blocks of
+an event are walked tile, then pass, then group, with group innermost. The
+context of a block travels with it as one 34-bit field (``fb_context``,
+``ab_context``, ``ln_context``), packed as below. Within a block, outputs are
+numbered ``index`` 0 to ``count-1``, and the output sample of the line is
+``64*tile + index``.
 
-=================  =======  ===============================================
-field              width    meaning
-=================  =======  ===============================================
-``tag``            2        event tag
-``tile``           8        tile index, outputs ``64*tile`` to ``64*tile+63``
-``pass``           2        beam pass, beams ``pass*UNITS + u``
-``group``          4        channel group (3 bits used in the small build)
-``count``          7        outputs in this block, 1 to 64
-``first_group``    1        first group of the pass, the accumulator writes
-``last_group``     1        last group of the pass, the buffer is complete
-``last_block``     1        last block of the event
-``beam_mask``      8        beam units with a beam in this pass (4 used small)
-=================  =======  ===============================================
+=================  ======  =====================================================
+field              bits    meaning
+=================  ======  =====================================================
+``tag``            1:0     event tag
+``tile``           9:2     tile index, outputs ``64*tile`` to ``64*tile+63``
+``pass``           11:10   beam pass, the beam of unit ``u`` is ``pass*U + u``
+``group``          15:12   channel group (bit 15 is 0 in the small build)
+``count``          22:16   outputs in this block, 1 to 64
+``first_group``    23      group 0 of the pass, the accumulator writes
+``last_group``     24      last group of the pass, the buffer is complete
+``last_block``     25      last block of the event
+``beam_mask``      33:26   unit ``u`` has a beam in this pass (bits 33:30 are 0
+                           in the small build)
+=================  ======  =====================================================
 
-Within a block, outputs are numbered ``index`` 0 to ``count-1``. The output
-sample of the line is ``64*tile + index``.
+Widths below use ``L``, ``U`` and ``P`` as above, ``G`` for the group index
+width (4 large, 3 small) and ``B`` for the beam index width (5 large, 4 small).
+Per-lane and per-pair arrays are packed with lane ``j`` (or pair ``j*U + u``)
+lowest. For example, the weight of lane 2 of unit 5 in the large build sits at
+``ln_weight[16*(2*8+5) +: 16]``. Per-unit arrays at the top (flags, output
+streams) are packed with unit ``u`` lowest.
 
-Data path overview
-------------------
+Data path
+---------
 
 .. code-block:: text
 
-   s_axis --> ingest --> chmem (banks + arrival tracker) <--refill-- window_bank
-                                                                    |  ^   ^
-   tx_fire --> seq --(capture)--> ingest                      windows  |   |
-                |                                                   v  focus apod
-                +--(event)--> focus, apod                     beam_unit x UNITS
-                |                                      (lanes, lane_sum, tile_acc)
-                |                                                   |
-                |                                              iq_demod x UNITS
-                |                                                   |
-                +<--(descriptors, status)--> axi_master <------- dma
-   s_apb --> regs (registers, counters, table bus to every table owner)
+                               tx_fire
+                                  |
+   s_apb --> regs <-----------> seq <------ descriptors, status ------> axi_master <--> m_axi
+                                 |  |                                      ^
+                           cap_* |  +----- evt_*, headers, beam entries    |
+                                 |                |             |          |
+                                 v                v             v          |
+   s_axis ---------------------> ingest         focus          apod        |
+                                 | wr_*           | fb_*, fc_*  | ab_*, ac_*
+                                 v                v             v          |
+                        chmem (banks,  <--rq_*--  window_bank <-+          |
+                        tracker)       --rs_*-->     |                     |
+                                                     | ln_*                |
+                                   coef_table -->  beam_unit x U           |
+                                                     | sm_*                |
+                                 iq_fir_table -->  iq_demod x U            |
+                                                     | ot_*                |
+                                                     v                     |
+                                                    dma <------------------+
 
-Unit list
----------
+The table bus from the register file to the table owners, the capture
+reports and the flag and drop signals are left out of the drawing.
 
-=========================  =========================================================
-module                     job
-=========================  =========================================================
-``dwd_top``                parameter check, unit wiring
-``dwd_seq``                descriptor ring, event table, fire binding, status, events
-``dwd_regs``               APB4 slave, registers, counters, interrupt, table bus
-``dwd_ingest``             trims, mute, saturation counts, packing, capture window
-``dwd_chmem``              banks, write path, refill ports, arrival tracker
-``dwd_arrival_tracker``    landed counts, read answers, capture bounds
-``dwd_focus``              block walk, anchors, square-root pool, delay steppers
-``dwd_apod``               aperture and acceptance tests, window, weights, mask
-``dwd_window_bank``        shared windows, prefetch, refills, engine advance
-``dwd_beam_unit``          L lanes, lane sum and tile accumulator of one beam unit
-``dwd_lane``               tap select, polyphase FIR, apodization multiply
-``dwd_lane_sum``           4:2 compressor tree and final add
-``dwd_tile_acc``           double-buffered tile accumulator with forwarding
-``dwd_coef_table``         FIR coefficient table, two banks, read by every lane
-``dwd_iq_demod``           RF scaling or NCO mixing and decimating FIR, per unit
-``dwd_dma``                staging slots, segments, compounding, event completion
-``dwd_axi_master``         AXI4 master, read and write arbitration, ordering
-=========================  =========================================================
+The sequencer fetches descriptors ahead into a four-entry event table and
+binds each fire to the oldest fetched event that has not fired. One cycle after the fire
+it sends the capture context to the ingest, which trims, mutes and packs four
+samples of a channel into each 64-bit word and writes it to that lane's bank.
+A fired event with a capture is offered to the focusing and apodization
+generators, which take it in the same cycle and walk its blocks in the same
+order. The window bank pairs their block headers, prefetches each block's
+windows from the channel memory while the previous block runs, and makes the
+single advance decision of the engine. Every beam unit takes every beat, and
+each accumulates its pass over the groups and drains the finished tile to its
+IQ demodulator. The DMA packs the samples into 2 KiB staging slots, writes
+them out (reading frame memory back first when compounding) and reports the
+event complete to the sequencer, which writes the status record.
 
-Shared leaf modules are ``dwd_ram_sp`` (single-port RAM wrapper),
-``dwd_ram_1r1w`` (one read and one write port), ``dwd_fifo``,
-``dwd_compressor_4to2`` and ``dwd_sqrt_unit``.
+Units
+-----
+
+Every module file in ``rtl/`` is listed here, grouped by unit. Each file holds
+one module of the same name.
+
+===========================  ===============  =================================================
+module                       unit             job
+===========================  ===============  =================================================
+``dwd_top``                  top              build check, unit wiring, header selection
+``dwd_regs``                 register file    APB4 slave, ring registers, counters, interrupt,
+                                              table bus master
+``dwd_seq``                  sequencer        event table, fire binding, engine hand-off,
+                                              drops, status writes
+``dwd_seq_fetch``            sequencer        descriptor fetch and field checks
+``dwd_seq_flags``            sequencer        per-tag collection of unit flags and spread counts
+``dwd_ingest``               ingest           capture windowing, framing, capture reports
+``dwd_ingest_trim``          ingest           offset and gain trim, mute, saturation counters,
+                                              trim and mute tables
+``dwd_ingest_pack``          ingest           packing into 64-bit words, per-group word queues
+``dwd_chmem``                channel memory   banks and tracker
+``dwd_chmem_bank``           channel memory   one lane's single-port bank, write priority, reads
+``dwd_arrival_tracker``      channel memory   word sequence per group, refill answers,
+                                              ``landed_samples``
+``dwd_focus``                focus            element table, event intake, delay buffer,
+                                              header FIFO
+``dwd_block_planner``        focus            block walk, first-tile hold, anchor rounds
+``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
+``dwd_focus_eval``           focus            one anchor evaluation
+``dwd_focus_mult``           focus            signed multiplier in 16-bit chunks, 6 cycles
+``dwd_focus_divider``        focus            pipelined restoring divider
+``dwd_focus_convert``        focus            anchors to forward differences
+``dwd_focus_delay``          focus            side-data delay line
+``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
+                                              clamp, last-delay RAM
+``dwd_sqrt_unit``            focus            pipelined integer square root
+``dwd_apod``                 apod             event intake, block walk, planner control
+``dwd_apod_tables``          apod             element words, window table
+``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
+``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next block)
+``dwd_apod_pair``            apod             plan of one (element, beam) pair per cycle
+``dwd_apod_recip``           apod             normalized reciprocal
+``dwd_apod_conv``            apod             millimetres to Q.12 sample units
+``dwd_apod_stepper``         apod             plan slots, ``ab_*`` headers, weight stepping
+``dwd_window_bank``          window bank      header pairing, front stages, advance decision,
+                                              overrun flag
+``dwd_window_prep``          window bank      per lane: window base, step, tap offsets
+``dwd_window_lane``          window bank      per lane: active and prefetch windows, refills
+``dwd_coef_table``           beam units       FIR coefficients, two banks, shared by all lanes
+``dwd_beam_unit``            beam units       ``L`` lanes, lane sum, tile accumulator, flags
+``dwd_lane``                 beam units       tap select, polyphase FIR, weight multiply
+``dwd_lane_sum``             beam units       4:2 compressor tree and final add
+``dwd_compressor_4to2``      beam units       row of 4:2 compressors
+``dwd_tile_acc``             beam units       double-buffered tile accumulator, drain
+``dwd_iq_demod``             IQ               RF scaling or NCO mix and decimating FIR, per unit
+``dwd_iq_fir_table``         IQ               IQ FIR coefficients, two banks, shared
+``dwd_sine_table``           IQ               cosine and sine ROM (generated)
+``dwd_iq_saturate``          IQ               saturation to 24 bits
+``dwd_dma``                  DMA              slot allocation, segments, ordering, completion
+``dwd_dma_pack``             DMA              per-unit packing into 16-byte words
+``dwd_dma_stage``            DMA              staging RAMs, compounding add, write data
+``dwd_dma_order``            DMA              read-back issue order against pending writes
+``dwd_axi_master``           AXI master       two read and two write clients, AXI4 port
+``dwd_ram_sp``               shared           single-port RAM wrapper
+``dwd_ram_1r1w``             shared           one-read one-write RAM wrapper
+``dwd_fifo``                 shared           flop FIFO
+===========================  ===============  =================================================
+
+``dwd_sine_table.v`` is generated by ``dv/scripts/gen_sine_table.py``.
 
 Unit interfaces
 ---------------
 
-Widths use ``L`` for ``LANES``, ``U`` for ``UNITS``, ``P`` for ``L*U`` (pairs
-per cycle), ``G`` for the group index width (4 large, 3 small) and ``B`` for
-the beam index width (5 large, 4 small). Arrays of per-lane or per-pair values
-are packed with lane ``j`` (or pair ``j*U + u``) at the lowest index first.
+The direction column is seen from the unit named first in each heading.
 
-Table bus (regs to table owners)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Register file and sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register file forwards APB accesses to the tables on one shared bus. It
-has checked the access already (bank not in use, address mapped), so an owner
-never refuses. An owner answers with ``tbl_ready_*`` high for one cycle, with
-read data on its ``tbl_rdata_*`` in the same cycle. Only one access is
-outstanding at a time. Owners that decode several tables share one ready.
+======================  =====  ====  =================================================
+signal                  width  dir   meaning
+======================  =====  ====  =================================================
+``ctrl_enable``         1      out   CONTROL.ENABLE
+``ctrl_abort``          1      out   one-cycle pulse, abort every live event
+``ring_clear``          1      out   one-cycle pulse on a RING_SIZE write, head to 0
+``ring_base``           40     out   ring base address, 2 KiB aligned
+``ring_size``           13     out   slots, 1 to 4,096
+``ring_tail``           12     out   RING_TAIL
+``ring_head``           12     in    RING_HEAD
+``ring_running``        1      in    enabled and not halted
+``ring_halted``         1      in    halted after a descriptor read error
+``events_live``         3      in    live events, 0 to 4, a fetch in progress counts
+``capturing``           1      in    a capture is running
+``fire_debt``           16     in    owed fires, saturating
+``bank_busy``           2      in    a live event uses table bank 0 or 1
+``irq_set``             5      in    interrupt causes this cycle: event done (0),
+                                     event error (1), missed fire (2), ring halt (3),
+                                     ring empty (4)
+``*_inc``               1      in    counter pulses: ``events_done``, ``missed_fire``,
+                                     ``ignored_fire``, ``overrun``, ``range``,
+                                     ``invalid``
+``spread_add``          20     in    SPREAD_OVERFLOWS increment
+======================  =====  ====  =================================================
+
+The register file also counts ``framing_inc`` (the ingest's ``framing_beat``)
+and the AXI master's ``bus_error_read`` and ``bus_error_write`` pulses. A
+register access takes exactly one wait state.
+
+Table bus (register file to table owners)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file forwards table accesses on one shared bus. It has already
+checked them (address mapped, bank not busy, full-word write), so an owner
+never refuses. ``tbl_valid`` is held until the owner raises its ready for one
+cycle, with read data in the same cycle, and only one access is outstanding.
+APB ``PREADY`` waits for that answer. Reads return the stored bits with the
+upper bits zero.
 
 =====================  ======  ====  ==========================================
 signal                 width   dir   meaning
 =====================  ======  ====  ==========================================
-``tbl_valid``          1       out   access pending, held until ready
-``tbl_table``          3       out   table code, ``DWD_TABLE_*``
+``tbl_valid``          1       out   access pending
+``tbl_table``          3       out   table code
 ``tbl_bank``           1       out   bank
 ``tbl_addr``           11      out   word address within the bank
 ``tbl_write``          1       out   write (1) or read (0)
@@ -146,228 +256,529 @@ signal                 width   dir   meaning
 ``tbl_rdata_<owner>``  32      in    read data
 =====================  ======  ====  ==========================================
 
-Owners: ``ingest`` (trim, mute and the saturation counters, code 6),
-``focus`` (element words 0 and 1), ``apod`` (element words 2 and 3, window),
-``coef`` (FIR coefficients), ``iq`` (IQ FIR coefficients).
+=========================  =============================================  =====================
+owner                      tables (code)                                  answer after
+=========================  =============================================  =====================
+``ingest``                 trim (4), mute (5), saturation counters (6)    1 cycle or more
+``focus``                  element words 0 and 1 (0, ``tbl_addr[1]=0``)   1 cycle
+``apod``                   element words 2 and 3 (0, ``tbl_addr[1]=1``),  1 cycle or more
+                           window (1)
+``coef``                   FIR coefficients (2)                           1 cycle
+``iq``                     IQ FIR coefficients (3)                        1 cycle
+=========================  =============================================  =====================
 
-Sequencer to ingest (capture control)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Element ``e`` word ``k`` is at ``tbl_addr = 4*e + k``. The apod generator also
+stores writes of words 0 and 1 for its own copy but never answers them, and
+its element reads wait while its planner streams pairs. Code 6 has no
+``DWD_TABLE_*`` name. The register file maps the saturation counter of channel
+``c`` to ``tbl_table = 6``, bank 0, ``tbl_addr = c``, and a write clears the
+counter.
 
-``tx_fire`` goes to both units. The sequencer answers every fire that it
-counts with a one-cycle ``cap_valid`` in the next cycle. The ingest delays the
-stream by two cycles, so it can apply the context to the group-0 beat that
-arrives in the cycle after the fire.
+Capture control (sequencer to ingest and window bank)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================  ======  =====================================================
-signal             width   meaning
-=================  ======  =====================================================
-``cap_valid``      1       a counted fire happened in the previous cycle
-``cap_start``      1       start a capture with the fields below, else end only
-``cap_tag``        2       event of the new capture
-``cap_offset``     16      samples from fire to capture sample 0
-``cap_length``     16      samples to capture, 1 to 65,535
-``cap_groups``     5       active groups, 1 to ``GROUPS_MAX``
-``cap_bank``       1       table bank for trims and mute
-=================  ======  =====================================================
+Valid-only. The sequencer sends one beat in the cycle after every counted fire
+(bound or owed). Ignored fires send nothing.
 
-A counted fire always ends a running capture first. The ingest reports each
-capture end to the sequencer and the tracker (below). Fires that the sequencer
-ignores (ring stopped) produce no ``cap_valid``.
+=================  ======  ====  ================================================
+signal             width   dir   meaning
+=================  ======  ====  ================================================
+``cap_valid``      1       out   a counted fire happened in the previous cycle
+``cap_start``      1       out   start a capture with the fields below, else end
+                                 the running capture only
+``cap_tag``        2       out   event of the new capture
+``cap_offset``     16      out   samples from fire to capture sample 0
+``cap_length``     16      out   samples to capture, 1 to 65,535
+``cap_groups``     5       out   active groups, 1 to 16 (1 to 8 small)
+``cap_bank``       1       out   table bank for trims and mute
+=================  ======  ====  ================================================
+
+A counted fire always ends a running capture first. The ingest applies the
+context from the beat in the cycle after the fire, and beats in the fire cycle
+belong to no capture. The window bank uses ``cap_valid`` with ``cap_start`` to
+clear the dropped and ended state of ``cap_tag``. The ingest also has a
+``tx_fire`` input, which only its checker watches.
+
+Nothing else ends a capture early. The sequencer sends ``cap_valid`` only for
+counted fires, and the ingest has no drop input, so the capture of an aborted
+or overrun event runs on until its length or the next fire
+(``known_issues.rst``).
 
 Ingest to channel memory
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Valid-only. One beat writes one word into every bank, for one group.
+Valid-only. One beat writes one word into every lane's bank, for one group.
 
-=================  ===========  ===============================================
-signal             width        meaning
-=================  ===========  ===============================================
-``wr_valid``       1            words for one group
-``wr_group``       G            group
-``wr_slot``        9            ring slot, word sequence modulo 512
-``wr_data``        64 L         word of lane ``j`` at ``[64j +: 64]``
-=================  ===========  ===============================================
+=================  ======  ====  ================================================
+signal             width   dir   meaning
+=================  ======  ====  ================================================
+``wr_valid``       1       out   words for one group
+``wr_group``       G       out   group
+``wr_slot``        9       out   ring slot, the group's word sequence modulo 512
+``wr_tag``         2       out   capture the words belong to
+``wr_data``        64 L    out   word of lane ``j`` at ``[64j +: 64]``
+=================  ======  ====  ================================================
 
-Words of one group are written in sequence order without gaps, and every word
-of a capture is written, including a zero-padded first and last word. The
-sequence number of a group's word counts every word that group has written
-since reset.
+A group's words are written in sequence without gaps, including a zero-padded
+first and last word of every capture. The sequence counts every word the group
+has written since reset, and the bank address is ``{wr_group, wr_slot}``.
+``wr_tag`` lets the last words of one capture drain while the next capture of
+another tag already writes.
 
-Capture reports (ingest to tracker and sequencer), valid-only:
+Sample ``s`` of group ``g`` sits in event word ``(s + phase) >> 2`` at position
+``(s + phase) & 3`` (position 0 in bits 15:0), with ``phase = (3 - g) mod 4``.
+Group ``g`` therefore completes its words in sample times congruent to ``g``
+modulo 4, which spreads the bank writes of the groups. For example, sample 0
+of group 1 is at position 2 of word 0.
 
-===================  =====  =================================================
-signal               width  meaning
-===================  =====  =================================================
-``cap_begin``        1      capture of ``cap_report_tag`` starts, the next word
-                            of every group is its word 0
-``cap_end``          1      capture of ``cap_report_tag`` ended, after its last
-                            word was issued on ``wr_*``
-``cap_report_tag``   2      event
-``cap_end_samples``  16     samples captured (less than the length after an
-                            early fire)
-``cap_end_early``    1      ended by a fire
-``cap_framing``      1      a beat arrived out of group order during the capture
-===================  =====  =================================================
+Capture reports (ingest to channel memory, sequencer and window bank)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Sample ``s`` of group ``g`` of a capture sits in event word ``(s + phase) >> 2``
-at position ``(s + phase) & 3`` (position 0 in bits 15:0), where
-``phase = (3 - g) mod 4``. This phase makes group ``g`` complete its words in
-sample times congruent to ``g`` modulo 4.
+Valid-only pulses.
+
+=======================  =====  ====  ==============================================
+signal                   width  dir   meaning (receivers)
+=======================  =====  ====  ==============================================
+``cap_begin``            1      out   capture of ``cap_report_tag`` starts, the next
+                                      word of every group is its word 0 (chmem, seq)
+``cap_end``              1      out   capture ended, its last word was issued on
+                                      ``wr_*`` (chmem, seq, window bank)
+``cap_report_tag``       2      out   event of ``cap_begin`` or ``cap_end`` (all)
+``cap_report_groups``    5      out   active groups, with ``cap_begin`` (chmem)
+``cap_end_samples``      16     out   samples captured, with ``cap_end`` (all)
+``cap_end_early``        1      out   ended by a fire, with ``cap_end`` (seq)
+``cap_framing``          1      out   the capture saw a framing error, with
+                                      ``cap_end`` (seq)
+``framing_beat``         1      out   one pulse per framing error (regs,
+                                      ``framing_inc``)
+=======================  =====  ====  ==============================================
+
+Every ``cap_begin`` gets exactly one ``cap_end`` with the same tag. The two
+never come in the same cycle. ``cap_end`` can follow the capture's last sample
+time by up to about one cycle per active group, while the packing queues
+drain. A capture ends after the beat of its last active group in its last
+sample time.
 
 Refill ports (window bank to channel memory)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One request port per lane, valid/ready. The channel memory accepts a request
-only when the tracker can answer it (the word has landed, lies outside the
-capture, or is overwritten), so a *not yet* word simply waits. The answer comes
-valid-only a fixed number of cycles later, in request order per lane.
+One request port per lane, valid/ready, with a valid-only answer.
 
-=================  ======  ====================================================
-signal             width   meaning
-=================  ======  ====================================================
-``rq_valid``       L       request per lane
-``rq_ready``       L       accepted per lane
-``rq_tag``         2 L     event
-``rq_group``       G L     group
-``rq_word``        16 L    event word index, signed (negative is before the
-                           capture)
-``rs_valid``       L       answer per lane
-``rs_data``        64 L    word, zero unless arrived
-``rs_status``      2 L     ``DWD_RD_ARRIVED``, ``_OUTSIDE`` or ``_OVERWRITTEN``
-=================  ======  ====================================================
+===================  ======  ====  ====================================================
+signal               width   dir   meaning
+===================  ======  ====  ====================================================
+``rq_valid``         L       out   request per lane
+``rq_ready``         L       in    accepted per lane
+``rq_tag``           2 L     out   event
+``rq_group``         G L     out   group
+``rq_word``          16 L    out   event word index, signed (negative is before the
+                                   capture)
+``rs_valid``         L       in    answer per lane
+``rs_data``          64 L    in    word, zero unless arrived
+``rs_status``        2 L     in    ``DWD_RD_ARRIVED``, ``_OUTSIDE`` or
+                                   ``_OVERWRITTEN``
+``landed_samples``   16      in    every sample below this has landed in every
+                                   active group of ``landed_tag``
+``landed_tag``       2       in    capture that ``landed_samples`` refers to
+===================  ======  ====  ====================================================
 
-The tracker also exports, for the first-block hold, ``landed_samples`` (16
-bits, samples of the current capture landed in every active group) with
-``landed_tag``, and ``capture_open`` (4 bits, one per tag, the capture of that
-tag has begun and not ended).
+The tracker looks a request up in the cycle after it appears and accepts it
+only when the answer is final (arrived, outside the capture, or overwritten),
+so a word that has not arrived simply waits. The window bank requests a word
+of a tag only after that tag's ``cap_begin`` and only once ``landed_samples``
+(or the capture end) covers it. ``dwd_chmem`` also has a ``capture_open``
+output (one bit per tag), which the top leaves open.
 
-Event to the engine (sequencer to focus and apod)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Event hand-off (sequencer to focus, apod and DMA)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``evt_valid``, ``evt_ready_focus``, ``evt_ready_apod``, ``evt_tag``. The
-sequencer offers each fired event with a capture, in order, and both units take
-it in the same cycle (``evt_valid`` falls when both readies are high). Event
-parameters are read from the sequencer's event table:
+=====================  =====  ====  ==========================================
+signal                 width  dir   meaning
+=====================  =====  ====  ==========================================
+``evt_valid``          1      out   a fired event with a capture is offered
+``evt_tag``            2      out   its tag
+``evt_ready_focus``    1      in    focus can take it
+``evt_ready_apod``     1      in    apod can take it
+=====================  =====  ====  ==========================================
 
-* ``hdr_*``: the header words of the tag on ``*_hdr_tag``, combinational, one
-  port per reader (focus, apod, window bank, iq, dma), each ``16 x 32`` bits
-  packed with word 0 lowest.
-* ``beam_*``: beam entry words 0 to 4 of (``tag``, ``beam``), one cycle after
-  the request, one port each for focus and apod.
-* ``line_*``: the line address of (``tag``, ``beam``), combinational, for the
-  DMA.
+Events are offered in order. The transfer happens when ``evt_valid`` and both
+readies are high, and both generators take the event in that cycle. The apod
+generator sees ``evt_ready_focus``. The focus generator has a single
+``evt_ready``, so the top gives it ``evt_valid && evt_ready_apod`` as its
+valid. The DMA gets ``evt_accept`` (the three-way AND) with
+``evt_accept_tag``. After an abort ``evt_valid`` can fall without a transfer.
 
-Block headers and coefficients (focus and apod to window bank)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Event table reads
+~~~~~~~~~~~~~~~~~
 
-Each generator sends a block header stream and a per-output stream, both
-valid/ready. Focus and apod walk the same blocks in the same order, so the
-window bank pairs them one to one.
+The sequencer holds the descriptors of the four tags and serves three kinds of
+read port.
 
-Focus block header ``fb_*``: block context, ``fb_first_delay`` (``20 P``, the
-delay of every pair at output 0 of the block) and ``fb_hold_sample`` (16 bits,
-meaningful on the first block of an event: the engine must not start that
-block until the capture has landed this many samples or has ended).
+Header ports are combinational. A reader drives a tag and gets the 16 header
+words of that tag, 512 bits with word 0 lowest. The sequencer has five ports
+(``focus``, ``apod``, ``window``, ``iq``, ``dma``). The top uses the focus port
+directly, ties the other four to tags 0 to 3 to get the whole table, and
+selects from it for the apod generator, the DMA, the FIR coefficient table
+(tag of ``ln_context``), each beam unit (event of the draining buffer) and
+each IQ demodulator (event of the accepted beat). The window bank reads no
+header.
 
-Apod block header ``ab_*``: block context and ``ab_active`` (``P`` bits, pair
-has a non-zero weight at some output of the block).
+===================  =====  ====  ============================================
+signal (sequencer)   width  dir   meaning
+===================  =====  ====  ============================================
+``<r>_hdr_tag``      2      in    tag to read
+``<r>_hdr``          512    out   header words 0 to 15
+``<r>_beam_rd``      1      in    beam entry read (focus, apod)
+``<r>_beam_tag``     2      in    tag
+``<r>_beam_index``   B      in    beam
+``<r>_beam_words``   160    out   beam words 0 to 4, one cycle after
+                                  ``_beam_rd``, held until the next read
+``dma_line_tag``     2      in    tag
+``dma_line_beam``    B      in    beam
+``dma_line_addr``    40     out   line address, combinational
+===================  =====  ====  ============================================
 
-Focus per output ``fc_*``: ``fc_delay`` (``20 P``, unsigned, 16 integer and 4
-fraction bits, in input samples from capture sample 0), ``fc_last`` (last
-output of the block).
+At the readers the beam ports are ``beam_req``, ``beam_tag``, ``beam_index``,
+``beam_words`` (focus) and ``beam_rd_en``, ``beam_rd_tag``, ``beam_rd_beam``,
+``beam_rd_data`` (apod), and the header inputs are ``hdr_words`` (focus),
+``hdr_data`` (apod) and ``hdr`` (the others).
 
-Apod per output ``ac_*``: ``ac_weight`` (``16 P``), ``ac_zero`` (``P``),
-``ac_last``.
+Block headers and per-output streams (focus and apod to window bank)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each generator sends a block header stream and a per-output stream, all four
+valid/ready. For every block there is one header and then ``count`` output
+beats, and the last beat carries ``*_last``. Focus and apod walk the same
+blocks in the same order, so the window bank pairs their headers and their
+beats one to one. Headers run up to two blocks ahead of the beats.
+
+=====================  ======  ====  =============================================
+signal                 width   dir   meaning
+=====================  ======  ====  =============================================
+``fb_valid``           1       out   focus block header
+``fb_ready``           1       in    taken
+``fb_context``         34      out   block context
+``fb_first_delay``     20 P    out   delay of every pair at output 0, equal to the
+                                     block's first ``fc_delay``
+``fb_hold_sample``     16      out   first block of an event: samples that must
+                                     have landed before it starts, else 0
+``fc_valid``           1       out   delays of one output
+``fc_ready``           1       in    taken
+``fc_delay``           20 P    out   delay per pair, unsigned 16.4, input samples
+                                     from capture sample 0
+``fc_last``            1       out   last output of the block
+``ab_valid``           1       out   apod block header
+``ab_ready``           1       in    taken
+``ab_context``         34      out   block context
+``ab_active``          P       out   pair has a non-zero weight at some output of
+                                     the block
+``ac_valid``           1       out   weights of one output
+``ac_ready``           1       in    taken
+``ac_weight``          16 P    out   weight per pair
+``ac_zero``            P       out   zero flag per pair (exactly when the weight
+                                     is 0)
+``ac_last``            1       out   last output of the block
+=====================  ======  ====  =============================================
+
+The window bank starts on a header when ``fb_valid`` and ``ab_valid`` are both
+high, spends ``U`` cycles finding each lane's minimum first delay over its
+active pairs, and then raises ``fb_ready`` and ``ab_ready`` together. Only the
+checker compares ``ab_context`` with ``fb_context`` and ``ac_last`` with
+``fc_last``.
 
 Window bank to beam units
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Valid-only, one beat per engine advance, the same beat to every beam unit.
+Valid-only. ``ln_valid`` is high in exactly the cycles the engine advances,
+and every beam unit gets the same beat.
 
-=================  ========  ===================================================
-signal             width     meaning
-=================  ========  ===================================================
-``ln_valid``       1         one output of one block
-``ln_context``     --        block context
-``ln_index``       6         output index in the block
-``ln_last``        1         last output of the block
-``ln_window``      512 L     32 samples per lane from the window base, sample
-                             ``k`` of lane ``j`` at ``[16(32j+k) +: 16]``
-``ln_late``        32 L      per sample, at or past the capture end
-``ln_offset``      5 P       tap offset, ``floor(delay) - 3 - base``, per pair
-``ln_over``        P         offset above 24 (spread overflow)
-``ln_phase``       4 P       delay fraction, per pair
-``ln_weight``      16 P      weight, per pair
-``ln_zero``        P         zero weight or inactive pair, the lane is gated
-=================  ========  ===================================================
+=================  ========  ====  ==================================================
+signal             width     dir   meaning
+=================  ========  ====  ==================================================
+``ln_valid``       1         out   one output of one block
+``ln_context``     34        out   block context
+``ln_index``       6         out   output index in the block
+``ln_last``        1         out   last output of the block
+``ln_window``      512 L     out   32 samples per lane from the window base, sample
+                                   ``k`` of lane ``j`` at ``[16(32j+k) +: 16]``
+``ln_late``        32 L      out   per sample, at or past the captured sample count
+``ln_offset``      5 P       out   tap offset ``floor(delay) - 3 - base``, per pair
+``ln_over``        P         out   offset above 24 (spread overflow), per pair
+``ln_phase``       4 P       out   delay fraction, per pair
+``ln_weight``      16 P      out   weight, per pair
+``ln_zero``        P         out   zero weight or inactive pair, the lane is gated
+``acc_free``       U         in    unit ``u`` has a free accumulator buffer
+=================  ========  ====  ==================================================
 
-The accumulators tell the window bank when a pass may start:
-``acc_free`` (``U`` bits, unit ``u`` has a free buffer). A block with
-``first_group`` set is not started until every unit in its ``beam_mask`` has a
-free buffer.
+Unit ``u`` uses the pairs ``j*U + u`` and ignores a beat whose ``beam_mask``
+bit ``u`` is clear. A block with ``first_group`` set claims a buffer in every
+unit of its ``beam_mask``, so the window bank starts it only when all of them
+show ``acc_free``. ``acc_free`` is registered in the tile accumulator and
+shows a claim from the cycle after its beat. The window bank registers it
+once more, so after starting such a block it holds the next pass start off
+for three decisions.
 
-Beam unit to IQ demodulator, IQ demodulator to DMA
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Two coefficient tables sit beside the engine, with no handshake.
 
-Both valid/ready, per unit.
+===============  =====  ===================================================
+signal           width  meaning
+===============  =====  ===================================================
+``coef_rows``    2048   FIR bank of the event on ``ln_context``, tap ``k``
+                        of phase ``f`` at ``[16(8f+k) +: 16]``, to every
+                        beam unit in the same cycle as the beat
+``iq_coef``      512    both IQ FIR banks, tap ``k`` of bank ``b`` at
+                        ``[16(16b+k) +: 16]``, to every IQ demodulator
+===============  =====  ===================================================
 
-``sm_*`` (tile accumulator drain): ``tag``, ``beam`` (B bits), ``sample``
-(14 bits, output sample of the line), ``line_last``, ``data`` (28 bits).
+Beam unit to IQ demodulator to DMA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ot_*`` (to DMA): ``tag``, ``beam``, ``sample`` (14 bits, output sample of
-the line after decimation), ``line_last``, ``data`` (64 bits, RF in 31:0; IQ
-with I in 31:0 and Q in 63:32), each value a 24-bit result sign-extended to 32.
+Both streams are valid/ready, one pair per unit. The tile accumulator drives
+``m_sm_*`` and the IQ demodulator takes ``s_sm_*`` and drives ``m_ot_*``. At
+the DMA the ``s_ot_*`` ports are packed with unit ``u`` lowest.
+
+====================  ======  ====  =================================================
+signal                width   dir   meaning
+====================  ======  ====  =================================================
+``sm_valid``          1       out   one accumulated output
+``sm_ready``          1       in    taken
+``sm_tag``            2       out   event
+``sm_beam``           B       out   beam, ``pass*U + u``
+``sm_sample``         14      out   output sample of the line
+``sm_line_last``      1       out   last output of the line
+``sm_data``           28      out   beam sum
+``ot_valid``          1       out   one output value
+``ot_ready``          1       in    taken
+``ot_tag``            2       out   event
+``ot_beam``           B       out   beam
+``ot_sample``         14      out   output sample of the line after decimation
+``ot_line_last``      1       out   last output of the line
+``ot_data``           64      out   RF in 31:0, or I in 31:0 and Q in 63:32, each a
+                                    24-bit value sign-extended to 32
+====================  ======  ====  =================================================
 
 AXI master clients
 ~~~~~~~~~~~~~~~~~~
 
-Two read clients (0 descriptors, 1 compounding reads) and two write clients
-(0 line writes, 1 status writes). All are valid/ready and answered in order per
-client.
+The master serves read client 0 (sequencer, descriptors), read client 1 (DMA,
+compounding reads), write client 0 (DMA, line writes) and write client 1
+(sequencer, status writes). Client signals are packed by client index with
+client 0 lowest, and answers come in order per client. At the sequencer they
+are ``desc_*`` and ``stat_*``, and at the DMA ``m_rq_*``, ``m_rd_*``,
+``m_wq_*``, ``m_wd_*`` and ``m_wb_*``.
 
-Read client: ``rq_valid``, ``rq_ready``, ``rq_addr`` (40), ``rq_len`` (8,
-beats minus one), then ``rd_valid``, ``rd_data`` (128), ``rd_last``, ``rd_err``
-(valid-only, the client always accepts).
+=====================  =====  ====  ==================================================
+signal (master)        width  dir   meaning
+=====================  =====  ====  ==================================================
+``rq_valid``           2      in    read request
+``rq_ready``           2      out   accepted
+``rq_addr``            80     in    byte address, 40 bits per client
+``rq_len``             16     in    beats minus one, 8 bits per client
+``rd_valid``           2      out   read beat for that client (valid-only)
+``rd_data``            128    out   read data, shared
+``rd_last``            1      out   last beat of the burst, shared
+``rd_err``             1      out   error response on this beat, shared
+``wq_valid``           2      in    write request
+``wq_ready``           2      out   accepted
+``wq_addr``            80     in    byte address
+``wq_len``             16     in    beats minus one
+``wd_valid``           2      in    write beat
+``wd_ready``           2      out   taken
+``wd_data``            256    in    write data, 128 bits per client
+``wd_strb``            32     in    byte strobes, 16 per client
+``wd_last``            2      in    last beat of the burst
+``wb_valid``           2      out   write response for that client (valid-only)
+``wb_err``             1      out   the response was an error, shared
+``bus_error_read``     1      out   one pulse per read burst with an error
+``bus_error_write``    1      out   one pulse per write response with an error
+=====================  =====  ====  ==================================================
 
-Write client: ``wq_valid``, ``wq_ready``, ``wq_addr``, ``wq_len``, then
-``wd_valid``, ``wd_ready``, ``wd_data``, ``wd_strb`` (16), ``wd_last``, and the
-answer ``wb_valid``, ``wb_err`` (valid-only).
+Flags, drops and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Event flags and drops
-~~~~~~~~~~~~~~~~~~~~~
+Units report per-event conditions to the sequencer with valid-only pulses of
+``DWD_ST_FLAGS_W`` (11) bits in status flag positions. ``dwd_seq_flags`` sums
+the spread counts per tag over two stages and delays every other report to
+match, so a ``lines_done`` never overtakes an earlier flag.
 
-Units report per-event conditions to the sequencer with valid-only pulses
-``flag_valid_<unit>``, ``flag_tag_<unit>`` and ``flag_bits_<unit>``
-(``DWD_ST_FLAGS_W`` bits, status flag positions), plus ``spread_count`` pulses
-from the beam units. When an event is aborted (overrun or software abort), the
-sequencer broadcasts ``drop_valid`` with ``drop_tag`` for one cycle. Every
-engine unit then discards the remaining work of that tag. The DMA still
-reports ``lines_done`` for it once its issued writes have their responses, and
-the sequencer then writes its status.
+===========================  =========  ==========================================
+signal (into the sequencer)  width      meaning
+===========================  =========  ==========================================
+``flag_valid_window``        1          window bank, OVERRUN (a refill came back
+                                        overwritten)
+``flag_tag_window``          2          its tag
+``flag_bits_window``         11         flags
+``flag_valid_beam``          U          per unit, RANGE or SPREAD
+``flag_tag_beam``            2 U        tags
+``flag_bits_beam``           11 U       flags
+``spread_count_beam``        16 U       lanes of the beat with ``ln_over`` and
+                                        not ``ln_zero``
+``flag_valid_dma``           1          DMA, BUS_ERROR on any error response
+``flag_tag_dma``             2          its tag
+``flag_bits_dma``            11         flags
+``lines_done``               1          every line of the event is written and
+                                        every write response received
+``lines_done_tag``           2          its tag
+``lines_done_err``           1          a line write or compounding read of
+                                        the event had an error response
+===========================  =========  ==========================================
 
-``lines_done`` (valid-only, with ``lines_done_tag`` and ``lines_done_err``)
-tells the sequencer that every line of the event has been written and every
-write response received.
+FIRE_EARLY and FRAMING come from the capture reports, and the sequencer sets
+the remaining flags itself.
+
+When an event is aborted (software abort or OVERRUN), the sequencer sends
+``drop_valid`` with ``drop_tag`` for one cycle, once per tag. Focus, apod, the
+window bank, every beam unit, every IQ demodulator and the DMA take it. Each
+discards the remaining work of that tag, and from the next cycle the valid of
+any stream beat of that tag can fall without a transfer. The window bank marks
+the tag dropped until its next fire, sends no more ``ln_*`` beats for it and
+consumes its remaining per-output beats without advancing. The DMA still
+reports ``lines_done`` once the writes it has issued have their responses,
+and the sequencer then writes the status.
+
+Because ``fc_*`` and ``ac_*`` carry no tag, the window bank counts beats
+against the headers it has taken. The rule is that a generator that has sent a
+block header sends every per-output beat of that block, even after a drop of
+its tag, and sends no further headers of that tag. As built, both generators
+discard those beats and can withdraw an offered header, and the window bank
+raises ``fb_ready`` after its scan without looking at ``fb_valid`` again
+(``known_issues.rst``).
+
+Latencies
+---------
+
+These are the timings that one unit relies on in another.
+
+=================================================  ==============================================
+path                                               timing
+=================================================  ==============================================
+``tx_fire`` to ``cap_valid``                       1 cycle
+word on ``wr_*`` in cycle ``t``                    written in ``t+1``, seen by a refill
+                                                   accepted in ``t+1`` or later
+refill accepted to ``rs_valid``                    exactly 3 cycles, in order per lane
+refill acceptance per lane                         at most one every 2 cycles, never in a cycle
+                                                   with ``wr_valid``, never in the cycle after a
+                                                   write to the same group
+``_beam_rd`` to ``_beam_words``                    1 cycle, held until the next read
+header and line ports                              combinational
+table bus access to ready                          1 cycle for focus, coef and iq
+APB register access                                exactly one wait state
+``ln_*`` beat to tile accumulator                  8 cycles (6 lane stages, 2 sum stages)
+claim to ``acc_free``                              visible the cycle after the beat, window
+                                                   bank holds off 3 decisions
+``s_sm_*`` accepted to ``m_ot_*``                  about 10 cycles, 16-entry output FIFO
+``drop_valid`` to withdrawn valids                 the next cycle
+=================================================  ==============================================
+
+Memories
+--------
+
+RAMs sit behind ``dwd_ram_sp`` and ``dwd_ram_1r1w``. With ``DWD_RAM_MACROS``
+defined (synthesis and layout), a wrapper above 4,096 bits is tiled from
+ASAP7 macros, and smaller ones stay flops. Sizes are width x depth.
+
+==================  =========================================  ====================  ====================
+unit                contents and storage                       large                 small
+==================  =========================================  ====================  ====================
+channel memory      one bank per lane, 512 words per group,    16 x (64 x 8,192)     8 x (64 x 4,096)
+                    ``dwd_ram_sp``
+arrival tracker     issued words per group, word-0 sequence    flops                 flops
+                    and end per (tag, group)
+sequencer           headers of 4 tags, flops                   4 x 512               4 x 512
+sequencer           beam words 0 to 4, one copy each for       2 x (160 x 128)       2 x (160 x 64)
+                    focus and apod, ``dwd_ram_1r1w``
+sequencer           line addresses, flops                      36 x 128              36 x 64
+ingest              trim words per (bank, lane),               32 x (32 x 16)        16 x (32 x 8)
+                    ``dwd_ram_1r1w``
+ingest              mute map, two banks, flops                 2 x 256               2 x 64
+ingest              saturation counters, flops                 256 x 16              64 x 16
+focus               element words 0 and 1 per lane,            16 x (20 x 64)        8 x (20 x 32)
+                    ``dwd_ram_sp``
+focus               delay buffer, two blocks,                  2,561 x 128           641 x 128
+                    ``dwd_ram_1r1w``
+focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
+focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 128)   4 x 2 x (104 x 64)
+                    rounds, ``dwd_ram_1r1w``
+focus               last delay per (group, pass),              2,560 x 64            640 x 32
+                    ``dwd_ram_1r1w``
+apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
+                    0 and 1), ``dwd_ram_1r1w``                 32 x 512              32 x 128
+apod                window table, two banks, flops             2 x 256 x 16          2 x 256 x 16
+apod                two beam-term sets, two plan slots, flops  flops                 flops
+window bank         per lane an active and a prefetch window   16 x 2 x 48           8 x 2 x 48
+                    of 48 samples, flops                       samples               samples
+window bank         per lane an 8-entry refill queue           flops                 flops
+coefficient table   FIR, two banks of 16 phases x 8 taps,      2 x 128 x 16          2 x 128 x 16
+                    flops
+IQ FIR table        two banks of 16 taps, flops                2 x 16 x 16           2 x 16 x 16
+tile accumulator    two buffers of 64 sums per unit, flops     8 x (28 x 128)        4 x (28 x 128)
+IQ demodulator      FIR history per pass for I and Q, output   per unit              per unit
+                    FIFO of 16, flops
+DMA                 staging, new words and read-back,          2 x (128 x 8,192)     2 x (128 x 4,096)
+                    ``dwd_ram_1r1w``
+DMA                 slot table and slot FIFO, flops            64 slots              32 slots
+==================  =========================================  ====================  ====================
+
+A window holds 48 samples, the 32 samples the lanes see from the window base
+plus a refill buffer of four words behind them.
+
+Budgets
+-------
+
+Channel memory port
+~~~~~~~~~~~~~~~~~~~
+
+Each lane has one single-port bank, and writes take it first. A group writes
+one word every four sample times and the stream brings at most one group beat
+per cycle, so writes use at most 1/4 of the port. With 48-sample windows,
+refills take about 29 words per lane for each 64-output block, about 0.45 of
+the port, which includes the prefetch of the next block's window. The packing
+phase keeps the groups from completing their words in the same sample time.
+
+Square-root pool
+~~~~~~~~~~~~~~~~
+
+The pool has one evaluation pipeline per beam unit, each taking one new
+evaluation per cycle. An anchor round takes ``L + 1`` cycles (the beam term,
+then one per lane). A normal block needs 3 rounds, 51 cycles large and 27
+small, which fits in the 64 cycles of a block. The first tile of a line that
+starts within 32 samples of the beam origin needs 13 rounds (221 and 117
+cycles) once per (pass, group), and the engine waits for it. An anchor store
+of 16 rounds per unit hides the evaluation latency of about 115 cycles.
+
+DMA staging
+~~~~~~~~~~~
+
+Staging holds 64 slots (32 small) of 2 KiB, each 128 words of 16 bytes. A
+slot holds one segment of a line, ending on a 2 KiB address boundary, and goes
+out as one burst once complete. In accumulate mode the slot first reads its
+bytes back from frame memory into the read-back RAM, and the sender adds the
+two as it writes. A read-back waits until every earlier event has delivered
+its last output to staging and no staged or outstanding write of an earlier
+event touches the same 2 KiB block.
 
 Shared leaf modules
 -------------------
 
-``dwd_ram_sp #(WIDTH, DEPTH, ADDR_W)``: ports ``clk``, ``en``, ``we``,
-``addr``, ``wdata``, ``rdata``. A read (``en`` high, ``we`` low) returns data
-in the next cycle and ``rdata`` holds until the next read. A write returns
-nothing. The contents are not reset.
+``dwd_ram_sp #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``en``, ``we``,
+``addr``, ``wdata`` and ``rdata``. A read (``en`` high, ``we`` low) returns
+data in the next cycle, and ``rdata`` holds until the next read. The contents
+are not reset.
 
-``dwd_ram_1r1w #(WIDTH, DEPTH, ADDR_W)``: ports ``clk``, ``rd_en``,
-``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``, ``wr_data``. Read latency is
-one cycle. A read and a write of the same address in one cycle return
-undefined data, so callers must forward around it.
+``dwd_ram_1r1w #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``rd_en``,
+``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr`` and ``wr_data``, with a read
+latency of one cycle. A read and a write of the same address in one cycle
+return undefined data, so callers must forward around it.
 
-``dwd_fifo #(WIDTH, DEPTH, LEVEL_W)``: ports ``clk``, ``rst_n``, ``s_valid``,
-``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``, ``level``.
-Flop storage, first word falls through, ``s_ready`` low only when full.
+``dwd_fifo #(WIDTH, DEPTH, LEVEL_W)`` has ports ``clk``, ``rst_n``,
+``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data`` and
+``level``. It is built from flops, the first word falls through, and
+``s_ready`` is low only when full.
 
-``dwd_compressor_4to2 #(WIDTH)``: ports ``in_a``, ``in_b``, ``in_c``, ``in_d``,
-``out_sum``, ``out_carry``, combinational, with ``out_sum + out_carry`` equal
-to the sum of the four inputs modulo ``2^WIDTH``.
+``dwd_compressor_4to2 #(WIDTH)`` has inputs ``in_a`` to ``in_d`` and outputs
+``out_sum`` and ``out_carry``. It is combinational, and ``out_sum +
+out_carry`` equals the sum of the four inputs modulo ``2^WIDTH``.
 
-``dwd_sqrt_unit``: owned by the focusing generator, see ``focusing.rst``.
+``dwd_sqrt_unit #(IN_W)`` has ports ``clk``, ``radicand`` (``IN_W`` bits) and
+``root`` (``IN_W/2`` bits, the floor of the square root), with a latency of
+``IN_W/2 + 1`` cycles and a new radicand every cycle.
