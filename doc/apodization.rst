@@ -269,7 +269,9 @@ and the beam's aperture bounds, and then streams the pairs through two pair
 pipelines. Each pair pipeline reads the element words, converts them, forms
 the rotated normals and the acceptance terms, and evaluates the three anchors
 with a window read and interpolation each. The results go into one of two
-plan slots, and the header is offered when the slot is complete.
+plan slots, and the header is offered when the slot is complete. The window
+table is a flop register file rather than a RAM, because both pair pipelines
+read it every cycle (six positions, twelve entries).
 
 The stepper copies a plan slot into its working registers at the start of a
 block. Per pair and output it adds the weight increment and the two

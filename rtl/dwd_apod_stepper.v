@@ -115,7 +115,6 @@ module dwd_apod_stepper #(
   reg [6:0] count_reg;
   reg [1:0] tag_reg;
   reg accept_enable_run_reg;
-  reg [15:0] slope_run_reg;
 
   reg out_valid_reg;
   reg out_last_reg;
@@ -189,7 +188,6 @@ module dwd_apod_stepper #(
       out_last_reg <= 1'b0;
       out_tag_reg <= 2'd0;
       accept_enable_run_reg <= 1'b0;
-      slope_run_reg <= 16'd0;
     end else begin
       if (advance) begin
         position_reg  <= position_reg + 7'd1;
@@ -211,7 +209,6 @@ module dwd_apod_stepper #(
         count_reg <= load_count;
         tag_reg <= context_reg[play_slot][1:0];
         accept_enable_run_reg <= accept_enable_reg[play_slot];
-        slope_run_reg <= slope_reg[play_slot];
       end
     end
   end
@@ -248,6 +245,8 @@ module dwd_apod_stepper #(
       reg signed [15:0] drift_slot_reg[0:SLOTS-1];
       reg signed [35:0] sum_reg[0:3];
       reg signed [15:0] drift_reg;
+      reg signed [17:0] drift_low_reg;
+      reg signed [17:0] drift_high_reg;
       integer way;
       integer term;
 
@@ -263,8 +262,15 @@ module dwd_apod_stepper #(
         end
       end
 
+      // Fold the slope into the drift at load, so each bound sum adds a single
+      // term per output and meets the clock.
+      wire signed [17:0] drift_load = {
+        {2{drift_slot_reg[play_slot][15]}}, drift_slot_reg[play_slot]
+      };
+      wire signed [17:0] slope_load = {2'b00, slope_reg[play_slot]};
       wire signed [35:0] drift_wide = {{20{drift_reg[15]}}, drift_reg};
-      wire signed [35:0] slope_wide = {20'd0, slope_run_reg};
+      wire signed [35:0] drift_low_wide = {{18{drift_low_reg[17]}}, drift_low_reg};
+      wire signed [35:0] drift_high_wide = {{18{drift_high_reg[17]}}, drift_high_reg};
       wire signed [35:0] low_sum = (sum_reg[0] < sum_reg[1]) ? sum_reg[0] : sum_reg[1];
       wire signed [35:0] high_sum = (sum_reg[2] > sum_reg[3]) ? sum_reg[2] : sum_reg[3];
       wire signed [35:0] low_shifted = low_sum >>> 4;
@@ -279,15 +285,17 @@ module dwd_apod_stepper #(
             sum_reg[term] <= sums_slot_reg[play_slot][term*36+:36];
           end
           drift_reg <= drift_slot_reg[play_slot];
+          drift_low_reg <= drift_load - slope_load;
+          drift_high_reg <= drift_load + slope_load;
         end else if (advance) begin
           low_run_reg[unit] <= (low_shifted > BOUND_MAX) ? BOUND_MAX[26:0] :
               (low_shifted < BOUND_MIN) ? BOUND_MIN[26:0] : low_shifted[26:0];
           high_run_reg[unit] <= (high_shifted > BOUND_MAX) ? BOUND_MAX[26:0] :
               (high_shifted < BOUND_MIN) ? BOUND_MIN[26:0] : high_shifted[26:0];
           sum_reg[0] <= sum_reg[0] + drift_wide;
-          sum_reg[1] <= sum_reg[1] + drift_wide - slope_wide;
+          sum_reg[1] <= sum_reg[1] + drift_low_wide;
           sum_reg[2] <= sum_reg[2] + drift_wide;
-          sum_reg[3] <= sum_reg[3] + drift_wide + slope_wide;
+          sum_reg[3] <= sum_reg[3] + drift_high_wide;
         end
       end
     end

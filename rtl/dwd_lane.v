@@ -33,6 +33,7 @@ module dwd_lane (
   localparam integer PRODUCT_W = `DWD_PRODUCT_W;
   localparam integer FIR_SHIFT = 13;
   localparam integer ROUNDED_W = FIR_SUM_W - FIR_SHIFT;
+  localparam [4:0] MAX_OFFSET = `DWD_MAX_TAP_OFFSET;
 
   // Live bit per stage, a gated lane carries zero
   reg                           live_select_reg;
@@ -57,10 +58,11 @@ module dwd_lane (
   reg  [         PRODUCT_W-1:0] product_reg;
 
   wire                          contributing;
+  wire [                   4:0] tap_base;
   wire [     TAPS*SAMPLE_W-1:0] tap_select;
   wire [       TAPS*COEF_W-1:0] coef_select;
   wire [              TAPS-1:0] tap_late;
-  wire [                   5:0] tap_index           [0:TAPS-1];
+  wire [                   4:0] tap_index           [0:TAPS-1];
   wire [         FIR_SUM_W-1:0] wide_product        [0:TAPS-1];
   wire [         FIR_SUM_W-1:0] low_sum;
   wire [         FIR_SUM_W-1:0] low_carry;
@@ -84,14 +86,18 @@ module dwd_lane (
 
   assign contributing = in_valid && !in_zero && !in_over && (in_weight != {WEIGHT_W{1'b0}});
 
+  // An offset above 24 only comes with in_over, which gates the lane. We clamp
+  // it so that every tap index stays inside the window.
+  assign tap_base = (in_offset > MAX_OFFSET) ? MAX_OFFSET : in_offset;
+
   // Tap and coefficient select
   genvar tap;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      assign tap_index[tap] = {1'b0, in_offset} + tap[5:0];
+      assign tap_index[tap] = tap_base + tap[4:0];
       assign tap_select[SAMPLE_W*tap+:SAMPLE_W] = in_window[SAMPLE_W*tap_index[tap]+:SAMPLE_W];
       assign coef_select[COEF_W*tap+:COEF_W] = coef_rows[COEF_W*(TAPS*in_phase+tap)+:COEF_W];
-      assign tap_late[tap] = in_late[tap_index[tap][4:0]];
+      assign tap_late[tap] = in_late[tap_index[tap]];
       assign wide_product[tap] = {
         {(FIR_SUM_W - TAP_PRODUCT_W) {tap_product_reg[TAP_PRODUCT_W*tap+TAP_PRODUCT_W-1]}},
         tap_product_reg[TAP_PRODUCT_W*tap+:TAP_PRODUCT_W]
