@@ -38,6 +38,26 @@ MUTANTS_SEED_dma    := 1
 MUTANTS_TESTS_dma   := dma_large dma_small dma_large_slow
 MUTANTS_FILES_dma   := rtl/dwd_dma.v rtl/dwd_dma_stage.v rtl/dwd_dma_pack.v rtl/dwd_dma_order.v
 
+MUTANTS_SHARE_ingest   := 2
+MUTANTS_CONTROL_ingest := 1
+MUTANTS_SEED_ingest    := 1
+MUTANTS_TESTS_ingest   := chmem_large chmem_small
+MUTANTS_FILES_ingest   := rtl/dwd_ingest.v rtl/dwd_ingest_trim.v rtl/dwd_ingest_pack.v
+
+MUTANTS_SHARE_window_bank   := 3
+MUTANTS_CONTROL_window_bank := 2
+MUTANTS_SEED_window_bank    := 1
+MUTANTS_TESTS_window_bank   := $(foreach s,random utilization overrun,$(foreach b,large small,window_$(s)_$(b)))
+MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_bank.v
+
+MUTANTS_SHARE_apod   := 6
+MUTANTS_CONTROL_apod := 3
+MUTANTS_SEED_apod    := 1
+MUTANTS_TESTS_apod   := apod_large apod_small
+MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
+  rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
+  rtl/dwd_apod_tables.v
+
 mutants-draw-%:
 	python3 dv/mutants/draw.py --unit $* --share $(MUTANTS_SHARE_$*) \
 	  --control $(MUTANTS_CONTROL_$*) --seed $(MUTANTS_SEED_$*) --tests "$(MUTANTS_TESTS_$*)" \

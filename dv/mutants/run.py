@@ -100,6 +100,17 @@ def run_make(test, rtl_dir, build_dir, extra, timeout, log):
     return "error"
 
 
+def reads_copy(test, copy, path, build_dir):
+    """True if the test's command names the mutated file rather than the one in rtl/."""
+    result = subprocess.run(
+        ["make", "--no-print-directory", "-n", "run-" + test,
+         "RTL_DIR=" + copy, "BUILD_DIR=" + build_dir],
+        capture_output=True,
+        text=True,
+    )
+    return result.returncode == 0 and path in result.stdout
+
+
 def apply(row, source, copy):
     """Copy the RTL and change the row's line; returns a note or None if it cannot apply."""
     if os.path.exists(copy):
@@ -139,7 +150,13 @@ def run_row(row, args, limits):
     if note is None:
         return row, "line gone", "", ""
 
+    # A test that ignores RTL_DIR would let every mutant survive unseen
     tests = row["test"].split()
+    mutated = os.path.join(copy, os.path.relpath(row["file"], "rtl"))
+    for test in tests:
+        if not reads_copy(test, copy, mutated, os.path.join(scratch, "build")):
+            return row, "error", test, "the test does not read the mutated file"
+
     for test in tests:
         state = run_make(test, copy, os.path.join(scratch, "build"),
                          ["SIM=" + args.build_sim], limits[test], log)

@@ -1,9 +1,10 @@
 # Apodization generator testbench: the events of apod_events.case against the
 # bit-exact model, on both builds with a random register start state
 
-APOD_SOURCES := rtl/dwd_ram_1r1w.v rtl/dwd_apod_conv.v rtl/dwd_apod_recip.v rtl/dwd_apod_beam.v \
-  rtl/dwd_apod_beam_sets.v rtl/dwd_apod_pair.v rtl/dwd_apod_stepper.v rtl/dwd_apod_tables.v \
-  rtl/dwd_apod.v dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
+RTL_DIR      ?= rtl
+APOD_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_ram_1r1w.v dwd_apod_conv.v dwd_apod_recip.v \
+  dwd_apod_beam.v dwd_apod_beam_sets.v dwd_apod_pair.v dwd_apod_stepper.v dwd_apod_tables.v \
+  dwd_apod.v) dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
 APOD_MODULES := dwd_apod_conv dwd_apod_recip dwd_apod_beam dwd_apod_beam_sets dwd_apod_pair \
   dwd_apod_stepper dwd_apod_tables
 APOD_CASE    := dv/tests/cases/apod_events.case
@@ -16,5 +17,5 @@ run-apod_%:
 	  python3 dv/scripts/apod_study.py --lanes $(LANES_$*) --units $(UNITS_$*) \
 	    --case $(APOD_CASE) --vectors $(BUILD_DIR)/apod_$* && \
 	  $(SIM) $(call SIM_SEED,$(SEED)) $(call SIM_RANDOM_STATE,$(SEED),dwd_apod) \
-	    $(addprefix --two-state-module ,$(APOD_MODULES)) -Irtl/include $(APOD_SOURCES) \
+	    $(addprefix --two-state-module ,$(APOD_MODULES)) -I$(RTL_DIR)/include $(APOD_SOURCES) \
 	    --top tb_apod -GLANES=$(LANES_$*) -GUNITS=$(UNITS_$*) +dir=$(BUILD_DIR)/apod_$*)

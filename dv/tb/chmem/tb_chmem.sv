@@ -13,6 +13,7 @@ module tb_chmem #(
   localparam integer TAG_W = `DWD_TAG_W;
   localparam integer ANSWER_LATENCY = 3;
   localparam integer WAIT_LIMIT = 200000;
+  localparam integer EDGE_EVENTS = 24;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -175,6 +176,11 @@ module tb_chmem #(
   int write_capture[GROUPS_MAX];
   int write_word[GROUPS_MAX];
   longint issued[GROUPS_MAX];
+
+  // the previous cycle's write, for the directed phase
+  bit last_write_first = 0;
+  int last_write_group = 0;
+  int last_write_capture = -1;
 
   // refill requests
   bit lane_busy[LANES];
@@ -352,6 +358,7 @@ module tb_chmem #(
     int g, c;
     longint expected;
     g = int'(wr_group);
+    last_write_first = 0;
     if (wr_slot != issued[g][8:0]) fail($sformatf("group %0d slot %0d, expected %0d", g, wr_slot,
                                                   issued[g] % 512));
     advance_pointer(g);
@@ -368,8 +375,11 @@ module tb_chmem #(
           fail($sformatf("capture %0d group %0d lane %0d word %0d data %h, expected %h", c, g,
                          lane, write_word[g], wr_data[64*lane+:64], expected));
       end
+      last_write_first = (write_word[g] == 0);
+      last_write_capture = c;
       write_word[g]++;
     end
+    last_write_group = g;
     issued[g]++;
   endtask
 
@@ -456,6 +466,45 @@ module tb_chmem #(
 
   bit requests_on = 0;
 
+  // The directed phase cuts every capture early and asks each lane for the
+  // word just past the cut capture's last word in one group. That word is
+  // outside, but the next capture's first write to the group lands at the
+  // same sequence number, and the request must not be answered from it.
+  bit edge_phase = 0;
+  int edge_hits = 0;
+  int event_limit = EVENTS;
+
+  task automatic new_edge_request(int lane);
+    int c, g;
+    if (cap_count < 2 || running != cap_count - 1) return;
+    c = cap_count - 2;
+    if (tag_capture[cap_tag_of[c]] != c || !cap_begun_of[c] || !cap_ended_of[c] ||
+        cap_reported_of[c])
+      return;
+    g = lane % cap_groups_of[c];
+    lane_busy[lane] = 1;
+    lane_capture[lane] = c;
+    lane_group[lane] = g;
+    lane_word[lane] = word_count(c, g);
+    lane_since[lane] = cycle;
+  endtask
+
+  // A request held over a cycle whose write opened the next capture in its
+  // group, with no write in this cycle, is the case the directed phase is for.
+  function automatic int edge_count();
+    int hits;
+    hits = 0;
+    if (!last_write_first || wr_valid) return 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rq_valid[lane] && lane_busy[lane] && lane_since[lane] <= cycle - 2 &&
+          lane_group[lane] == last_write_group && lane_capture[lane] < last_write_capture &&
+          cap_ended_of[lane_capture[lane]] &&
+          lane_word[lane] >= word_count(lane_capture[lane], lane_group[lane]))
+        hits++;
+    end
+    return hits;
+  endfunction
+
   task automatic new_request(int lane);
     int c, g, frontier, choice, w;
     if (cap_count == 0) return;
@@ -480,7 +529,10 @@ module tb_chmem #(
 
   task automatic drive_requests();
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!lane_busy[lane] && requests_on && $urandom_range(0, 3) == 0) new_request(lane);
+      if (!lane_busy[lane] && requests_on) begin
+        if (edge_phase) new_edge_request(lane);
+        else if ($urandom_range(0, 3) == 0) new_request(lane);
+      end
       rq_valid[lane] = lane_busy[lane];
       if (lane_busy[lane]) begin
         rq_tag[TAG_W*lane+:TAG_W] = cap_tag_of[lane_capture[lane]][TAG_W-1:0];
@@ -586,6 +638,15 @@ module tb_chmem #(
     plan_period = ((plan_groups > fire_groups) ? plan_groups : fire_groups) + $urandom_range(0, 4);
     if (plan_period < 2) plan_period = 2;
     plan_errors = ($urandom_range(0, 4) == 0) ? $urandom_range(5, 60) : 0;
+    if (edge_phase) begin
+      fire_start = 1;
+      fire_groups = GROUPS_MAX;
+      fire_offset = 0;
+      fire_length = 64;
+      plan_groups = GROUPS_MAX;
+      plan_period = GROUPS_MAX;
+      plan_errors = 0;
+    end
   endtask
 
   task automatic drive_fire(output bit fire_now);
@@ -605,9 +666,10 @@ module tb_chmem #(
       if (fire_start) fire_tag_next = (fire_tag_next + 1) % 4;
       plan_event();
       fire_at = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(3, 400) : 1000000000);
+      if (edge_phase) fire_at = cycle + GROUPS_MAX * $urandom_range(4, 12);
       return;
     end
-    if (event_index >= EVENTS) return;
+    if (event_index >= event_limit) return;
     if (running < 0 && fire_at > cycle + 40) fire_at = cycle + $urandom_range(2, 40);
     if (cycle < fire_at) return;
     if (fire_start && !tag_free[fire_tag_next]) return;
@@ -692,11 +754,13 @@ module tb_chmem #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      edge_hits += edge_count();
       for (int lane = 0; lane < LANES; lane++) begin
         if (rq_valid[lane] && rq_ready[lane]) check_accept(lane);
         if (rs_valid[lane]) check_answer(lane);
       end
       if (wr_valid) check_write();
+      else last_write_first = 0;
       check_report();
       if (framing_beat) framing_seen++;
     end
@@ -734,10 +798,17 @@ module tb_chmem #(
     requests_on = 1;
     running_stimulus = 1;
     wait (event_index >= EVENTS && !fire_pending);
+
+    // directed phase
+    edge_phase = 1;
+    plan_event();
+    event_limit = EVENTS + EDGE_EVENTS;
+    wait (event_index >= event_limit && !fire_pending);
     // let the last capture finish, then drain the requests
     fire_at = cycle + 100000000;
     wait (running < 0);
     repeat (200) @(negedge clk);
+    edge_phase = 0;
     requests_on = 0;
     idle_since = cycle;
     while (cycle - idle_since < 4000) begin
@@ -766,6 +837,8 @@ module tb_chmem #(
              cap_count, status_seen[0], status_seen[1], status_seen[2], framing_total);
     if (status_seen[0] == 0 || status_seen[1] == 0 || status_seen[2] == 0)
       fail("some answer kind never occurred");
+    $display("refills held over a write that opened the next capture: %0d", edge_hits);
+    if (edge_hits == 0) fail("no refill met the cycle after a capture's first write");
     if (errors == 0) $display("tb_chmem LANES=%0d: 1 passed, 0 failed", LANES);
     else $error("tb_chmem LANES=%0d: 0 passed, 1 failed (%0d errors)", LANES, errors);
     $finish;

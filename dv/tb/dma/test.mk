@@ -1,12 +1,13 @@
 # Output DMA testbench: both builds, short and long bus latency, checkers bound
 
-DMA_SOURCES := rtl/dwd_dma_pack.v rtl/dwd_dma_order.v rtl/dwd_dma.v rtl/dwd_dma_stage.v \
-  rtl/dwd_fifo.v rtl/dwd_ram_1r1w.v dv/checkers/dwd_fifo_checker.sv \
+RTL_DIR     ?= rtl
+DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_order.v dwd_dma.v dwd_dma_stage.v \
+  dwd_fifo.v dwd_ram_1r1w.v) dv/checkers/dwd_fifo_checker.sv \
   dv/checkers/dwd_dma_checker.sv dv/tb/dma/tb_dma.sv
 
 UNIT_TESTS += dma_large dma_small dma_large_slow
 
-DMA_SIM = $(SIM) $(call SIM_SEED,$(SEED)) -Irtl/include $(DMA_SOURCES) --top tb_dma \
+DMA_SIM = $(SIM) $(call SIM_SEED,$(SEED)) -I$(RTL_DIR)/include $(DMA_SOURCES) --top tb_dma \
   -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) +latency=$(2)
 
 run-dma_large:
