@@ -335,8 +335,19 @@ times the engine's 64 cycles, once per (pass, group) per event.
 
 The unit works on one event at a time. It takes the next event only when
 every output of the previous one has left. On ``drop_valid`` with the tag of
-the event in progress, all its queued blocks and delays are discarded and the
+the event in the unit, all its queued blocks and delays are discarded and the
 unit waits 160 cycles for the pool to drain before it takes another event.
+The event counts as in the unit until its last delay has left, so a drop that
+comes after the planner has finished still clears the delay buffer. A drop of
+any other tag is ignored. The unit also waits 160 cycles after reset, which
+clears the pool pipelines that have no reset.
+
+Because of this, the engine waits between events while the next event's hold
+pass and first anchors are computed. The first block header of an event
+follows about 390 cycles after the event is taken, plus the hold pass (34
+cycles per pass and group in the large build, 18 in the small). For a large
+event with 4 passes and 16 groups that is about 2,570 cycles, or 4 % of the
+engine time of a line of 1,024 outputs.
 
 Ports
 ~~~~~
@@ -377,10 +388,20 @@ fails on any mismatch. The testbench (``dv/tb/focus``) runs the events of
 ``dv/tests/cases/focus_cases.json`` (linear plane wave, focused with lines off
 the transmit axis, diverging, convex and phased geometries, lines from
 ``n0 = 0``, multi-tile lines with a short last tile, one group and one pass)
-with random backpressure on both block streams. It compares every header and
-delay with the stream that ``gen_focus.py`` derives from the NumPy model, and
-``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the step
-invariant within blocks and across tiles, and ``fb_first_delay``.
+with random backpressure on both block streams, from a random start state. It
+compares every header and delay with the stream that ``gen_focus.py`` derives
+from the NumPy model, and ``dv/checkers/dwd_focus_checker.sv`` asserts the
+handshakes, the step invariant within blocks and across tiles, and
+``fb_first_delay``.
+
+Two special cases are covered as well. One event has two lines whose direction
+words are longer than 1 (gains 1.3 and 1.08 on the Q1.15 values), so their
+delays would advance by more than 16 sixteenths per output and the upper clamp
+engages. Other events are dropped, once after 570 outputs and once in the
+first-tile hold pass, and the event after each drop must come out exact. A
+drop of another tag is sent in the middle of two events and must change
+nothing. The points are given per event in the case file
+(``drop_after_outputs``, ``drop_after_cycles``, ``stray_drop_after_cycles``).
 
 Accuracy study
 --------------

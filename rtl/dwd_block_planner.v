@@ -234,7 +234,9 @@ module dwd_block_planner #(
   // Walk and loads
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= S_IDLE;
+      // Start with the drain wait, which clears the pool pipelines that
+      // have no reset
+      state_reg        <= S_FLUSH;
       hold_clear       <= 1'b0;
       beam_req         <= 1'b0;
       elem_read        <= 1'b0;

@@ -128,6 +128,10 @@ module dwd_delay_stepper #(
   wire shadow_take;
   wire queue_pop;
 
+  // Converter results count only while a conversion is pending, so that
+  // one left in flight by a drop cannot fill the shadow
+  wire conv_take = conv_out_valid && ctl_pending_reg;
+
   assign blk_ready = (ctl_state_reg == CTL_IDLE);
   assign conv_start_slot = ctl_base_reg[3:0] + ctl_span_reg;
   assign conv_lane = ctl_lane_reg;
@@ -150,7 +154,7 @@ module dwd_delay_stepper #(
       if (round_done) begin
         rounds_done_reg <= rounds_done_reg + 8'd1;
       end
-      if (conv_out_valid && conv_out_lane == LAST_LANE) begin
+      if (conv_take && conv_out_lane == LAST_LANE) begin
         ctl_pending_reg <= 1'b0;
         shadow_full_reg <= 1'b1;
       end else if (shadow_take) begin
@@ -367,7 +371,7 @@ module dwd_delay_stepper #(
       reg [      19:0] delay_reg;
 
       always @(posedge clk) begin
-        if (conv_out_valid && conv_out_lane == LANE_ID) begin
+        if (conv_take && conv_out_lane == LANE_ID) begin
           shadow_reg <= conv_out_diffs[DIFF_W*UNIT+:DIFF_W];
         end
       end

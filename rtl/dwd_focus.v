@@ -57,10 +57,13 @@ module dwd_focus #(
   localparam integer ELEMENT_ADDR_W = GROUP_W + 2;
 
   wire flush;
+  wire unit_empty;
   wire event_active;
   wire [1:0] event_tag;
 
-  assign flush = drop_valid && event_active && (drop_tag == event_tag);
+  // The planner is done with an event before its last delays have left, and
+  // a drop must discard those too
+  assign flush = drop_valid && (event_active || !unit_empty) && (drop_tag == event_tag);
 
   // Element table, one RAM per lane so that a group reads in one access
   wire elem_read;
@@ -120,7 +123,6 @@ module dwd_focus #(
 
   // Planner
   wire planner_ready;
-  wire unit_empty;
   wire [4:0] beam_index_wide;
   wire [25:0] scale;
   wire signed [47:0] event_constant;

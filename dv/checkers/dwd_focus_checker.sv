@@ -15,21 +15,35 @@ module dwd_focus_checker #(
     input wire                      fc_ready,
     input wire [20*LANES*UNITS-1:0] fc_delay,
     input wire                      fc_last,
-    input wire                      drop_valid
+    input wire                      drop_valid,
+    input wire [               1:0] drop_tag
 );
 
   localparam integer PAIRS = LANES * UNITS;
   localparam integer DELAY_W = 20 * PAIRS;
 
-  // Handshakes
+  // A drop only concerns the event whose blocks are out, and the unit
+  // must keep streaming through a drop of any other tag
+  reg event_open;
+  reg [1:0] open_tag;
+  wire drop_hit = drop_valid && ((event_open && drop_tag == open_tag) ||
+      (fb_valid && drop_tag == fb_context[1:0]));
+
+  // Handshakes. The drop is sampled in the same cycle as the stall it ends.
   property hold_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n || drop_valid) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready && !drop_hit |=> valid && $stable(
+        payload
+    );
   endproperty
 
-  a_fb_stable : assert property (hold_until_taken(fb_valid, fb_ready,
-                                                  {fb_context, fb_first_delay, fb_hold_sample}));
-  a_fc_stable : assert property (hold_until_taken(fc_valid, fc_ready, {fc_delay, fc_last}));
-  a_tbl_pulse : assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
+  a_fb_stable :
+  assert property (hold_until_taken(
+      fb_valid, fb_ready, {fb_context, fb_first_delay, fb_hold_sample}
+  ));
+  a_fc_stable :
+  assert property (hold_until_taken(fc_valid, fc_ready, {fc_delay, fc_last}));
+  a_tbl_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
 
   // Block order: headers queue up ahead of their outputs
   reg [33:0] context_queue[0:15];
@@ -80,17 +94,21 @@ module dwd_focus_checker #(
     end
   end
 
-  a_header_first : assert property (@(posedge clk) disable iff (!rst_n || drop_valid)
-      fc_take |-> header_known);
-  a_first_delay : assert property (@(posedge clk) disable iff (!rst_n || drop_valid)
+  a_header_first :
+  assert property (@(posedge clk) disable iff (!rst_n || drop_hit) fc_take |-> header_known);
+  a_first_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
       fc_take && header_known |-> first_matches);
-  a_last : assert property (@(posedge clk) disable iff (!rst_n || drop_valid)
+  a_last :
+  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
       fc_take && header_known |-> last_ok);
-  a_monotone : assert property (@(posedge clk) disable iff (!rst_n || drop_valid)
+  a_monotone :
+  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
       fc_take && header_known |-> steps_ok);
 
   always @(posedge clk) begin
-    if (!rst_n || drop_valid) begin
+    if (!rst_n || drop_hit) begin
+      event_open  <= 1'b0;
       queue_write <= 4'd0;
       queue_read  <= 4'd0;
       queue_count <= 5'd0;
@@ -98,8 +116,10 @@ module dwd_focus_checker #(
       place_valid <= 64'd0;
     end else begin
       if (fb_take) begin
+        event_open <= 1'b1;
+        open_tag <= fb_context[1:0];
         context_queue[queue_write] <= fb_context;
-        first_queue[queue_write]   <= fb_first_delay;
+        first_queue[queue_write] <= fb_first_delay;
         queue_write <= queue_write + 4'd1;
       end
       if (fc_take && header_known) begin
@@ -111,6 +131,7 @@ module dwd_focus_checker #(
           place_valid[place] <= !block_context[25];
           if (block_context[25]) begin
             place_valid <= 64'd0;
+            event_open  <= fb_take;
           end
         end else begin
           index <= index + 7'd1;
@@ -138,5 +159,6 @@ bind dwd_focus dwd_focus_checker #(
     .fc_ready      (fc_ready),
     .fc_delay      (fc_delay),
     .fc_last       (fc_last),
-    .drop_valid    (drop_valid)
+    .drop_valid    (drop_valid),
+    .drop_tag      (drop_tag)
 );

@@ -17,6 +17,12 @@ import focus_study as model  # noqa: E402
 HEADER_WORDS = 16
 BEAM_WORDS = 5
 
+# Drop points of an event, in the order of drops.hex. The testbench drops
+# the event once that many outputs were taken or cycles have passed since it
+# was accepted, and sends a drop of another tag at the stray point.
+DROP_KEYS = ("drop_after_outputs", "drop_after_cycles", "stray_drop_after_cycles")
+NEVER = 0xFFFFFFFF
+
 
 def build_event(spec, lanes):
     elements = spec["groups"] * lanes
@@ -32,6 +38,11 @@ def build_event(spec, lanes):
         beams = geo.beams_sector(spec["beams"][1], spec["beams"][2])
     else:
         beams = geo.beams_convex(spec["beams"][1], spec["array"][3])
+    # Direction gains scale the Q1.15 words as given, for lines whose
+    # direction is longer than 1 (the generator does not renormalize it)
+    for b, gain in enumerate(spec.get("beam_gain", [])):
+        for key in ("beam_sin", "beam_cos"):
+            beams[key][b] = int(np.clip(round(int(beams[key][b]) * gain), -32768, 32767))
     model_code = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING}
     angle = math.radians(spec.get("tx_angle", 0))
     return geo.Event(
@@ -127,6 +138,7 @@ def main():
     outputs = []
     block_counts = []
     output_counts = []
+    drops = []
     for k, spec in enumerate(specs):
         spec["tag"] = k % 4
         ev = build_event(spec, lanes)
@@ -143,6 +155,7 @@ def main():
         outputs += o
         block_counts.append(len(h))
         output_counts.append(len(o))
+        drops += [spec.get(key, NEVER) for key in DROP_KEYS]
         print(f"event {k}: {spec['name']}: {len(h)} blocks, {len(o)} outputs")
 
     width = 20 * pairs
@@ -156,6 +169,7 @@ def main():
         f"{(int(last) << width) | value:0{(width + 4) // 4}x}\n" for last, value in outputs))
     counts = [len(specs), len(headers), len(outputs)] + block_counts + output_counts
     (out / "counts.hex").write_text("".join(f"{c:08x}\n" for c in counts))
+    (out / "drops.hex").write_text("".join(f"{d:08x}\n" for d in drops))
     return 0
 
 

@@ -24,35 +24,35 @@ module tb_focus;
   reg rst_n = 1'b0;
   always #1 clk = !clk;
 
-  reg                  evt_valid = 1'b0;
-  wire                 evt_ready;
-  reg  [          1:0] evt_tag = 2'd0;
-  wire [          1:0] hdr_tag;
-  reg  [        511:0] hdr_words_by_tag[0:3];
-  wire                 beam_req;
-  wire [          1:0] beam_tag;
-  wire [   BEAM_W-1:0] beam_index;
-  reg  [        159:0] beam_words;
-  reg  [        159:0] beam_by_tag[0:3][0:BEAMS_MAX-1];
-  reg                  tbl_valid = 1'b0;
-  reg  [          2:0] tbl_table = 3'd0;
-  reg                  tbl_bank = 1'b0;
-  reg  [         10:0] tbl_addr = 11'd0;
-  reg                  tbl_write = 1'b0;
-  reg  [         31:0] tbl_wdata = 32'd0;
-  wire                 tbl_ready;
-  wire [         31:0] tbl_rdata;
-  wire                 fb_valid;
-  reg                  fb_ready;
-  wire [         33:0] fb_context;
-  wire [  DELAY_W-1:0] fb_first_delay;
-  wire [         15:0] fb_hold_sample;
-  wire                 fc_valid;
-  reg                  fc_ready;
-  wire [  DELAY_W-1:0] fc_delay;
-  wire                 fc_last;
-  reg                  drop_valid = 1'b0;
-  reg  [          1:0] drop_tag = 2'd0;
+  reg                evt_valid = 1'b0;
+  wire               evt_ready;
+  reg  [        1:0] evt_tag = 2'd0;
+  wire [        1:0] hdr_tag;
+  reg  [      511:0] hdr_words_by_tag  [0:3];
+  wire               beam_req;
+  wire [        1:0] beam_tag;
+  wire [ BEAM_W-1:0] beam_index;
+  reg  [      159:0] beam_words;
+  reg  [      159:0] beam_by_tag       [0:3] [0:BEAMS_MAX-1];
+  reg                tbl_valid = 1'b0;
+  reg  [        2:0] tbl_table = 3'd0;
+  reg                tbl_bank = 1'b0;
+  reg  [       10:0] tbl_addr = 11'd0;
+  reg                tbl_write = 1'b0;
+  reg  [       31:0] tbl_wdata = 32'd0;
+  wire               tbl_ready;
+  wire [       31:0] tbl_rdata;
+  wire               fb_valid;
+  reg                fb_ready;
+  wire [       33:0] fb_context;
+  wire [DELAY_W-1:0] fb_first_delay;
+  wire [       15:0] fb_hold_sample;
+  wire               fc_valid;
+  reg                fc_ready;
+  wire [DELAY_W-1:0] fc_delay;
+  wire               fc_last;
+  reg                drop_valid = 1'b0;
+  reg  [        1:0] drop_tag = 2'd0;
 
   dwd_focus #(
       .LANES(LANES),
@@ -101,6 +101,7 @@ module tb_focus;
   reg [HEADER_W-1:0] exp_header[0:MAX_HEADERS-1];
   reg [DELAY_W:0] exp_output[0:MAX_OUTPUTS-1];
   reg [31:0] counts[0:2+2*MAX_EVENTS];
+  reg [31:0] drops[0:3*MAX_EVENTS-1];
   string dir;
 
   integer events;
@@ -112,6 +113,10 @@ module tb_focus;
   integer checks = 0;
   integer seed = 1;
   integer backpressure = 30;
+  integer header_goal = 0;
+  integer output_goal = 0;
+  reg [1:0] event_tag = 2'd0;
+  reg quiet = 1'b0;
 
   // Block headers and delays. Like the window bank, the consumer takes a
   // block's header before its outputs.
@@ -137,11 +142,11 @@ module tb_focus;
         errors = errors + 1;
       end else if ({fb_hold_sample, fb_first_delay, fb_context} !== exp_header[headers_seen]) begin
         if (errors < 20) begin
-          $error("header %0d: context %h hold %0d, expected context %h hold %0d%s", headers_seen,
-                 fb_context, fb_hold_sample, exp_header[headers_seen][33:0],
-                 exp_header[headers_seen][HEADER_W-1-:16],
-                 (fb_first_delay !== exp_header[headers_seen][34+:DELAY_W]) ?
-                 ", first delays differ" : "");
+          $error(
+              "header %0d: context %h hold %0d, expected context %h hold %0d%s", headers_seen,
+              fb_context, fb_hold_sample, exp_header[headers_seen][33:0],
+              exp_header[headers_seen][HEADER_W-1-:16],
+              (fb_first_delay !== exp_header[headers_seen][34+:DELAY_W]) ? ", first delays differ" : "");
         end
         errors = errors + 1;
       end
@@ -172,6 +177,20 @@ module tb_focus;
       outputs_seen <= outputs_seen + 1;
       if (fc_last) blocks_out <= blocks_out + 1;
     end
+
+    // A drop of the running event skips the rest of its stream, and nothing
+    // may come out until the next event is taken
+    if (quiet && (fb_valid || fc_valid)) begin
+      $error("block stream active after the drop of tag %0d", event_tag);
+      errors = errors + 1;
+      quiet <= 1'b0;
+    end
+    if (drop_valid && drop_tag == event_tag) begin
+      headers_seen <= header_goal;
+      outputs_seen <= output_goal;
+      blocks_out   <= header_goal;
+      quiet        <= 1'b1;
+    end
   end
 
   // Table bus
@@ -194,9 +213,14 @@ module tb_focus;
   integer w;
   integer b;
   integer bank;
-  integer header_goal;
-  integer output_goal;
+  integer output_start;
   integer cycles;
+  integer event_cycles;
+  integer first_header;
+  reg drop_sent;
+  reg [31:0] drop_outputs;
+  reg [31:0] drop_cycles;
+  reg [31:0] stray_cycles;
   reg [31:0] rdata;
   reg [31:0] control;
 
@@ -210,6 +234,7 @@ module tb_focus;
     $readmemh({dir, "/elements.hex"}, elements);
     $readmemh({dir, "/headers.hex"}, exp_header);
     $readmemh({dir, "/outputs.hex"}, exp_output);
+    $readmemh({dir, "/drops.hex"}, drops);
     events = counts[0];
     header_total = counts[1];
     output_total = counts[2];
@@ -219,8 +244,6 @@ module tb_focus;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    header_goal = 0;
-    output_goal = 0;
     cycles = 0;
 
     for (k = 0; k < events; k = k + 1) begin
@@ -244,9 +267,13 @@ module tb_focus;
 
       for (w = 0; w < 16; w = w + 1) hdr_words_by_tag[k%4][32*w+:32] = stim[k*EVENT_WORDS+w];
       for (b = 0; b < BEAMS_MAX; b = b + 1) begin
-        beam_by_tag[k%4][b] = {stim[k*EVENT_WORDS+16+5*b+4], stim[k*EVENT_WORDS+16+5*b+3],
-                               stim[k*EVENT_WORDS+16+5*b+2], stim[k*EVENT_WORDS+16+5*b+1],
-                               stim[k*EVENT_WORDS+16+5*b]};
+        beam_by_tag[k%4][b] = {
+          stim[k*EVENT_WORDS+16+5*b+4],
+          stim[k*EVENT_WORDS+16+5*b+3],
+          stim[k*EVENT_WORDS+16+5*b+2],
+          stim[k*EVENT_WORDS+16+5*b+1],
+          stim[k*EVENT_WORDS+16+5*b]
+        };
       end
 
       @(posedge clk);
@@ -254,12 +281,40 @@ module tb_focus;
       evt_tag   <= k % 4;
       do @(posedge clk); while (!evt_ready);
       evt_valid <= 1'b0;
+      quiet <= 1'b0;
+      event_tag <= k % 4;
 
+      output_start = output_goal;
       header_goal = header_goal + counts[3+k];
       output_goal = output_goal + counts[3+events+k];
+      drop_outputs = drops[3*k];
+      drop_cycles = drops[3*k+1];
+      stray_cycles = drops[3*k+2];
+      drop_sent = 1'b0;
+      event_cycles = 0;
+      first_header = -1;
       while ((headers_seen < header_goal || outputs_seen < output_goal) && cycles < TIMEOUT) begin
         @(posedge clk);
         cycles = cycles + 1;
+        event_cycles = event_cycles + 1;
+        if (first_header < 0 && fb_valid) first_header = event_cycles;
+        drop_valid <= 1'b0;
+        if (!drop_sent && ((drop_outputs != 32'hFFFFFFFF && outputs_seen - output_start >= drop_outputs)
+            || (drop_cycles != 32'hFFFFFFFF && event_cycles >= drop_cycles))) begin
+          drop_valid <= 1'b1;
+          drop_tag   <= k % 4;
+          drop_sent = 1'b1;
+          $display("event %0d dropped after %0d outputs, %0d cycles", k,
+                   outputs_seen - output_start, event_cycles);
+        end else if (stray_cycles != 32'hFFFFFFFF && event_cycles == stray_cycles) begin
+          drop_valid <= 1'b1;
+          drop_tag   <= (k + 2) % 4;
+        end
+      end
+      drop_valid <= 1'b0;
+      if ((drop_outputs != 32'hFFFFFFFF || drop_cycles != 32'hFFFFFFFF) && !drop_sent) begin
+        $error("event %0d ended before its drop point", k);
+        errors = errors + 1;
       end
       if (cycles >= TIMEOUT) begin
         $error("time-out in event %0d: %0d of %0d headers, %0d of %0d outputs", k, headers_seen,
@@ -267,7 +322,8 @@ module tb_focus;
         errors = errors + 1;
         k = events;
       end else begin
-        $display("event %0d done after %0d cycles", k, cycles);
+        $display("event %0d done after %0d cycles, first header %0d cycles after it was taken", k,
+                 cycles, first_header);
       end
     end
 
