@@ -193,6 +193,7 @@ module dwd_seq #(
   reg [EVENTS-1:0] aborted_reg;
   reg [EVENTS-1:0] drop_pending_reg;
   reg [EVENTS-1:0] dropped_reg;
+  reg [EVENTS-1:0] drop_ended_reg;
   reg [FLAGS_W-1:0] flags_reg[0:EVENTS-1];
   reg [31:0] spread_reg[0:EVENTS-1];
   reg [15:0] samples_reg[0:EVENTS-1];
@@ -381,6 +382,31 @@ module dwd_seq #(
     end
   end
 
+  // Running capture: the last one started, until a cap_* beat or its own end
+  // report closes it
+  reg run_live_reg;
+  reg [TAG_W-1:0] run_tag_reg;
+
+  wire drop_any;
+  reg [TAG_W-1:0] drop_pick;
+
+  // A drop of the running capture's event ends that capture with a beat of its
+  // own, sent with the drop. A fire in the same cycle takes the bus and ends
+  // the capture anyway, so the drop then sends nothing.
+  wire drop_end = drop_any && run_live_reg && (drop_pick == run_tag_reg) && !fire_counted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_live_reg <= 1'b0;
+      run_tag_reg  <= {TAG_W{1'b0}};
+    end else if (fire_counted) begin
+      run_live_reg <= fire_bind && bound_ok;
+      run_tag_reg  <= fire_tag;
+    end else if (drop_end || (cap_end && (cap_report_tag == run_tag_reg))) begin
+      run_live_reg <= 1'b0;
+    end
+  end
+
   // capture context, one cycle after the fire
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -392,9 +418,9 @@ module dwd_seq #(
       cap_groups <= 5'd0;
       cap_bank <= 1'b0;
     end else begin
-      cap_valid <= fire_counted;
+      cap_valid <= fire_counted || drop_end;
       cap_start <= fire_bind && bound_ok;
-      cap_tag <= fire_tag;
+      cap_tag <= fire_counted ? fire_tag : drop_pick;
       cap_offset <= fire_capture[`DWD_CAP_OFFSET];
       cap_length <= fire_capture[`DWD_CAP_LENGTH];
       cap_groups <= fire_control[`DWD_CTL_GROUPS];
@@ -567,7 +593,11 @@ module dwd_seq #(
       wire is_alloc = commit && (alloc_tag == entry);
       wire is_fire = fire_bind && unfired && (fire_tag == entry);
       wire is_abort = ctrl_abort && live_mask[entry];
-      wire [FLAGS_W-1:0] new_flags = tag_flags[entry*FLAGS_W+:FLAGS_W];
+      wire [FLAGS_W-1:0] reported_flags = tag_flags[entry*FLAGS_W+:FLAGS_W];
+      // The ingest reports every capture ended by a cap_* beat as FIRE_EARLY,
+      // which is wrong for one that a drop ended.
+      wire [FLAGS_W-1:0] new_flags = reported_flags &
+          ~({{(FLAGS_W - 1) {1'b0}}, drop_ended_reg[entry]} << `DWD_ST_FIRE_EARLY);
       assign spread_sum[entry] = {2'b00, spread_reg[entry]} +
           {14'd0, tag_spread[entry*SPREAD_W+:SPREAD_W]};
 
@@ -582,6 +612,7 @@ module dwd_seq #(
           aborted_reg[entry] <= 1'b0;
           drop_pending_reg[entry] <= 1'b0;
           dropped_reg[entry] <= 1'b0;
+          drop_ended_reg[entry] <= 1'b0;
           flags_reg[entry] <= {FLAGS_W{1'b0}};
           spread_reg[entry] <= 32'd0;
           samples_reg[entry] <= 16'd0;
@@ -598,6 +629,7 @@ module dwd_seq #(
           aborted_reg[entry] <= 1'b0;
           drop_pending_reg[entry] <= 1'b0;
           dropped_reg[entry] <= 1'b0;
+          drop_ended_reg[entry] <= 1'b0;
           flags_reg[entry] <= {FLAGS_W{1'b0}};
           spread_reg[entry] <= 32'd0;
           samples_reg[entry] <= 16'd0;
@@ -630,6 +662,9 @@ module dwd_seq #(
           spread_reg[entry] <= spread_sum[entry][32] ? 32'hFFFFFFFF : spread_sum[entry][31:0];
 
           // drops for overruns and aborts, each tag once
+          if (drop_end && (drop_pick == entry)) begin
+            drop_ended_reg[entry] <= 1'b1;
+          end
           if (drop_valid && (drop_tag == entry)) begin
             drop_pending_reg[entry] <= 1'b0;
             dropped_reg[entry] <= 1'b1;
@@ -643,8 +678,7 @@ module dwd_seq #(
   endgenerate
 
   // drop broadcast
-  reg [TAG_W-1:0] drop_pick;
-  wire drop_any = |(drop_pending_reg & ~dropped_reg) && !drop_valid;
+  assign drop_any = |(drop_pending_reg & ~dropped_reg) && !drop_valid;
 
   always @(*) begin
     drop_pick = {TAG_W{1'b0}};

@@ -25,7 +25,8 @@ module dwd_window_bank #(
     // verilator lint_on UNUSEDSIGNAL
     input  wire [                        15:0] fb_hold_sample,
 
-    // Apod block headers, whose context only the checker compares
+    // Apod block headers, of whose context only the checker compares more
+    // than the tag
     input  wire                   ab_valid,
     output wire                   ab_ready,
     // verilator lint_off UNUSEDSIGNAL
@@ -38,6 +39,7 @@ module dwd_window_bank #(
     output wire                                fc_ready,
     input  wire [`DWD_DELAY_W*LANES*UNITS-1:0] fc_delay,
     input  wire                                fc_last,
+    input  wire [              `DWD_TAG_W-1:0] fc_tag,
 
     // Apod per output, whose last flag only the checker compares
     input  wire                                 ac_valid,
@@ -47,6 +49,7 @@ module dwd_window_bank #(
     // verilator lint_off UNUSEDSIGNAL
     input  wire                                 ac_last,
     // verilator lint_on UNUSEDSIGNAL
+    input  wire [               `DWD_TAG_W-1:0] ac_tag,
 
     // Refill ports, one per lane
     output wire [                    LANES-1:0] rq_valid,
@@ -217,9 +220,20 @@ module dwd_window_bank #(
   wire [GROUP_W-1:0] p_group = slot_context_reg[p_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
   wire [GROUP_W-1:0] w_group = slot_context_reg[w_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
 
+  // Dropped work on the input streams is taken and thrown away
+  wire [TAG_W-1:0] fb_tag = fb_context[CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] ab_tag = ab_context[CTX_TAG+:TAG_W];
+  wire fb_discard = fb_valid && dropped_reg[fb_tag];
+  wire ab_discard = ab_valid && dropped_reg[ab_tag];
+  wire fc_discard = fc_valid && dropped_reg[fc_tag];
+  wire ac_discard = ac_valid && dropped_reg[ac_tag];
+
   // Header intake: the lane minima of the first delays take one unit per
-  // cycle, and the header is taken once the prefetch window is free
-  wire hdr_take = (hdr_state_reg == HDR_DONE) && !p_live_reg;
+  // cycle, and the header is taken once the prefetch window is free. A
+  // generator may withdraw a header after a drop, so the scan restarts
+  // whenever the pair it started on is no longer offered.
+  wire hdr_offer = fb_valid && ab_valid && !dropped_reg[fb_tag] && !dropped_reg[ab_tag];
+  wire hdr_take = (hdr_state_reg == HDR_DONE) && hdr_offer && !p_live_reg;
   wire [31:0] hdr_unit = {{(32 - UNIT_W) {1'b0}}, hdr_unit_reg};
   wire [CTX_W-1:0] hdr_context = fb_context;
   wire hdr_first_block = (hdr_context[CTX_TILE+:8] == 8'd0) &&
@@ -233,17 +247,18 @@ module dwd_window_bank #(
     end else begin
       case (hdr_state_reg)
         HDR_IDLE: begin
-          if (fb_valid && ab_valid) begin
+          if (hdr_offer) begin
             hdr_state_reg <= HDR_SCAN;
             hdr_unit_reg  <= {UNIT_W{1'b0}};
           end
         end
         HDR_SCAN: begin
-          if (hdr_unit == UNITS - 1) hdr_state_reg <= HDR_DONE;
+          if (!hdr_offer) hdr_state_reg <= HDR_IDLE;
+          else if (hdr_unit == UNITS - 1) hdr_state_reg <= HDR_DONE;
           hdr_unit_reg <= hdr_unit_reg + 1'b1;
         end
         default: begin
-          if (hdr_take) hdr_state_reg <= HDR_IDLE;
+          if (hdr_take || !hdr_offer) hdr_state_reg <= HDR_IDLE;
         end
       endcase
     end
@@ -287,9 +302,15 @@ module dwd_window_bank #(
     end
   end
 
+  // A dropped block in the prefetch window gives its id and slot back, so the
+  // slot of the active block is never reused while that block runs
+  wire p_dead = p_live_reg && dropped_reg[p_tag];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       next_id_reg <= 2'd0;
+    end else if (p_dead) begin
+      next_id_reg <= p_id_reg;
     end else if (hdr_take) begin
       next_id_reg <= next_id_reg + 2'd1;
     end
@@ -327,18 +348,49 @@ module dwd_window_bank #(
     end
   end
 
-  // Front stages move when the stage ahead empties; apod beats join at the
-  // last one
-  wire c_take = go_reg || !c_valid_reg;
-  wire r3_move = r3_valid_reg && ac_valid && c_take;
-  wire r3_take = !r3_valid_reg || r3_move;
-  wire r2_move = r2_valid_reg && r3_take;
-  wire r2_take = !r2_valid_reg || r2_move;
-  wire r1_move = r1_valid_reg && r2_take;
-  wire r1_take = !r1_valid_reg || r1_move;
-  wire fc_move = fc_valid && r1_take && (prep_id_reg != next_id_reg);
+  // Beats of a dropped block vanish from the front stages
+  wire [TAG_W-1:0] r1_tag = slot_context_reg[r1_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] r2_tag = slot_context_reg[r2_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] r3_tag = slot_context_reg[r3_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire r1_live = r1_valid_reg && !dropped_reg[r1_tag];
+  wire r2_live = r2_valid_reg && !dropped_reg[r2_tag];
+  wire r3_live = r3_valid_reg && !dropped_reg[r3_tag];
+  wire c_live = c_valid_reg && !dropped_reg[c_tag];
+
+  // Front stages move when the stage ahead empties, and apod beats join at
+  // the last one. Beats go to the block of their own tag at the prep stage.
+  wire [TAG_W-1:0] prep_tag = slot_context_reg[prep_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire prep_open = prep_id_reg != next_id_reg;
+  wire prep_dead = prep_open && dropped_reg[prep_tag];
+  wire ac_pairs = ac_valid && !dropped_reg[ac_tag] && (ac_tag == r3_tag);
+  wire c_take = go_reg || !c_live;
+  wire r3_move = r3_live && ac_pairs && c_take;
+  wire r3_take = !r3_live || r3_move;
+  wire r2_move = r2_live && r3_take;
+  wire r2_take = !r2_live || r2_move;
+  wire r1_move = r1_live && r2_take;
+  wire r1_take = !r1_live || r1_move;
+  wire fc_move = fc_valid && r1_take && prep_open && !prep_dead && !dropped_reg[fc_tag] &&
+      (fc_tag == prep_tag);
   wire c_first = (c_index_reg == 6'd0);
-  wire [1:0] prep_id_next = prep_id_reg + {1'b0, fc_move && fc_last};
+
+  // The prep stage skips a dropped block, and goes back to the released id
+  // when it had reached the prefetch block
+  reg [1:0] prep_id_next;
+  reg prep_restart;
+
+  always @(*) begin
+    if (p_dead && (prep_dead || !prep_open)) begin
+      prep_id_next = p_id_reg;
+      prep_restart = 1'b1;
+    end else if (prep_dead) begin
+      prep_id_next = prep_id_reg + 2'd1;
+      prep_restart = 1'b1;
+    end else begin
+      prep_id_next = prep_id_reg + {1'b0, fc_move && fc_last};
+      prep_restart = fc_move && fc_last;
+    end
+  end
 
   // The activity mask of the block at the front is kept in its own register,
   // because selecting it from the slots in front of the minimum tree misses
@@ -362,10 +414,9 @@ module dwd_window_bank #(
       r3_valid_reg   <= 1'b0;
       c_valid_reg    <= 1'b0;
     end else begin
-      if (fc_move) begin
-        prep_id_reg    <= prep_id_next;
-        prep_index_reg <= fc_last ? 6'd0 : prep_index_reg + 6'd1;
-      end
+      prep_id_reg <= prep_id_next;
+      if (prep_restart) prep_index_reg <= 6'd0;
+      else if (fc_move) prep_index_reg <= prep_index_reg + 6'd1;
       if (r1_take) r1_valid_reg <= fc_move;
       if (r2_take) r2_valid_reg <= r1_move;
       if (r3_take) r3_valid_reg <= r2_move;
@@ -399,13 +450,12 @@ module dwd_window_bank #(
   // Advance decision for the output that stands at the last front stage in
   // the next cycle
   wire             x_from_r3 = c_take;
-  wire             x_valid = x_from_r3 ? (r3_valid_reg && ac_valid) : c_valid_reg;
+  wire             x_valid = x_from_r3 ? (r3_live && ac_pairs) : c_live;
   wire [      1:0] x_id = x_from_r3 ? r3_id_reg : c_id_reg;
   wire             x_first = x_from_r3 ? (r3_index_reg == 6'd0) : c_first;
   wire [LANES-1:0] x_step = x_from_r3 ? r3_step : c_step;
   wire [CTX_W-1:0] x_context = slot_context_reg[x_id[0]*CTX_W+:CTX_W];
   wire [LANES-1:0] x_lanes = slot_lanes_reg[x_id[0]*LANES+:LANES];
-  wire             x_dropped = dropped_reg[x_context[CTX_TAG+:TAG_W]];
   wire             x_claims = x_first && x_context[CTX_FIRST_GROUP];
   wire             swap_now = go_reg && c_first;
 
@@ -427,7 +477,7 @@ module dwd_window_bank #(
   wire acc_ok = !x_claims || ((holdoff_reg == 2'd0) &&
                               (&(acc_free_reg | ~x_context[CTX_BEAM_MASK+:UNITS])));
   wire hold_ok = !x_first || slot_hold_met_reg[x_id[0]];
-  wire go_next = x_valid && (x_dropped || (cover_ok && acc_ok && hold_ok));
+  wire go_next = x_valid && cover_ok && acc_ok && hold_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -437,7 +487,7 @@ module dwd_window_bank #(
     end else begin
       go_reg      <= go_next;
       go_lane_reg <= {LANES{go_next}};
-      if (go_next && x_claims && !x_dropped) holdoff_reg <= ACC_HOLDOFF;
+      if (go_next && x_claims) holdoff_reg <= ACC_HOLDOFF;
       else if (holdoff_reg != 2'd0) holdoff_reg <= holdoff_reg - 2'd1;
     end
   end
@@ -453,7 +503,7 @@ module dwd_window_bank #(
   end
 
   // Window ownership: the prefetch window becomes the active one at the first
-  // output of its block
+  // output of its block. A dropped block gives up either window at once.
   always @(posedge clk) begin
     if (!rst_n) begin
       p_live_reg     <= 1'b0;
@@ -464,12 +514,14 @@ module dwd_window_bank #(
       w_id_reg       <= 2'd0;
     end else begin
       p_complete_reg <= p_live_reg && !swap_now && (&(p_level_low | ~p_lanes));
+      if (swap_now || p_dead) begin
+        p_live_reg <= 1'b0;
+      end
       if (swap_now) begin
-        p_live_reg    <= 1'b0;
         w_live_reg    <= 1'b1;
         w_id_reg      <= c_id_reg;
-        w_retired_reg <= c_last_reg;
-      end else if (go_reg && c_last_reg) begin
+        w_retired_reg <= c_last_reg || dropped_reg[c_tag];
+      end else if ((go_reg && c_last_reg) || dropped_reg[w_tag]) begin
         w_retired_reg <= 1'b1;
       end
       if (hdr_take) begin
@@ -586,7 +638,7 @@ module dwd_window_bank #(
           .c_min         (c_min[lane*INT_W+:INT_W]),
           .end_known     (ended_reg[c_tag]),
           .end_samples   (end_samples_reg[c_tag*16+:16]),
-          .w_live        (w_live_reg),
+          .w_live        (w_live_reg && !w_retired_reg),
           .w_fetch       (w_fetch),
           .w_id          (w_id_reg),
           .w_tag         (w_tag),
@@ -619,10 +671,10 @@ module dwd_window_bank #(
     end
   endgenerate
 
-  assign fb_ready          = hdr_take;
-  assign ab_ready          = hdr_take;
-  assign fc_ready          = fc_move;
-  assign ac_ready          = r3_move;
+  assign fb_ready          = hdr_take || fb_discard;
+  assign ab_ready          = hdr_take || ab_discard;
+  assign fc_ready          = fc_move || fc_discard;
+  assign ac_ready          = r3_move || ac_discard;
   assign ln_valid          = ln_valid_reg;
   assign ln_context        = ln_context_reg;
   assign ln_index          = ln_index_reg;

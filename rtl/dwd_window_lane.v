@@ -147,8 +147,10 @@ module dwd_window_lane #(
   wire [3:0] answer_late = answer_outside ? head_mask : 4'b0000;
   wire swap = go && first;
   wire shift = go && !first && step;
-  wire to_p = answer_valid_reg && p_live && (head_id == p_id);
-  wire to_w = answer_valid_reg && w_live && (head_id == w_id) && !swap;
+  // A dropped block can leave answers in flight after its id is reused, and
+  // the tag tells them apart
+  wire to_p = answer_valid_reg && p_live && (head_id == p_id) && (head_tag == p_tag);
+  wire to_w = answer_valid_reg && w_live && (head_id == w_id) && (head_tag == w_tag) && !swap;
 
   // Request choice
   wire load_rq = !rq_valid_reg || rq_ready;

@@ -12,6 +12,9 @@ module dwd_seq_checker (
     input logic         tx_fire,
     input logic         cap_valid,
     input logic         cap_start,
+    input logic [  1:0] cap_tag,
+    input logic         cap_end,
+    input logic [  1:0] cap_report_tag,
     input logic         fire_bind,
     input logic         fire_owe,
     input logic         fire_ignore,
@@ -61,8 +64,44 @@ module dwd_seq_checker (
   counted_fire_answered :
   assert property (@(posedge clk) disable iff (!rst_n) fire_bind || fire_owe |=> cap_valid);
 
-  answer_needs_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> $past(fire_bind || fire_owe));
+  // The capture started last, and whether a later beat or its end report
+  // closed it
+  logic [1:0] started_tag;
+  logic       started_open;
+  logic       started_ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_tag   <= 2'd0;
+      started_open  <= 1'b0;
+      started_ended <= 1'b0;
+    end else begin
+      if (cap_valid) begin
+        started_tag   <= cap_tag;
+        started_open  <= cap_start;
+        started_ended <= 1'b0;
+      end
+      if (cap_end && (cap_report_tag == started_tag)) started_ended <= 1'b1;
+    end
+  end
+
+  // A beat that answers no fire ends the running capture of a dropped event
+  answer_needs_fire_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_valid && !$past(
+      fire_bind || fire_owe
+  ) |-> !cap_start && drop_valid && (drop_tag == cap_tag) && started_open &&
+      (started_tag == cap_tag));
+
+  drop_ends_running_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid && !$past(
+      fire_bind || fire_owe
+  ) && !$past(
+      fire_bind || fire_owe, 2
+  ) && $past(
+      started_open && !started_ended
+  ) && ($past(
+      started_tag
+  ) == drop_tag) |-> cap_valid && !cap_start && (cap_tag == drop_tag));
 
   start_needs_binding :
   assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> cap_valid && $past(fire_bind));
@@ -165,6 +204,9 @@ bind dwd_seq dwd_seq_checker u_seq_checker (
     .tx_fire        (tx_fire),
     .cap_valid      (cap_valid),
     .cap_start      (cap_start),
+    .cap_tag        (cap_tag),
+    .cap_end        (cap_end),
+    .cap_report_tag (cap_report_tag),
     .fire_bind      (fire_bind),
     .fire_owe       (fire_owe),
     .fire_ignore    (fire_ignore),

@@ -22,11 +22,13 @@ module dwd_window_bank_checker #(
     input logic                      fc_ready,
     input logic [20*LANES*UNITS-1:0] fc_delay,
     input logic                      fc_last,
+    input logic [               1:0] fc_tag,
     input logic                      ac_valid,
     input logic                      ac_ready,
     input logic [16*LANES*UNITS-1:0] ac_weight,
     input logic [   LANES*UNITS-1:0] ac_zero,
     input logic                      ac_last,
+    input logic [               1:0] ac_tag,
 
     input logic [                    LANES-1:0] rq_valid,
     input logic [                    LANES-1:0] rq_ready,
@@ -57,6 +59,7 @@ module dwd_window_bank_checker #(
 
     // Internal
     input logic                go_reg,
+    input logic                hdr_take,
     input logic                c_first,
     input logic [         1:0] c_id_reg,
     input logic [   LANES-1:0] c_step,
@@ -65,6 +68,7 @@ module dwd_window_bank_checker #(
     input logic                fc_move,
     input logic                r3_move,
     input logic                r3_last_reg,
+    input logic [         1:0] r3_id_reg,
     input logic [         5:0] prep_index_reg,
     input logic [         1:0] prep_id_reg,
     input logic [    2*34-1:0] slot_context_reg,
@@ -74,44 +78,84 @@ module dwd_window_bank_checker #(
   localparam integer GROUP_W = `DWD_GROUP_W(LANES);
   localparam integer PAIRS = LANES * UNITS;
 
-  // Streams hold until taken
+  // Tags named on drop_valid, from the next cycle until their next fire
+  logic [3:0] dropped;
+  logic [3:0] dropped_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= 4'd0;
+      dropped_before <= 4'd0;
+    end else begin
+      dropped_before <= dropped;
+      if (drop_valid) dropped[drop_tag] <= 1'b1;
+      if (cap_valid && cap_start) dropped[cap_tag] <= 1'b0;
+    end
+  end
+
+  // Streams hold until taken, except that a beat of a dropped tag may go away
   fb_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fb_valid && !fb_ready |=> fb_valid && $stable(
+      fb_valid && !fb_ready |=> (fb_valid && $stable(
       {fb_context, fb_first_delay, fb_hold_sample}
-  ));
+  )) || dropped[$past(
+      fb_context[1:0]
+  )]);
 
   ab_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ab_valid && !ab_ready |=> ab_valid && $stable(
+      ab_valid && !ab_ready |=> (ab_valid && $stable(
       {ab_context, ab_active}
-  ));
+  )) || dropped[$past(
+      ab_context[1:0]
+  )]);
 
   fc_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_valid && !fc_ready |=> fc_valid && $stable(
-      {fc_delay, fc_last}
-  ));
+      fc_valid && !fc_ready |=> (fc_valid && $stable(
+      {fc_delay, fc_last, fc_tag}
+  )) || dropped[$past(
+      fc_tag
+  )]);
 
   ac_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ac_valid && !ac_ready |=> ac_valid && $stable(
-      {ac_weight, ac_zero, ac_last}
-  ));
+      ac_valid && !ac_ready |=> (ac_valid && $stable(
+      {ac_weight, ac_zero, ac_last, ac_tag}
+  )) || dropped[$past(
+      ac_tag
+  )]);
+
+  // Ready is raised only for a beat that is offered
+  ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fb_ready || fb_valid) && (!ab_ready || ab_valid) && (!fc_ready || fc_valid) &&
+      (!ac_ready || ac_valid));
 
   // Focus and apod walk the same blocks
   headers_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fb_valid && fb_ready |-> ab_valid && ab_ready && (fb_context == ab_context));
+      hdr_take |-> fb_valid && fb_ready && ab_valid && ab_ready && (fb_context == ab_context));
 
   wire [33:0] prep_context = slot_context_reg[prep_id_reg[0]*34+:34];
+  wire [33:0] r3_context = slot_context_reg[r3_id_reg[0]*34+:34];
 
   fc_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_move |-> fc_last == ({1'b0, prep_index_reg} == prep_context[22:16] - 7'd1));
 
+  fc_tag_of_block :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_move |-> fc_tag == prep_context[1:0]);
+
   ac_last_matches :
   assert property (@(posedge clk) disable iff (!rst_n) r3_move |-> ac_last == r3_last_reg);
+
+  ac_tag_of_block :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_move |-> ac_tag == r3_context[1:0]);
+
+  // Nothing of a dropped event goes out once the drop has been seen
+  no_beat_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_valid |-> !dropped_before[ln_context[1:0]]);
 
   ln_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,7 +188,7 @@ module dwd_window_bank_checker #(
   logic [LANES-1:0] header_lanes[4];
 
   always_ff @(posedge clk) begin
-    if (fb_valid && fb_ready) begin
+    if (hdr_take) begin
       for (int j = 0; j < LANES; j++) begin
         logic [15:0] least;
         logic any;
@@ -315,11 +359,13 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .fc_ready        (fc_ready),
     .fc_delay        (fc_delay),
     .fc_last         (fc_last),
+    .fc_tag          (fc_tag),
     .ac_valid        (ac_valid),
     .ac_ready        (ac_ready),
     .ac_weight       (ac_weight),
     .ac_zero         (ac_zero),
     .ac_last         (ac_last),
+    .ac_tag          (ac_tag),
     .rq_valid        (rq_valid),
     .rq_ready        (rq_ready),
     .rq_tag          (rq_tag),
@@ -345,6 +391,7 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .ln_late         (ln_late),
     .ln_zero         (ln_zero),
     .go_reg          (go_reg),
+    .hdr_take        (hdr_take),
     .c_first         (c_first),
     .c_id_reg        (c_id_reg),
     .c_step          (c_step),
@@ -353,6 +400,7 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .fc_move         (fc_move),
     .r3_move         (r3_move),
     .r3_last_reg     (r3_last_reg),
+    .r3_id_reg       (r3_id_reg),
     .prep_index_reg  (prep_index_reg),
     .prep_id_reg     (prep_id_reg),
     .slot_context_reg(slot_context_reg),

@@ -613,8 +613,8 @@ module tb_seq;
   end
 
   // ---------------------------------------------------------------------------
-  // Ingest model: one sample per cycle, ends at the length, at the next
-  // counted fire or at a drop of its tag
+  // Ingest model: one sample per cycle, ends at the length or at any cap_*
+  // beat, like the ingest, which has no drop input
 
   int cap_active = 0;
   logic [1:0] cap_active_tag;
@@ -625,20 +625,31 @@ module tb_seq;
   int cap_ends_only = 0;
   int cap_latest_tag;
   bit cap_begin_pending = 0;
+  bit fire_before = 0;
+  int drop_ends = 0;
+  int abort_count = -1;
 
   always @(posedge clk) begin
     cap_begin <= 0;
     cap_end <= 0;
     cap_end_early <= 0;
+    fire_before <= tx_fire;
     if (rst_n) begin
+      // A beat that answers no fire ends the running capture of a dropped event
+      if (cap_valid && !fire_before) begin
+        drop_ends++;
+        check(!cap_start && drop_valid && drop_tag == cap_tag,
+              "capture end only with the drop of its tag");
+        check(!cap_active || cap_active_tag == cap_tag, "a drop ends only its own capture");
+      end
+      if (ctrl_abort) abort_count = cap_active ? cap_count : -1;
       if (cap_active && cap_begin_pending) begin
         cap_begin <= 1;
         cap_report_tag <= cap_active_tag;
         cap_begin_pending = 0;
       end else if (cap_active) begin
         cap_count++;
-        if (cap_count == cap_length_now ||
-            (cap_valid) || (drop_valid && drop_tag == cap_active_tag)) begin
+        if (cap_count == cap_length_now || cap_valid) begin
           cap_end <= 1;
           cap_report_tag <= cap_active_tag;
           cap_end_samples <= 16'(cap_count);
@@ -1406,6 +1417,116 @@ module tb_seq;
     reg_expect(IRQ_STATUS, 32'h02, 32'h03);
     reg_expect(BUS_ERRORS, 3);
     check(mem_line(slot_addr(5) + 40'h70) != 0, "status written despite the error");
+
+    // an abort ends the running capture with a beat of its own
+    $display("[%0t] %s", $time, "abort ends the capture");
+    d = good_desc();
+    d.length = 200;
+    put_desc(6, d);
+    reg_write(RING_TAIL, 7);
+    wait_fetched(1);
+    engine_stall = 1;
+    drops_before = drops_seen;
+    ends_before  = drop_ends;
+    expect_offer(6);
+    fire();
+    fires++;
+    idle(30);
+    reg_write(CTRL, 32'h3);
+    idle(10);
+    check(drop_ends == ends_before + 1, "abort sends one capture end");
+    check(
+        abort_count > 0 && cap_samples[cap_latest_tag] >= abort_count &&
+            cap_samples[cap_latest_tag] <= abort_count + 8,
+        $sformatf(
+        "abort ends the capture at once (%0d samples, abort at %0d)",
+        cap_samples[cap_latest_tag],
+        abort_count
+        ));
+    wait_head(7);
+    engine_stall = 0;
+    expect_status(6, F_ABORTED, 0, cap_samples[cap_latest_tag], fires);
+    check_status(6);
+
+    // an overrun ends the running capture of its event
+    $display("[%0t] %s", $time, "overrun ends the capture");
+    reg_write(CTRL, 1);
+    fires = 0;
+    d = good_desc();
+    d.length = 200;
+    put_desc(7, d);
+    reg_write(RING_TAIL, 0);
+    wait_fetched(1);
+    taken_before = taken_count;
+    drops_before = drops_seen;
+    ends_before  = drop_ends;
+    engine_stall = 1;
+    expect_offer(7);
+    fire();
+    fires++;
+    while (taken_count == taken_before) @(negedge clk);
+    idle(20);
+    @(negedge clk);
+    starts_before = cap_count;
+    flag_valid_window = 1;
+    flag_tag_window = 2'(cap_latest_tag);
+    flag_bits_window = F_OVERRUN;
+    @(negedge clk);
+    flag_valid_window = 0;
+    idle(10);
+    check(drops_seen == drops_before + 1 && drop_ends == ends_before + 1,
+          "overrun drops its event and ends its capture");
+    check(
+        cap_samples[cap_latest_tag] > starts_before &&
+            cap_samples[cap_latest_tag] <= starts_before + 12,
+        $sformatf(
+        "overrun ends the capture at once (%0d samples, flag at %0d)",
+        cap_samples[cap_latest_tag],
+        starts_before
+        ));
+    engine_stall = 0;
+    expect_status(7, F_OVERRUN, 0, cap_samples[cap_latest_tag], fires);
+    wait_head(0);
+    check_status(7);
+
+    // an overrun of an event whose capture is over leaves the next capture alone
+    $display("[%0t] %s", $time, "overrun after the capture");
+    d = good_desc();
+    put_desc(0, d);
+    d.length = 200;
+    put_desc(1, d);
+    reg_write(RING_TAIL, 2);
+    wait_fetched(2);
+    taken_before = taken_count;
+    drops_before = drops_seen;
+    ends_before  = drop_ends;
+    engine_stall = 1;
+    expect_offer(0);
+    fire();
+    fires++;
+    idle(40);
+    starts_before = cap_latest_tag;
+    expect_offer(1);
+    fire();
+    fires++;
+    while (taken_count < taken_before + 2) @(negedge clk);
+    idle(10);
+    @(negedge clk);
+    flag_valid_window = 1;
+    flag_tag_window   = 2'(starts_before);
+    flag_bits_window  = F_OVERRUN;
+    @(negedge clk);
+    flag_valid_window = 0;
+    idle(10);
+    check(drops_seen == drops_before + 1 && drop_ends == ends_before,
+          "overrun of an ended capture sends no capture end");
+    engine_stall = 0;
+    expect_status(0, F_OVERRUN, 0, 20, fires - 1);
+    expect_status(1, 0, 0, 200, fires);
+    wait_head(2);
+    check_status(0);
+    check_status(1);
+    check(drop_ends == ends_before, "no capture end for the later event");
 
     // a new ring size clears head and tail
     reg_write(CTRL, 0);

@@ -3,7 +3,8 @@
 module tb_window_bank #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8,
-    // 0 random events, 1 utilization at the cost limit, 2 overrun and drop
+    // 0 random events, 1 utilization at the cost limit, 2 overrun and drop,
+    // 3 overruns and aborts with the dropped work withdrawn
     parameter integer SCENARIO = 0
 );
 
@@ -32,11 +33,13 @@ module tb_window_bank #(
   logic                     fc_ready;
   logic [     20*PAIRS-1:0] fc_delay;
   logic                     fc_last;
+  logic [              1:0] fc_tag;
   logic                     ac_valid;
   logic                     ac_ready;
   logic [     16*PAIRS-1:0] ac_weight;
   logic [        PAIRS-1:0] ac_zero;
   logic                     ac_last;
+  logic [              1:0] ac_tag;
   logic [        LANES-1:0] rq_valid;
   logic [        LANES-1:0] rq_ready;
   logic [      2*LANES-1:0] rq_tag;
@@ -90,11 +93,13 @@ module tb_window_bank #(
       .fc_ready         (fc_ready),
       .fc_delay         (fc_delay),
       .fc_last          (fc_last),
+      .fc_tag           (fc_tag),
       .ac_valid         (ac_valid),
       .ac_ready         (ac_ready),
       .ac_weight        (ac_weight),
       .ac_zero          (ac_zero),
       .ac_last          (ac_last),
+      .ac_tag           (ac_tag),
       .rq_valid         (rq_valid),
       .rq_ready         (rq_ready),
       .rq_tag           (rq_tag),
@@ -132,23 +137,31 @@ module tb_window_bank #(
 
   // Events
   int events;
-  int ev_groups   [EVENTS_MAX];
-  int ev_beams    [EVENTS_MAX];
-  int ev_passes   [EVENTS_MAX];
-  int ev_tiles    [EVENTS_MAX];
-  int ev_outputs  [EVENTS_MAX];
-  int ev_length   [EVENTS_MAX];
-  int ev_cps      [EVENTS_MAX];
-  int ev_hold     [EVENTS_MAX];
-  int ev_lane_span[EVENTS_MAX];
-  int ev_spread   [EVENTS_MAX];
-  int ev_rate_low [EVENTS_MAX];
-  int ev_far      [EVENTS_MAX];
-  int ev_lost_word[EVENTS_MAX];
-  int ev_fire     [EVENTS_MAX];
-  int ev_streamed [EVENTS_MAX];
-  bit ev_dropped  [EVENTS_MAX];
-  int tag_event   [         4];
+  int ev_groups     [EVENTS_MAX];
+  int ev_beams      [EVENTS_MAX];
+  int ev_passes     [EVENTS_MAX];
+  int ev_tiles      [EVENTS_MAX];
+  int ev_outputs    [EVENTS_MAX];
+  int ev_length     [EVENTS_MAX];
+  int ev_cps        [EVENTS_MAX];
+  int ev_hold       [EVENTS_MAX];
+  int ev_lane_span  [EVENTS_MAX];
+  int ev_spread     [EVENTS_MAX];
+  int ev_rate_low   [EVENTS_MAX];
+  int ev_far        [EVENTS_MAX];
+  int ev_lost_word  [EVENTS_MAX];
+  int ev_fire       [EVENTS_MAX];
+  int ev_streamed   [EVENTS_MAX];
+  bit ev_dropped    [EVENTS_MAX];
+  int ev_drop_at    [EVENTS_MAX];
+  int ev_abort      [EVENTS_MAX];
+  int ev_abort_block[EVENTS_MAX];
+  int ev_abort_index[EVENTS_MAX];
+  bit ev_abort_next [EVENTS_MAX];
+  int ev_abort_due  [EVENTS_MAX];
+  // cycle from which each stream (fb, ab, fc, ac) stops sending an event
+  int ev_cut        [         4] [EVENTS_MAX];
+  int tag_event     [         4];
 
   int errors = 0;
   int checked = 0;
@@ -277,6 +290,9 @@ module tb_window_bank #(
         ev_far[e] = ($urandom % 3 == 0);
         ev_length[e] = ev_outputs[e] + 10 + $urandom % 60;
         ev_lost_word[e] = (SCENARIO == 2 && (e == 1 || e == 4)) ? 8 + $urandom % 8 : -1;
+        // Words 4 to 9 lie inside the first window of every event, so these
+        // overruns always happen
+        if (SCENARIO == 3 && (e == 1 || e == 5)) ev_lost_word[e] = 4 + $urandom % 6;
       end
     end
     for (int e = 0; e < events; e++) begin
@@ -285,6 +301,16 @@ module tb_window_bank #(
       ev_fire[e] = -1;
       ev_streamed[e] = -1;
       ev_dropped[e] = 1'b0;
+      ev_drop_at[e] = -1;
+      ev_abort_due[e] = -1;
+      for (int k = 0; k < 4; k++) ev_cut[k][e] = -1;
+      // aborts: 1 at a per-output position, 2 while a header is offered
+      ev_abort[e] = 0;
+      if (SCENARIO == 3 && ev_lost_word[e] < 0 && e < events - 2 && $urandom % 3 != 0)
+        ev_abort[e] = 1 + $urandom % 2;
+      ev_abort_block[e] = $urandom % blocks_of(e);
+      ev_abort_index[e] = $urandom % count_of(e, ev_abort_block[e]);
+      ev_abort_next[e] = ($urandom % 3 == 0);
       need = 0;
       for (int g = 0; g < ev_groups[e]; g++)
       for (int j = 0; j < LANES; j++)
@@ -385,6 +411,11 @@ module tb_window_bank #(
     return e < events && ev_fire[e] >= 0;
   endfunction
 
+  // Stream k has stopped sending event e after its drop
+  function automatic bit gone(int k, int e);
+    return e < events && ev_cut[k][e] >= 0 && cycle >= ev_cut[k][e];
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fb_valid <= 1'b0;
@@ -397,7 +428,16 @@ module tb_window_bank #(
           fb_event = fb_event + 1;
         end
         fb_valid <= 1'b0;
-      end else if (!fb_valid && fired(fb_event) && (!gaps || $urandom % 4 == 0)) begin
+      end else if (fb_valid && gone(0, fb_event)) begin
+        fb_valid <= 1'b0;
+      end
+      while (gone(
+          0, fb_event
+      )) begin
+        fb_block = 0;
+        fb_event = fb_event + 1;
+      end
+      if (!fb_valid && fired(fb_event) && (!gaps || $urandom % 4 == 0)) begin
         fill_fb(fb_event, fb_block);
         fb_context <= fb_context_n;
         fb_first_delay <= fb_first_delay_n;
@@ -411,7 +451,16 @@ module tb_window_bank #(
           ab_event = ab_event + 1;
         end
         ab_valid <= 1'b0;
-      end else if (!ab_valid && fired(ab_event) && (!gaps || $urandom % 4 == 0)) begin
+      end else if (ab_valid && gone(1, ab_event)) begin
+        ab_valid <= 1'b0;
+      end
+      while (gone(
+          1, ab_event
+      )) begin
+        ab_block = 0;
+        ab_event = ab_event + 1;
+      end
+      if (!ab_valid && fired(ab_event) && (!gaps || $urandom % 4 == 0)) begin
         fill_ab(ab_event, ab_block);
         ab_context <= ab_context_n;
         ab_active  <= ab_active_n;
@@ -425,6 +474,8 @@ module tb_window_bank #(
   int fc_index = 0;
   int ac_block = 0;
   int ac_index = 0;
+  bit fc_withdraw;
+  bit ac_withdraw;
 
   task automatic fill_fc(int e, int b, int i);
     int n;
@@ -469,11 +520,21 @@ module tb_window_bank #(
           end
         end
       end
-      if (!fc_valid || fc_ready) begin
+      fc_withdraw = fc_valid && !fc_ready && gone(2, fc_event);
+      while (gone(
+          2, fc_event
+      )) begin
+        if (ev_streamed[fc_event] < cycle) ev_streamed[fc_event] = cycle;
+        fc_index = 0;
+        fc_block = 0;
+        fc_event = fc_event + 1;
+      end
+      if (!fc_valid || fc_ready || fc_withdraw) begin
         if (fired(fc_event) && (!gaps || $urandom % 3 != 0)) begin
           fill_fc(fc_event, fc_block, fc_index);
           fc_delay <= fc_delay_n;
           fc_last  <= fc_last_n;
+          fc_tag   <= fc_event[1:0];
           fc_valid <= 1'b1;
         end else begin
           fc_valid <= 1'b0;
@@ -491,12 +552,22 @@ module tb_window_bank #(
           end
         end
       end
-      if (!ac_valid || ac_ready) begin
+      ac_withdraw = ac_valid && !ac_ready && gone(3, ac_event);
+      while (gone(
+          3, ac_event
+      )) begin
+        if (ev_streamed[ac_event] < cycle) ev_streamed[ac_event] = cycle;
+        ac_index = 0;
+        ac_block = 0;
+        ac_event = ac_event + 1;
+      end
+      if (!ac_valid || ac_ready || ac_withdraw) begin
         if (fired(ac_event) && (!gaps || $urandom % 3 != 0)) begin
           fill_ac(ac_event, ac_block, ac_index);
           ac_weight <= ac_weight_n;
           ac_zero   <= ac_zero_n;
           ac_last   <= ac_last_n;
+          ac_tag    <= ac_event[1:0];
           ac_valid  <= 1'b1;
         end else begin
           ac_valid <= 1'b0;
@@ -746,9 +817,28 @@ module tb_window_bank #(
     advance_expect();
   endtask
 
+  // A drop is sent for every overrun flag and for every abort when it is due.
+  // In scenario 3 the generators stop the dropped event in the cycle after
+  // drop_valid, or now and then a few cycles later.
+  task automatic note_drop(int e);
+    ev_dropped[e] = 1'b1;
+    ev_drop_at[e] = cycle;
+    if (SCENARIO == 3) begin
+      for (int k = 0; k < 4; k++) begin
+        ev_cut[k][e] = cycle + 1 + (($urandom % 5 == 0) ? 1 + $urandom % 8 : 0);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     drop_valid <= 1'b0;
     if (rst_n && ln_valid) begin
+      int e;
+      e = tag_event[ln_context[1:0]];
+      if (e >= 0 && ev_drop_at[e] >= 0 && cycle > ev_drop_at[e] + 2) begin
+        $error("beat of event %0d after its drop", e);
+        errors++;
+      end
       if (first_beat < 0) first_beat = cycle;
       last_beat = cycle;
       busy++;
@@ -762,9 +852,42 @@ module tb_window_bank #(
         $error("unexpected flag %h for tag %0d", flag_bits_window, flag_tag_window);
         errors++;
       end
-      ev_dropped[e] = 1'b1;
+      note_drop(e);
       drop_valid <= 1'b1;
       drop_tag   <= flag_tag_window;
+    end else if (rst_n) begin
+      for (int e = 0; e < events; e++) begin
+        if (ev_abort_due[e] >= 0 && cycle >= ev_abort_due[e] && !ev_dropped[e]) begin
+          note_drop(e);
+          drop_valid <= 1'b1;
+          drop_tag   <= e[1:0];
+          break;
+        end
+      end
+    end
+  end
+
+  // Abort times: at a per-output position of the focus stream, or within a
+  // few cycles of a header offer so that the drop can meet the header scan
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < events; e++) begin
+        if (ev_abort[e] != 0 && ev_abort_due[e] < 0 && fired(e)) begin
+          bit hit;
+          hit = 1'b0;
+          if (ev_abort[e] == 1) begin
+            hit = fc_event > e || (fc_event == e && (fc_block > ev_abort_block[e] ||
+                (fc_block == ev_abort_block[e] && fc_index >= ev_abort_index[e])));
+          end else begin
+            hit = fb_event > e || (fb_event == e && fb_block >= ev_abort_block[e] && fb_valid);
+          end
+          if (hit) begin
+            ev_abort_due[e] = cycle + ((ev_abort[e] == 1) ? $urandom % 30 : $urandom % (UNITS + 3));
+            if (ev_abort_next[e] && fired(e + 1) && ev_lost_word[e+1] < 0 && e + 1 < events - 1)
+              ev_abort_due[e+1] = ev_abort_due[e] + 2;
+          end
+        end
+      end
     end
   end
 

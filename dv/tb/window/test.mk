@@ -1,5 +1,6 @@
-# Window bank testbench: random events, utilization at the cost limit, and
-# overrun with drop, on both builds with a random register start state
+# Window bank testbench: random events, utilization at the cost limit, overrun
+# with drop, and drops whose work the generators withdraw, on both builds with
+# a random register start state
 
 RTL_DIR     ?= rtl
 WINDOW_TB   := dv/tb/window
@@ -12,8 +13,9 @@ WINDOW_SIM   = $(SIM) -I$(RTL_DIR)/include $(WINDOW_RTL) dv/checkers/dwd_window_
 WINDOW_SCENARIO_random      := 0
 WINDOW_SCENARIO_utilization := 1
 WINDOW_SCENARIO_overrun     := 2
+WINDOW_SCENARIO_withdraw    := 3
 
-UNIT_TESTS += $(foreach s,random utilization overrun,$(foreach b,$(BUILDS),window_$(s)_$(b)))
+UNIT_TESTS += $(foreach s,random utilization overrun withdraw,$(foreach b,$(BUILDS),window_$(s)_$(b)))
 
 run-window_%:
 	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(SEED)))
@@ -21,5 +23,5 @@ run-window_%:
 # Direct run with a non-zero exit on the first failing build, scenario or seed
 WINDOW_SEEDS ?= 1 2 3
 window:
-	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2,$(foreach s,$(WINDOW_SEEDS), \
+	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3,$(foreach s,$(WINDOW_SEEDS), \
 	  echo "window $(b) scenario $(c) seed $(s)"; $(call WINDOW_SIM,$(b),$(c),$(s)) > /dev/null;)))
