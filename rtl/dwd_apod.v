@@ -45,7 +45,8 @@ module dwd_apod #(
     input  wire                                 ac_ready,
     output wire [LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
     output wire [              LANES*UNITS-1:0] ac_zero,
-    output wire                                 ac_last
+    output wire                                 ac_last,
+    output wire [                          1:0] ac_tag
 );
 
   `include "dwd_build.vh"
@@ -635,7 +636,8 @@ module dwd_apod #(
       .ac_ready(ac_ready),
       .ac_weight(ac_weight),
       .ac_zero(ac_zero),
-      .ac_last(ac_last)
+      .ac_last(ac_last),
+      .ac_tag(ac_tag)
   );
 
 endmodule

@@ -54,7 +54,8 @@ module dwd_apod_stepper #(
     input  wire                                 ac_ready,
     output wire [LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
     output wire [              LANES*UNITS-1:0] ac_zero,
-    output wire                                 ac_last
+    output wire                                 ac_last,
+    output wire [                          1:0] ac_tag
 );
 
   `include "dwd_build.vh"
@@ -215,6 +216,7 @@ module dwd_apod_stepper #(
 
   assign ac_valid = out_valid_reg && !drop_out;
   assign ac_last  = out_last_reg;
+  assign ac_tag   = out_tag_reg;
 
   // Mask bits per pair
   generate

@@ -41,6 +41,7 @@ module dwd_focus #(
     input  wire                      fc_ready,
     output wire [20*LANES*UNITS-1:0] fc_delay,
     output wire                      fc_last,
+    output wire [               1:0] fc_tag,
 
     input wire       drop_valid,
     input wire [1:0] drop_tag
@@ -375,6 +376,9 @@ module dwd_focus #(
   assign fc_valid = fc_valid_reg;
   assign fc_delay = buffer_data[DELAY_W-1:0];
   assign fc_last  = buffer_data[DELAY_W];
+
+  // One event at a time, so the held tag names every beat in the buffer
+  assign fc_tag   = event_tag;
 
   // Block headers
   wire [HEADER_W-1:0] header_data;
