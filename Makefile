@@ -67,3 +67,4 @@ clean:
 tools-check:
 	@for t in $(TOOLS_NEEDED); do command -v $$t >/dev/null 2>&1 || { echo "missing $$t"; exit 1; }; done
 include syn/synth.mk
+-include dv/formal/formal.mk

@@ -12,6 +12,12 @@ module dwd_tile_acc_checker #(
     input logic                          acc_free,
     input logic [                   1:0] state0,
     input logic [                   1:0] state1,
+    input logic [                   6:0] count0,
+    input logic [                   6:0] count1,
+    input logic                          out_load,
+    input logic                          drain_buffer,
+    input logic                          drain_last,
+    input logic [                   1:0] buffer_dropped,
     input logic                          add_valid_reg,
     input logic                          add_live,
     input logic                          add_first_reg,
@@ -32,6 +38,9 @@ module dwd_tile_acc_checker #(
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
+  localparam logic [1:0] STATE_DONE = 2'd2;
+  // Ready cycles a complete buffer may wait: the older buffer and its own
+  localparam integer DRAIN_BOUND = 2 * `DWD_TILE_OUTPUTS;
 
   // Every committed sum, to compare the forwarded reads against
   logic [27:0] shadow[0:127];
@@ -95,6 +104,48 @@ module dwd_tile_acc_checker #(
       {m_sm_tag, m_sm_beam, m_sm_sample, m_sm_line_last, m_sm_data}
   ));
 
+  // Every complete buffer loads exactly its count of outputs, is freed only
+  // by its last load or a drop, and drains within a bound of ready cycles
+  genvar buffer;
+  generate
+    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buffer
+      wire [1:0] state = (buffer == 0) ? state0 : state1;
+      wire [6:0] count = (buffer == 0) ? count0 : count1;
+      wire load = out_load && (drain_buffer == buffer);
+      logic [6:0] loaded;
+      logic [7:0] ready_cycles;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (state != STATE_DONE)) begin
+          loaded       <= 7'd0;
+          ready_cycles <= 8'd0;
+        end else begin
+          if (load) loaded <= loaded + 7'd1;
+          if (m_sm_ready) ready_cycles <= ready_cycles + 8'd1;
+        end
+      end
+
+      drain_only_done :
+      assert property (@(posedge clk) disable iff (!rst_n) load |-> state == STATE_DONE);
+
+      drain_count_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) state == STATE_DONE |-> loaded < count);
+
+      drain_last_is_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          load && drain_last |-> loaded + 7'd1 == count);
+
+      freed_after_drain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state == STATE_DONE ##1 state == STATE_FREE |->
+          $past(load && drain_last) || $past(buffer_dropped[buffer]));
+
+      drain_within_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state == STATE_DONE |-> ready_cycles < DRAIN_BOUND);
+    end
+  endgenerate
+
   // Drain order: outputs of a buffer leave by increasing index
   logic                          last_known;
   logic [                   1:0] last_tag;
@@ -135,6 +186,12 @@ bind dwd_tile_acc dwd_tile_acc_checker #(
     .acc_free      (acc_free),
     .state0        (state_reg[0]),
     .state1        (state_reg[1]),
+    .count0        (count_reg[0]),
+    .count1        (count_reg[1]),
+    .out_load      (out_load),
+    .drain_buffer  (drain_buffer),
+    .drain_last    (drain_last),
+    .buffer_dropped(buffer_dropped),
     .add_valid_reg (add_valid_reg),
     .add_live      (add_live),
     .add_first_reg (add_first_reg),

@@ -1,0 +1,535 @@
+// Formal harness of the tile accumulator, unit 0 of the small build
+`include "dwd_defs.vh"
+
+// Internal properties, bound into the accumulator
+module tile_acc_internal (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        opening,
+    input logic        alloc_ok,
+    input logic        acc_free,
+    input logic [ 1:0] state0,
+    input logic [ 1:0] state1,
+    input logic        add_valid_reg,
+    input logic        add_live,
+    input logic        add_first_reg,
+    input logic [ 6:0] add_entry_reg,
+    input logic [27:0] add_old_reg,
+    input logic [27:0] add_data_reg,
+    input logic [27:0] add_result,
+    input logic        drop_valid,
+    input logic [ 1:0] drop_tag,
+    input logic [ 1:0] add_tag_reg
+);
+
+  localparam logic [1:0] STATE_FREE = 2'd0;
+  localparam logic [1:0] STATE_DONE = 2'd2;
+`ifdef COUNT_MAX
+  localparam integer DRAIN_BOUND = 2 * `COUNT_MAX;
+`else
+  localparam integer DRAIN_BOUND = 128;
+`endif
+
+  // One entry stands for all of them. It is loaded from an undriven net in
+  // reset, which the prover treats as a free input, and held afterwards.
+  logic [6:0] entry_seed;
+  logic [6:0] watched_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watched_entry <= entry_seed;
+  end
+  logic [27:0] latest;
+  logic        written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= 1'b0;
+    end else if (add_live && (add_entry_reg == watched_entry)) begin
+      latest  <= add_result;
+      written <= 1'b1;
+    end
+  end
+
+  wire add_dropped = drop_valid && (drop_tag == add_tag_reg);
+  wire add_watched = rst_n && add_valid_reg && !add_dropped && (add_entry_reg == watched_entry);
+
+  always_comb begin
+    if (add_watched && !add_first_reg) begin
+      forwarding_sees_latest : assert (written && (add_old_reg == latest));
+    end
+    if (rst_n && add_valid_reg && add_first_reg) begin
+      first_group_writes : assert (add_result == add_data_reg);
+    end
+    if (rst_n && acc_free) begin
+      acc_free_is_real : assert ((state0 == STATE_FREE) || (state1 == STATE_FREE));
+    end
+    if (rst_n && opening) begin
+      open_on_free_buffer : assert (alloc_ok);
+    end
+  end
+
+  // Time each buffer spends complete
+  logic [7:0] done_cycles[0:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_cycles[0] <= 8'd0;
+      done_cycles[1] <= 8'd0;
+    end else begin
+      done_cycles[0] <= (state0 == STATE_DONE) ? done_cycles[0] + 8'd1 : 8'd0;
+      done_cycles[1] <= (state1 == STATE_DONE) ? done_cycles[1] + 8'd1 : 8'd0;
+    end
+  end
+
+`ifdef ALWAYS_READY
+  always_comb begin
+    if (rst_n) begin
+      drain_within_bound : assert ((done_cycles[0] < DRAIN_BOUND) && (done_cycles[1] < DRAIN_BOUND));
+    end
+  end
+`endif
+
+endmodule
+
+bind dwd_tile_acc tile_acc_internal u_internal (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .opening      (opening),
+    .alloc_ok     (alloc_ok),
+    .acc_free     (acc_free),
+    .state0       (state_reg[0]),
+    .state1       (state_reg[1]),
+    .add_valid_reg(add_valid_reg),
+    .add_live     (add_live),
+    .add_first_reg(add_first_reg),
+    .add_entry_reg(add_entry_reg),
+    .add_old_reg  (add_old_reg),
+    .add_data_reg (add_data_reg),
+    .add_result   (add_result),
+    .drop_valid   (drop_valid),
+    .drop_tag     (drop_tag),
+    .add_tag_reg  (add_tag_reg)
+);
+
+module tile_acc_formal (
+    input logic         clk,
+    input logic         front_valid,
+    input logic [  1:0] front_tag,
+    input logic [  7:0] front_tile,
+    input logic [  1:0] front_pass,
+    input logic [  6:0] front_count,
+    input logic         front_first_group,
+    input logic         front_last_group,
+    input logic [  5:0] front_index,
+    input logic [ 27:0] front_data,
+    input logic         drop_valid,
+    input logic [  1:0] drop_tag,
+    input logic         sm_ready,
+    input logic [511:0] hdr
+);
+
+  localparam integer UNITS = 4;
+  localparam integer STAGES = 2;
+  localparam integer BEAT_W = 2 + 8 + 2 + 7 + 1 + 1 + 6 + 28;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+`ifdef ALWAYS_READY
+  always_comb assume (sm_ready);
+`endif
+
+  // Blocks and passes as the window bank sends them
+  logic       block_open;
+  logic [5:0] next_index;
+  logic [1:0] block_tag;
+  logic [7:0] block_tile;
+  logic [1:0] block_pass;
+  logic [6:0] block_count;
+  logic       block_first_group;
+  logic       block_last_group;
+  logic       pass_open;
+  logic [1:0] pass_tag;
+  logic [7:0] pass_tile;
+  logic [1:0] pass_pass;
+  logic [6:0] pass_count;
+  logic       acc_free;
+
+  wire front_live = front_valid && !(drop_valid && (drop_tag == front_tag));
+  wire front_last = ({1'b0, front_index} == front_count - 7'd1);
+
+  always_comb begin
+    if (rst_n && front_valid) begin
+      if (!block_open) begin
+        // a block starts at index 0 with 1 to 64 outputs
+        assume (front_index == 6'd0);
+        assume ((front_count != 7'd0) && (front_count <= 7'd64));
+`ifdef COUNT_MAX
+        assume (front_count <= 7'(`COUNT_MAX));
+`endif
+        // a pass starts only on acc_free, and its later groups repeat its context
+        if (front_first_group) begin
+          assume (!pass_open && acc_free);
+        end else begin
+          assume (pass_open && (front_tag == pass_tag) && (front_tile == pass_tile) &&
+                  (front_pass == pass_pass) && (front_count == pass_count));
+        end
+      end else begin
+        // outputs of a block follow each other in index order
+        assume ((front_index == next_index) && (front_tag == block_tag) &&
+                (front_tile == block_tile) && (front_pass == block_pass) &&
+                (front_count == block_count) && (front_first_group == block_first_group) &&
+                (front_last_group == block_last_group));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_open <= 1'b0;
+      pass_open  <= 1'b0;
+    end else begin
+      if (front_live) begin
+        block_open        <= !front_last;
+        next_index        <= front_index + 6'd1;
+        block_tag         <= front_tag;
+        block_tile        <= front_tile;
+        block_pass        <= front_pass;
+        block_count       <= front_count;
+        block_first_group <= front_first_group;
+        block_last_group  <= front_last_group;
+        if (front_first_group && (front_index == 6'd0)) begin
+          pass_open  <= 1'b1;
+          pass_tag   <= front_tag;
+          pass_tile  <= front_tile;
+          pass_pass  <= front_pass;
+          pass_count <= front_count;
+        end
+        if (front_last_group && front_last) begin
+          pass_open <= 1'b0;
+        end
+      end
+
+      // A drop ends the work of its tag upstream
+      if (!front_live && drop_valid && (drop_tag == block_tag)) begin
+        block_open <= 1'b0;
+      end
+      if (!front_live && drop_valid && (drop_tag == pass_tag)) begin
+        pass_open <= 1'b0;
+      end
+    end
+  end
+
+  // The beam unit has eight stages between its front and the accumulator. Two
+  // are enough for claims in flight and their cancels, and save proof depth.
+  logic              stage_valid[0:STAGES-1];
+  logic [BEAT_W-1:0] stage_beat [0:STAGES-1];
+  logic              stage_killed[0:STAGES-1];
+  logic              stage_claim[0:STAGES-1];
+  logic [       3:0] claim_cancel;
+
+  wire  [BEAT_W-1:0] front_beat = {
+    front_data,
+    front_index,
+    front_last_group,
+    front_first_group,
+    front_count,
+    front_pass,
+    front_tile,
+    front_tag
+  };
+  wire claim = front_live && front_first_group && (front_index == 6'd0);
+
+  always_comb begin
+    claim_cancel = 4'd0;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      stage_killed[stage] = stage_valid[stage] && drop_valid &&
+          (stage_beat[stage][1:0] == drop_tag);
+      stage_claim[stage] = stage_beat[stage][19] && (stage_beat[stage][26:21] == 6'd0);
+      claim_cancel = claim_cancel + {3'd0, stage_killed[stage] && stage_claim[stage]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) stage_valid[stage] <= 1'b0;
+    end else begin
+      stage_valid[0] <= front_live;
+      for (int stage = 1; stage < STAGES; stage++) begin
+        stage_valid[stage] <= stage_valid[stage-1] && !stage_killed[stage-1];
+      end
+    end
+    stage_beat[0] <= front_beat;
+    for (int stage = 1; stage < STAGES; stage++) stage_beat[stage] <= stage_beat[stage-1];
+  end
+
+  wire [BEAT_W-1:0] in_beat = stage_beat[STAGES-1];
+  wire in_valid = stage_valid[STAGES-1];
+  wire [1:0] in_tag = in_beat[1:0];
+  wire [7:0] in_tile = in_beat[9:2];
+  wire [1:0] in_pass = in_beat[11:10];
+  wire [6:0] in_count = in_beat[18:12];
+  wire in_first_group = in_beat[19];
+  wire in_last_group = in_beat[20];
+  wire [5:0] in_index = in_beat[26:21];
+  wire [27:0] in_data = in_beat[54:27];
+  wire in_last = ({1'b0, in_index} == in_count - 7'd1);
+
+  logic             sm_valid;
+  logic [      1:0] sm_tag;
+  logic [      3:0] sm_beam;
+  logic [     13:0] sm_sample;
+  logic             sm_line_last;
+  logic [     27:0] sm_data;
+  logic [      1:0] hdr_tag;
+
+  dwd_tile_acc #(
+      .UNITS(UNITS),
+      .UNIT (0)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .claim         (claim),
+      .claim_cancel  (claim_cancel),
+      .acc_free      (acc_free),
+      .in_valid      (in_valid),
+      .in_tag        (in_tag),
+      .in_tile       (in_tile),
+      .in_pass       (in_pass),
+      .in_count      (in_count),
+      .in_first_group(in_first_group),
+      .in_last_group (in_last_group),
+      .in_index      (in_index),
+      .in_last       (in_last),
+      .in_data       (in_data),
+      .drop_valid    (drop_valid),
+      .drop_tag      (drop_tag),
+      .hdr_tag       (hdr_tag),
+      .hdr           (hdr),
+      .m_sm_valid    (sm_valid),
+      .m_sm_ready    (sm_ready),
+      .m_sm_tag      (sm_tag),
+      .m_sm_beam     (sm_beam),
+      .m_sm_sample   (sm_sample),
+      .m_sm_line_last(sm_line_last),
+      .m_sm_data     (sm_data)
+  );
+
+  // Reference passes: the one filling and the complete ones. A pass can have
+  // left both buffers while its last output waits in the drain register, so
+  // three complete passes can be outstanding.
+  localparam integer QUEUE = 3;
+
+  logic [5:0] index_seed;
+  logic [5:0] watched_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watched_index <= index_seed;
+  end
+
+  wire in_live = in_valid && !(drop_valid && (drop_tag == in_tag));
+  wire in_watched = in_live && (in_index == watched_index);
+  wire in_complete = in_live && in_last_group && in_last;
+  wire in_opening = in_first_group && (in_index == 6'd0);
+
+  logic [27:0] fill_sum;
+  logic [ 1:0] fill_tag;
+  logic [ 7:0] fill_tile;
+  logic [ 1:0] fill_pass;
+  logic [ 6:0] fill_count;
+  logic        queue_valid[0:QUEUE-1];
+  logic [ 1:0] queue_tag  [0:QUEUE-1];
+  logic [ 7:0] queue_tile [0:QUEUE-1];
+  logic [ 1:0] queue_pass [0:QUEUE-1];
+  logic [ 6:0] queue_count[0:QUEUE-1];
+  logic [27:0] queue_sum  [0:QUEUE-1];
+  logic [ 5:0] out_index;
+
+  wire [27:0] sum_now = !in_watched ? fill_sum : in_first_group ? in_data : fill_sum + in_data;
+  wire [ 1:0] tag_now = in_opening ? in_tag : fill_tag;
+  wire [ 7:0] tile_now = in_opening ? in_tile : fill_tile;
+  wire [ 1:0] pass_now = in_opening ? in_pass : fill_pass;
+  wire [ 6:0] count_now = in_opening ? in_count : fill_count;
+
+  // Drain stream against the head of the queue
+  wire out_take = rst_n && sm_valid && sm_ready;
+  wire head_done = out_take && ({1'b0, out_index} == queue_count[0] - 7'd1);
+
+  always_comb begin
+    if (out_take) begin
+      drain_has_pass : assert (queue_valid[0]);
+      drain_tag : assert (sm_tag == queue_tag[0]);
+      drain_beam : assert (sm_beam == {queue_pass[0], 2'b00});
+      drain_sample_in_order : assert (sm_sample == {queue_tile[0], out_index});
+      if (out_index == watched_index) begin
+        drain_sum : assert (sm_data == queue_sum[0]);
+      end
+    end
+    if (rst_n && in_complete) begin
+      complete_has_room : assert (!queue_valid[QUEUE-1] || head_done);
+    end
+  end
+
+  logic        next_valid[0:QUEUE-1];
+  logic [ 1:0] next_tag  [0:QUEUE-1];
+  logic [ 7:0] next_tile [0:QUEUE-1];
+  logic [ 1:0] next_pass [0:QUEUE-1];
+  logic [ 6:0] next_count[0:QUEUE-1];
+  logic [27:0] next_sum  [0:QUEUE-1];
+  logic [ 5:0] next_out_index;
+  logic        placed;
+
+  always_comb begin
+    for (int slot = 0; slot < QUEUE; slot++) begin
+      next_valid[slot] = queue_valid[slot];
+      next_tag[slot]   = queue_tag[slot];
+      next_tile[slot]  = queue_tile[slot];
+      next_pass[slot]  = queue_pass[slot];
+      next_count[slot] = queue_count[slot];
+      next_sum[slot]   = queue_sum[slot];
+    end
+    next_out_index = out_take ? out_index + 6'd1 : out_index;
+
+    // pop
+    if (head_done) begin
+      for (int slot = 0; slot < QUEUE - 1; slot++) begin
+        next_valid[slot] = next_valid[slot+1];
+        next_tag[slot]   = next_tag[slot+1];
+        next_tile[slot]  = next_tile[slot+1];
+        next_pass[slot]  = next_pass[slot+1];
+        next_count[slot] = next_count[slot+1];
+        next_sum[slot]   = next_sum[slot+1];
+      end
+      next_valid[QUEUE-1] = 1'b0;
+      next_out_index = 6'd0;
+    end
+
+    // push
+    placed = 1'b0;
+    for (int slot = 0; slot < QUEUE; slot++) begin
+      if (in_complete && !placed && !next_valid[slot]) begin
+        placed           = 1'b1;
+        next_valid[slot] = 1'b1;
+        next_tag[slot]   = tag_now;
+        next_tile[slot]  = tile_now;
+        next_pass[slot]  = pass_now;
+        next_count[slot] = count_now;
+        next_sum[slot]   = sum_now;
+      end
+    end
+
+    // A drop removes its passes, and the queue closes up behind them
+    if (drop_valid) begin
+      if (next_valid[0] && (next_tag[0] == drop_tag)) begin
+        next_out_index = 6'd0;
+      end
+      for (int pass_slot = 0; pass_slot < QUEUE; pass_slot++) begin
+        if (next_valid[pass_slot] && (next_tag[pass_slot] == drop_tag)) begin
+          next_valid[pass_slot] = 1'b0;
+        end
+      end
+      for (int round = 0; round < QUEUE - 1; round++) begin
+        for (int slot = 0; slot < QUEUE - 1; slot++) begin
+          if (!next_valid[slot] && next_valid[slot+1]) begin
+            next_valid[slot]   = 1'b1;
+            next_tag[slot]     = next_tag[slot+1];
+            next_tile[slot]    = next_tile[slot+1];
+            next_pass[slot]    = next_pass[slot+1];
+            next_count[slot]   = next_count[slot+1];
+            next_sum[slot]     = next_sum[slot+1];
+            next_valid[slot+1] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < QUEUE; slot++) queue_valid[slot] <= 1'b0;
+      out_index <= 6'd0;
+    end else begin
+      for (int slot = 0; slot < QUEUE; slot++) begin
+        queue_valid[slot] <= next_valid[slot];
+        queue_tag[slot]   <= next_tag[slot];
+        queue_tile[slot]  <= next_tile[slot];
+        queue_pass[slot]  <= next_pass[slot];
+        queue_count[slot] <= next_count[slot];
+        queue_sum[slot]   <= next_sum[slot];
+      end
+      out_index <= next_out_index;
+    end
+    if (in_live) begin
+      fill_sum   <= sum_now;
+      fill_tag   <= tag_now;
+      fill_tile  <= tile_now;
+      fill_pass  <= pass_now;
+      fill_count <= count_now;
+    end
+  end
+
+  // Invariants of the pass bookkeeping. They hold in the bounded runs and are
+  // kept for a later induction, which does not close with them yet.
+  wire [1:0] stage_claims = {1'b0, stage_valid[0] && stage_claim[0]} +
+      {1'b0, stage_valid[1] && stage_claim[1]};
+  wire pass_opening_queued = (stage_valid[0] && stage_claim[0] && (stage_beat[0][1:0] == pass_tag)) ||
+      (stage_valid[1] && stage_claim[1] && (stage_beat[1][1:0] == pass_tag));
+  function automatic logic completion_queued(input logic [1:0] tag);
+    completion_queued = (dut.add_valid_reg && dut.add_complete_reg && (dut.add_tag_reg == tag));
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (stage_valid[stage] && stage_beat[stage][20] && (stage_beat[stage][1:0] == tag) &&
+          ({1'b0, stage_beat[stage][26:21]} == stage_beat[stage][18:12] - 7'd1)) begin
+        completion_queued = 1'b1;
+      end
+    end
+  endfunction
+
+  wire [1:0] free_buffers = {1'b0, dut.state_reg[0] == 2'd0} + {1'b0, dut.state_reg[1] == 2'd0};
+
+  always_comb begin
+    if (rst_n) begin
+      claims_in_flight : assert (dut.pending_reg == {2'd0, stage_claims});
+      claims_covered : assert (free_buffers >= stage_claims);
+      if (dut.add_valid_reg) begin
+        add_on_busy_buffer : assert ((dut.state_reg[dut.add_entry_reg[6]] != 2'd0) &&
+                                     (dut.tag_reg[dut.add_entry_reg[6]] == dut.add_tag_reg));
+      end
+      if (dut.state_reg[0] == 2'd1) begin
+        filling_has_pass0 : assert ((pass_open && (pass_tag == dut.tag_reg[0])) ||
+                                    completion_queued(dut.tag_reg[0]));
+      end
+      if (dut.state_reg[1] == 2'd1) begin
+        filling_has_pass1 : assert ((pass_open && (pass_tag == dut.tag_reg[1])) ||
+                                    completion_queued(dut.tag_reg[1]));
+      end
+      one_filling : assert (!((dut.state_reg[0] == 2'd1) && (dut.state_reg[1] == 2'd1)));
+      if (pass_open && !pass_opening_queued) begin
+        open_pass_has_buffer : assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
+                                       (dut.tag_reg[dut.fill_buffer_reg] == pass_tag));
+      end
+      if (in_valid && !in_opening) begin
+        beat_on_filling_buffer : assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
+                                         (dut.tag_reg[dut.fill_buffer_reg] == in_tag));
+      end
+    end
+  end
+
+  // Drain handshake
+  logic        past_stall;
+  logic [55:0] past_payload;
+  wire  [55:0] payload = {sm_tag, sm_beam, sm_sample, sm_line_last, sm_data, 7'd0};
+
+  always_ff @(posedge clk) begin
+    past_stall   <= rst_n && sm_valid && !sm_ready && !(drop_valid && (drop_tag == sm_tag));
+    past_payload <= payload;
+  end
+
+  always_comb begin
+    if (rst_n && past_stall) begin
+      drain_valid_holds : assert (sm_valid);
+      drain_payload_holds : assert (payload == past_payload);
+    end
+  end
+
+endmodule
