@@ -299,10 +299,12 @@ belong to no capture. The window bank uses ``cap_valid`` with ``cap_start`` to
 clear the dropped and ended state of ``cap_tag``. The ingest also has a
 ``tx_fire`` input, which only its checker watches.
 
-Nothing else ends a capture early. The sequencer sends ``cap_valid`` only for
-counted fires, and the ingest has no drop input, so the capture of an aborted
-or overrun event runs on until its length or the next fire
-(``known_issues.rst``).
+A drop also ends a capture. When the sequencer drops the event whose capture
+is running (software abort or OVERRUN), it sends ``cap_valid`` with
+``cap_start`` low and that event's tag in the same cycle as ``drop_valid``. A
+fire in that cycle takes the bus instead, since it ends the capture anyway. The
+ingest reports such an end as early, and the sequencer masks FIRE_EARLY for an
+event that a drop ended.
 
 Ingest to channel memory
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -467,6 +469,7 @@ signal                 width   dir   meaning
 ``fc_delay``           20 P    out   delay per pair, unsigned 16.4, input samples
                                      from capture sample 0
 ``fc_last``            1       out   last output of the block
+``fc_tag``             2       out   event tag of the beat
 ``ab_valid``           1       out   apod block header
 ``ab_ready``           1       in    taken
 ``ab_context``         34      out   block context
@@ -478,11 +481,14 @@ signal                 width   dir   meaning
 ``ac_zero``            P       out   zero flag per pair (exactly when the weight
                                      is 0)
 ``ac_last``            1       out   last output of the block
+``ac_tag``             2       out   event tag of the beat
 =====================  ======  ====  =============================================
 
 The window bank starts on a header when ``fb_valid`` and ``ab_valid`` are both
 high, spends ``U`` cycles finding each lane's minimum first delay over its
-active pairs, and then raises ``fb_ready`` and ``ab_ready`` together. Only the
+active pairs, and then raises ``fb_ready`` and ``ab_ready`` together, in a
+cycle where both valids are still high (the scan starts over otherwise). Only
+the
 checker compares ``ab_context`` with ``fb_context`` and ``ac_last`` with
 ``fc_last``.
 
@@ -636,13 +642,11 @@ consumes its remaining per-output beats without advancing. The DMA still
 reports ``lines_done`` once the writes it has issued have their responses,
 and the sequencer then writes the status.
 
-Because ``fc_*`` and ``ac_*`` carry no tag, the window bank counts beats
-against the headers it has taken. The rule is that a generator that has sent a
-block header sends every per-output beat of that block, even after a drop of
-its tag, and sends no further headers of that tag. As built, both generators
-discard those beats and can withdraw an offered header, and the window bank
-raises ``fb_ready`` after its scan without looking at ``fb_valid`` again
-(``known_issues.rst``).
+The per-output beats carry their event's tag (``fc_tag``, ``ac_tag``), so the
+window bank pairs beats with blocks by tag. After a drop, the generators flush
+the dropped event and may withdraw an offered header or beat of it. The window
+bank takes and discards any header or beat of a dropped tag, frees its slots,
+and takes a header only in a cycle where both generators' valids are high.
 
 Latencies
 ---------
