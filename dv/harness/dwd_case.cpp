@@ -1,0 +1,623 @@
+// Test case file and the scenario built from it
+
+#include "dwd_case.h"
+
+#include <algorithm>
+#include <cmath>
+#include <fstream>
+#include <sstream>
+
+namespace dwd {
+
+namespace {
+
+std::string trim(const std::string &text) {
+    const size_t first = text.find_first_not_of(" \t\r");
+    if (first == std::string::npos)
+        return "";
+    const size_t last = text.find_last_not_of(" \t\r");
+    return text.substr(first, last - first + 1);
+}
+
+uint64_t mix(uint64_t x) {
+    x += 0x9E3779B97F4A7C15ull;
+    x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+    x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+    return x ^ (x >> 31);
+}
+
+uint32_t q12(double mm) { return uint32_t(int32_t(std::lround(mm * 4096.0))) & 0xFFFFF; }
+
+int32_t q15(double value) { return int32_t(std::max(-32768.0, std::min(32767.0, std::round(value * 32768.0)))); }
+
+uint32_t pack_direction(double radians) {
+    return (uint32_t(q15(std::sin(radians))) & 0xFFFF) | (uint32_t(q15(std::cos(radians))) << 16);
+}
+
+}  // namespace
+
+// Case file
+
+bool CaseFile::load(const std::string &path, std::string *error) {
+    std::ifstream in(path);
+    if (!in) {
+        *error = "cannot open " + path;
+        return false;
+    }
+    std::string line;
+    int number = 0;
+    while (std::getline(in, line)) {
+        ++number;
+        const size_t hash = line.find('#');
+        if (hash != std::string::npos)
+            line.resize(hash);
+        line = trim(line);
+        if (line.empty())
+            continue;
+        const size_t equals = line.find('=');
+        if (equals == std::string::npos) {
+            *error = path + ":" + std::to_string(number) + ": expected key = value";
+            return false;
+        }
+        const std::string key = trim(line.substr(0, equals));
+        if (values_.count(key)) {
+            *error = path + ":" + std::to_string(number) + ": " + key + " given twice";
+            return false;
+        }
+        values_[key] = trim(line.substr(equals + 1));
+    }
+    return true;
+}
+
+std::string CaseFile::text(const std::string &key, const std::string &fallback) const {
+    auto it = values_.find(key);
+    if (it == values_.end())
+        return fallback;
+    used_.insert(key);
+    return it->second;
+}
+
+long long CaseFile::integer(const std::string &key, long long fallback) const {
+    auto it = values_.find(key);
+    if (it == values_.end())
+        return fallback;
+    used_.insert(key);
+    return std::stoll(it->second, nullptr, 0);
+}
+
+double CaseFile::number(const std::string &key, double fallback) const {
+    auto it = values_.find(key);
+    if (it == values_.end())
+        return fallback;
+    used_.insert(key);
+    return std::stod(it->second);
+}
+
+std::vector<long long> CaseFile::list(const std::string &key) const {
+    std::vector<long long> result;
+    auto it = values_.find(key);
+    if (it == values_.end())
+        return result;
+    used_.insert(key);
+    std::stringstream stream(it->second);
+    std::string item;
+    while (std::getline(stream, item, ','))
+        if (!trim(item).empty())
+            result.push_back(std::stoll(trim(item), nullptr, 0));
+    return result;
+}
+
+long long CaseFile::event_integer(int event, const std::string &key, long long fallback) const {
+    const std::string specific = "e" + std::to_string(event) + "." + key;
+    return has(specific) ? integer(specific, fallback) : integer(key, fallback);
+}
+
+double CaseFile::event_number(int event, const std::string &key, double fallback) const {
+    const std::string specific = "e" + std::to_string(event) + "." + key;
+    return has(specific) ? number(specific, fallback) : number(key, fallback);
+}
+
+std::string CaseFile::event_text(int event, const std::string &key, const std::string &fallback) const {
+    const std::string specific = "e" + std::to_string(event) + "." + key;
+    return has(specific) ? text(specific, fallback) : text(key, fallback);
+}
+
+std::vector<std::string> CaseFile::unused() const {
+    std::vector<std::string> keys;
+    for (const auto &item : values_)
+        if (!used_.count(item.first))
+            keys.push_back(item.first);
+    return keys;
+}
+
+// AFE data
+
+int SyntheticStream::adc(int channel, uint64_t t) const {
+    const uint64_t h = mix(seed_ ^ mix(uint64_t(channel) * 0x10001ull + (t << 16)));
+    int value = int(h % uint64_t(2 * amplitude_ + 1)) - amplitude_;
+    if (tone_period_ > 0)
+        value = value / 4 + int(std::lround(0.75 * amplitude_ *
+                                            std::sin(2 * M_PI * double(t) / tone_period_ + 0.37 * channel)));
+    return std::max(-8192, std::min(8191, value)) & 0x3FFF;
+}
+
+uint32_t lane_junk(uint64_t seed, int channel, uint64_t t) { return uint32_t(mix(seed + t * 977 + channel) >> 62); }
+
+int PhantomStream::adc(int channel, uint64_t t) const {
+    if (t < base || t - base >= samples.size() || channel >= channels)
+        return 0;
+    return samples[t - base][channel] & 0x3FFF;
+}
+
+// Scenario
+
+static void build_tables(const CaseFile &file, const Build &build, Scenario &sc, int channels_used, std::mt19937_64 &rng) {
+    const int channels = build.channels_max();
+    const double pitch = file.number("pitch", 0.3);
+
+    for (int bank = 0; bank < 2; ++bank) {
+        auto &element = sc.table[kElement][bank];
+        element.assign(4 * channels, 0);
+        for (int e = 0; e < channels; ++e) {
+            const double x = (e - (channels_used - 1) / 2.0) * pitch;
+            element[4 * e + 0] = q12(x);
+            element[4 * e + 1] = q12(file.number("element_z", 0.0));
+            element[4 * e + 2] = q12(x);
+            element[4 * e + 3] = pack_direction(0.0);
+        }
+
+        const std::string kind = file.text(bank ? "window1" : "window", file.text("window", "hann"));
+        auto &window = sc.table[kWindow][bank];
+        window.assign(256, 0);
+        for (int k = 0; k < 256; ++k) {
+            double w = 0;
+            if (kind == "hann")
+                w = (1 - std::cos(2 * M_PI * k / 255)) / 2;
+            else if (kind == "rect")
+                w = 1;
+            else if (kind == "tukey")
+                w = (k < 64 || k > 191) ? (1 - std::cos(M_PI * std::min(k, 255 - k) / 64.0)) / 2 : 1;
+            else if (kind == "random")
+                w = double(rng() % 65536) / 65535.0;
+            window[k] = uint32_t(std::lround(65535 * w));
+        }
+
+        auto &fir = sc.table[kFir][bank];
+        fir.assign(128, 0);
+        for (int phase = 0; phase < 16; ++phase) {
+            double taps[8], sum = 0;
+            for (int tap = 0; tap < 8; ++tap) {
+                const double x = (tap - 3) - phase / 16.0;
+                const double sinc = std::fabs(x) < 1e-9 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+                const double hann = 0.5 + 0.5 * std::cos(M_PI * x / 4.5);
+                taps[tap] = sinc * hann;
+                sum += taps[tap];
+            }
+            for (int tap = 0; tap < 8; ++tap)
+                fir[8 * phase + tap] = uint32_t(q15(taps[tap] / sum * 0.999)) & 0xFFFF;
+        }
+
+        auto &iq = sc.table[kIqFir][bank];
+        iq.assign(16, 0);
+        double taps[16], sum = 0;
+        for (int k = 0; k < 16; ++k) {
+            const double x = k - 7.5;
+            const double cutoff = 0.2;
+            taps[k] = std::sin(2 * M_PI * cutoff * x) / (M_PI * x) * (0.54 - 0.46 * std::cos(2 * M_PI * k / 15));
+            sum += taps[k];
+        }
+        for (int k = 0; k < 16; ++k)
+            iq[k] = uint32_t(q15(taps[k] / sum * 0.999)) & 0xFFFF;
+
+        auto &trim_table = sc.table[kTrim][bank];
+        trim_table.assign(channels, 0);
+        const std::string trims = file.text("trims", "unity");
+        for (int c = 0; c < channels; ++c) {
+            int offset = 0, gain = 4096;
+            if (trims == "random") {
+                offset = int(rng() % 401) - 200;
+                gain = 3000 + int(rng() % 4000);
+            } else if (trims == "hot") {
+                offset = int(rng() % 401) - 200;
+                gain = 12000 + int(rng() % 20000);
+            }
+            trim_table[c] = (uint32_t(offset) & 0xFFFF) | (uint32_t(gain) << 16);
+        }
+
+        auto &mute = sc.table[kMute][bank];
+        mute.assign(channels / 32, 0);
+        for (long long c : file.list(bank ? "mute1" : "mute"))
+            if (c >= 0 && c < channels)
+                mute[c / 32] |= 1u << (c % 32);
+    }
+}
+
+bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std::string *error) {
+    sc.build = build;
+    sc.name = file.text("name", "case");
+    sc.seed = uint64_t(file.integer("seed", 1));
+    std::mt19937_64 rng(sc.seed * 7919 + 17);
+
+    const int events = int(file.integer("events", 1));
+    sc.extra_fires = int(file.integer("extra_fires", 0));
+    const int late_events = sc.extra_fires > 0 ? sc.extra_fires + 1 : 0;
+    const int total = events + late_events;
+
+    // Randomized events draw their shape from the seed unless the case fixes it
+    const bool randomize = file.integer("randomize", 0) != 0;
+    std::vector<std::map<std::string, long long>> drawn(total);
+    const int cycles_default = int(file.integer("cycles", 16));
+    for (int i = 0; i < total && randomize; ++i) {
+        auto &e = drawn[i];
+        const int groups_limit = std::min(build.groups_max(), int(file.integer("max_groups", 4)));
+        e["groups"] = 1 + int(rng() % groups_limit);
+        const int passes_limit = std::max(1, std::min(4, cycles_default / int(e["groups"])));
+        const int passes = 1 + int(rng() % passes_limit);
+        e["beams"] = std::max(1, (passes - 1) * build.units + 1 + int(rng() % build.units));
+        e["count"] = 16 + int(rng() % int(file.integer("max_count", 400)));
+        e["start"] = int(rng() % 200);
+        e["tx"] = int(rng() % 3);
+        e["iq"] = int(rng() % 2);
+        e["decimation"] = 1 + int(rng() % 4);
+        e["capture_offset"] = int(rng() % 8);
+        e["steer"] = int(rng() % 41) - 20;
+        e["beam_spread"] = int(rng() % 11);
+    }
+    auto pick = [&](int i, const std::string &key, long long fallback) {
+        if (file.has("e" + std::to_string(i) + "." + key) || !drawn[i].count(key))
+            return file.event_integer(i, key, fallback);
+        return file.has(key) ? file.integer(key, fallback) : drawn[i][key];
+    };
+    auto pick_number = [&](int i, const std::string &key, double fallback) {
+        if (file.has("e" + std::to_string(i) + "." + key) || !drawn[i].count(key))
+            return file.event_number(i, key, fallback);
+        return file.has(key) ? file.number(key, fallback) : double(drawn[i][key]);
+    };
+    auto groups_of = [&](int i) {
+        if (file.has("e" + std::to_string(i) + ".channels") || (file.has("channels") && !file.has("e" + std::to_string(i) + ".groups")))
+            return int(std::max(1LL, file.event_integer(i, "channels", 16) / build.lanes));
+        return int(pick(i, "groups", 1));
+    };
+
+    int groups_used = 1;
+    for (int i = 0; i < total; ++i)
+        groups_used = std::max<int>(groups_used, groups_of(i));
+    groups_used = std::min(groups_used, build.groups_max());
+    build_tables(file, build, sc, groups_used * build.lanes, rng);
+
+    sc.afe_groups = int(file.integer("afe_groups", groups_used));
+    sc.cycles = int(file.integer("cycles", 16));
+    sc.amplitude = int(file.integer("amplitude", 2000));
+    sc.tone_period = int(file.integer("tone_period", 0));
+    sc.axi_latency = int(file.integer("axi_latency", 64));
+    sc.backpressure = int(file.integer("backpressure", 20));
+    sc.apb_idle = int(file.integer("apb_idle", 4));
+    sc.fire_gap = int(file.integer("fire_gap", 16));
+    sc.serial = file.integer("serial", 0) != 0;
+    sc.fires_before_enable = int(file.integer("fires_before_enable", 0));
+    sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
+    sc.abort_event = int(file.integer("abort_event", -1));
+    sc.stop_after = int(file.integer("stop_after", -1));
+    sc.desc_error = int(file.integer("desc_error", -1));
+    sc.status_error = int(file.integer("status_error", -1));
+    {
+        auto line_error = file.list("line_error");
+        if (line_error.size() == 2) {
+            sc.line_error_event = int(line_error[0]);
+            sc.line_error_beam = int(line_error[1]);
+        }
+    }
+    sc.fires_while_stopped = int(file.integer("fires_while_stopped", 0));
+    sc.reset_at = file.integer("reset_at", -1);
+    sc.apb_first_cycle = file.integer("apb_first_cycle", 0) != 0;
+    sc.apb_errors = file.integer("apb_errors", 0) != 0;
+    sc.busy_bank_check = file.integer("busy_bank_check", 0) != 0;
+    sc.watchdog = file.integer("watchdog", 2000000);
+    sc.dump = file.integer("dump", 0) != 0;
+    {
+        auto dup = file.list("dup_beat");
+        if (dup.size() == 3) {
+            sc.dup_event = int(dup[0]);
+            sc.dup_sample = int(dup[1]);
+            sc.dup_group = int(dup[2]);
+        }
+        auto drop = file.list("drop_beat");
+        if (drop.size() == 3) {
+            sc.drop_event = int(drop[0]);
+            sc.drop_sample = int(drop[1]);
+            sc.drop_group = int(drop[2]);
+        }
+    }
+    if (sc.afe_groups < 1 || sc.afe_groups > build.groups_max() || sc.afe_groups > sc.cycles) {
+        *error = "afe_groups must be 1..GROUPS_MAX and at most cycles";
+        return false;
+    }
+
+    // Ring placement
+    sc.ring_size = uint32_t(file.integer("ring_size", total + 1));
+    sc.ring_base = 0x100000000ull + 2048ull * (rng() % 64);
+
+    const std::set<long long> invalid_set = [&] {
+        auto l = file.list("invalid");
+        return std::set<long long>(l.begin(), l.end());
+    }();
+    const std::set<long long> early_set = [&] {
+        auto l = file.list("early");
+        return std::set<long long>(l.begin(), l.end());
+    }();
+    const int overrun_event = int(file.integer("overrun_event", -1));
+    const int compound = int(file.integer("compound", 0));
+    const std::string bank_mode = file.text("bank", "alternate");
+
+    uint64_t cursor = 0x200000000ull + 16 * (rng() % 128);
+    std::vector<std::vector<uint64_t>> set_lines;
+    std::set<uint64_t> initialised;
+
+    for (int i = 0; i < total; ++i) {
+        EventPlan plan;
+        const int set_index = compound > 1 ? i % compound : 0;
+        const int leader = i - set_index;
+
+        int beams = int(pick(leader, "beams", 8));
+        const int groups = groups_of(leader);
+        const std::string tx = file.event_text(leader, "tx", "");
+        const bool iq = randomize && !file.has("mode") ? drawn[leader]["iq"] != 0
+                                                      : file.event_text(leader, "mode", "rf") == "iq";
+        const int decimation = int(pick(leader, "decimation", 1));
+        const int count = int(pick(leader, "count", 256));
+        const int start = int(pick(i, "start", 0));
+        const int tx_model = tx == "focused" ? 1 : tx == "diverging" ? 2 : tx == "plane" ? 0
+                             : randomize ? int(drawn[leader]["tx"]) : 0;
+        int bank = bank_mode == "alternate" ? i % 2 : bank_mode == "1" ? 1 : 0;
+        if (file.has("e" + std::to_string(i) + ".bank"))
+            bank = int(file.event_integer(i, "bank", 0));
+        const int cycles = int(file.event_integer(i, "cycles", sc.cycles));
+        const double scale_mm = file.event_number(i, "scale_mm", 25.974);
+        const double steer = pick_number(i, "steer", 0.0) * M_PI / 180;
+        const double spread = pick_number(i, "beam_spread", tx_model == 0 ? 0.0 : 10.0) * M_PI / 180;
+        const double beam_pitch = file.event_number(i, "beam_pitch", 0.6);
+        const double f_number = file.event_number(i, "f_number", 1.5);
+        const double accept_deg = file.event_number(i, "accept_deg", 0.0);
+        const int offset = int(pick(i, "capture_offset", 0));
+        const int default_length = int(std::min(65535.0, std::ceil((start + count) * 1.15) + 96 - offset));
+        const int length = int(file.event_integer(i, "capture_length", std::max(1, default_length)));
+
+        uint32_t *h = plan.header;
+        h[0] = uint32_t(beams & 0x3F) | uint32_t(groups & 0x1F) << 6 | uint32_t(tx_model) << 11 |
+               uint32_t(iq) << 13 | uint32_t(bank) << 14 | uint32_t(file.event_integer(i, "irq", 1) & 1) << 15 |
+               uint32_t((decimation - 1) & 7) << 16 | uint32_t(set_index & 0xFF) << 24;
+        h[1] = uint32_t(offset & 0xFFFF) | uint32_t(length & 0xFFFF) << 16;
+        h[2] = uint32_t((count - 1) & 0x3FFF) | uint32_t(start & 0xFFFF) << 16;
+        h[3] = uint32_t(cycles & 0x3F) | uint32_t(file.event_integer(i, "hold", 0) & 0xFFFF) << 16;
+        h[4] = uint32_t(std::lround(scale_mm * (1 << 20))) & 0x3FFFFFF;
+        h[5] = pack_direction(steer);
+        h[6] = q12(0.0);
+        h[7] = q12(0.0);
+        h[8] = q12(file.event_number(i, "source_x", 0.0));
+        h[9] = q12(-file.event_number(i, "source_depth", 10.0));
+        h[10] = uint32_t(file.event_integer(i, "delay_adjust", 0)) & 0xFFFF;
+        h[11] = (uint32_t(std::min(65535.0, std::round(32768 / (2 * f_number)))) & 0xFFFF) |
+                uint32_t(accept_deg > 0 ? std::min(32767.0, std::round(32768 * std::cos(accept_deg * M_PI / 180))) : 0)
+                    << 16;
+        h[12] = q12(file.event_number(i, "aperture_min", 1.0));
+        h[13] = uint32_t(std::llround(file.event_number(i, "nco", 0.125) * 4294967296.0) & 0xFFFFFFFFull);
+        h[14] = uint32_t(file.event_integer(i, "rf_gain", 256) & 0xFFFF) |
+                uint32_t(file.event_integer(i, "iq_gain", 256) & 0xFFFF) << 16;
+
+        // Lines, shared across a compounding set
+        const uint32_t line_bytes = uint32_t(iq ? 8 * ((count + decimation - 1) / decimation) : 4 * count);
+        std::vector<uint64_t> lines;
+        if (set_index == 0) {
+            for (int b = 0; b < std::max(beams, 1); ++b) {
+                const uint64_t address = cursor + 16 * (rng() % 128);
+                lines.push_back(address);
+                cursor = (address + line_bytes + 64 + 15) & ~15ull;
+            }
+            set_lines.push_back(lines);
+        } else {
+            lines = set_lines.back();
+        }
+        for (uint64_t line : lines)
+            if (initialised.insert(line).second)
+                for (uint32_t k = 0; k < line_bytes; k += 4)
+                    sc.line_init.push_back({line + k, uint32_t(rng())});
+
+        for (int b = 0; b < beams; ++b) {
+            std::array<uint32_t, 8> w{};
+            const double centre = b - (beams - 1) / 2.0;
+            double angle = steer;
+            double origin_x = 0;
+            if (tx_model == 0)
+                origin_x = centre * beam_pitch;
+            if (beams > 1)
+                angle += spread * centre / (beams - 1);
+            w[0] = q12(origin_x);
+            w[1] = q12(0.0);
+            w[2] = pack_direction(angle);
+            w[3] = q12(origin_x);
+            w[4] = uint32_t(q15(std::sin(angle))) & 0xFFFF;
+            w[5] = uint32_t(lines[b % lines.size()]);
+            w[6] = uint32_t(lines[b % lines.size()] >> 32);
+            plan.beams.push_back(w);
+        }
+
+        // Broken fields of invalid descriptors, one kind per event in turn
+        if (invalid_set.count(i)) {
+            plan.invalid = true;
+            switch (int(std::distance(invalid_set.begin(), invalid_set.find(i))) % 5) {
+            case 0:
+                h[3] = (h[3] & ~0x3Fu) | 5;
+                break;
+            case 1:
+                h[0] &= ~0x3Fu;
+                break;
+            case 2:
+                h[0] = (h[0] & ~(0x1Fu << 6)) | uint32_t(build.groups_max()) << 6 | 0x3Fu;
+                h[0] = (h[0] & ~0x3Fu) | uint32_t(build.beams_max());
+                h[3] = (h[3] & ~0x3Fu) | 8;
+                break;
+            case 3:
+                h[4] = 0;
+                break;
+            default:
+                if (!plan.beams.empty())
+                    plan.beams[0][5] |= 8;
+                break;
+            }
+        }
+        plan.capture_offset = offset;
+        plan.capture_length = length;
+        plan.late = i >= events;
+        plan.early_at = early_set.count(i) ? int(file.event_integer(i, "early_at", length / 2)) : -1;
+        plan.overrun = i == overrun_event;
+        sc.events.push_back(plan);
+    }
+
+    if (sc.ring_size < 2 || sc.ring_size > 4096) {
+        *error = "ring_size must be 2..4096";
+        return false;
+    }
+    return true;
+}
+
+void descriptor_words(const Scenario &sc, int event, std::vector<std::pair<uint64_t, uint32_t>> &words,
+                      uint32_t slot) {
+    const EventPlan &plan = sc.events[event];
+    const uint64_t base = sc.ring_base + 2048ull * slot;
+    std::mt19937 junk(uint32_t(sc.seed * 31 + event));
+    for (int w = 0; w < 32; ++w) {
+        uint32_t value = plan.header[w];
+        if (w >= 15)
+            value = junk();
+        words.push_back({base + 4 * w, value});
+    }
+    for (size_t b = 0; b < plan.beams.size(); ++b)
+        for (int w = 0; w < 8; ++w) {
+            uint32_t value = plan.beams[b][w];
+            if (w == 7)
+                value = junk();
+            if (w == 6)
+                value |= junk() & 0xFFFFFF00u;
+            words.push_back({base + 0x80 + 32 * b + 4 * w, value});
+        }
+}
+
+}  // namespace dwd
+
+namespace dwd {
+
+// Phantom folder written by the phantom generator: setup, tables, descriptors and AFE data
+bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, std::string *error) {
+    auto open = [&](const char *name, std::ifstream &in) {
+        in.open(folder + "/" + name);
+        if (!in)
+            *error = "cannot open " + folder + "/" + name;
+        return bool(in);
+    };
+
+    CaseFile setup;
+    if (!setup.load(folder + "/setup.txt", error))
+        return false;
+    if (setup.integer("lanes", 0) != build.lanes || setup.integer("units", 0) != build.units) {
+        *error = "phantom is for the " + setup.text("build", "other") + " build";
+        return false;
+    }
+    sc.build = build;
+    sc.name = setup.text("name", "phantom");
+    sc.phantom_dir = folder;
+    sc.dump = true;
+    const int events = int(setup.integer("events", 1));
+
+    for (int t = 0; t < kTables; ++t)
+        for (int bank = 0; bank < 2; ++bank) {
+            const int words[] = {4 * build.channels_max(), 256, 128, 16, build.channels_max(), build.channels_max() / 32};
+            sc.table[t][bank].assign(words[t], 0);
+        }
+    std::ifstream tables;
+    if (!open("tables.txt", tables))
+        return false;
+    unsigned code, bank, word;
+    std::string value;
+    while (tables >> code >> bank >> word >> value) {
+        if (code >= kTables || bank > 1 || word >= sc.table[code][bank].size()) {
+            *error = "tables.txt: word outside the tables";
+            return false;
+        }
+        sc.table[code][bank][word] = uint32_t(std::stoul(value, nullptr, 16));
+    }
+
+    sc.events.assign(events, EventPlan());
+    std::vector<std::map<int, uint32_t>> slot_words(events);
+    std::ifstream descriptors;
+    if (!open("descriptors.txt", descriptors))
+        return false;
+    unsigned event;
+    while (descriptors >> event >> word >> value) {
+        if (event >= unsigned(events)) {
+            *error = "descriptors.txt: event beyond the event count";
+            return false;
+        }
+        slot_words[event][int(word)] = uint32_t(std::stoul(value, nullptr, 16));
+    }
+    int cycles = 0;
+    int groups = 1;
+    std::mt19937_64 rng(7);
+    for (int e = 0; e < events; ++e) {
+        EventPlan &plan = sc.events[e];
+        for (int w = 0; w < 32; ++w)
+            plan.header[w] = slot_words[e].count(w) ? slot_words[e][w] : 0;
+        const int beams = int(plan.header[0] & 0x3F);
+        for (int b = 0; b < beams; ++b) {
+            std::array<uint32_t, 8> beam{};
+            for (int w = 0; w < 8; ++w)
+                beam[w] = slot_words[e].count(32 + 8 * b + w) ? slot_words[e][32 + 8 * b + w] : 0;
+            plan.beams.push_back(beam);
+        }
+        plan.capture_offset = int(plan.header[1] & 0xFFFF);
+        plan.capture_length = int(plan.header[1] >> 16);
+        cycles = std::max(cycles, int(plan.header[3] & 0x3F));
+        groups = std::max(groups, int((plan.header[0] >> 6) & 0x1F));
+
+        const bool iq = (plan.header[0] >> 13) & 1;
+        const int count = int(plan.header[2] & 0x3FFF) + 1;
+        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
+        const uint32_t bytes = uint32_t(iq ? 8 * ((count + decimation - 1) / decimation) : 4 * count);
+        for (const auto &beam : plan.beams)
+            for (uint32_t k = 0; k < bytes; k += 4)
+                sc.line_init.push_back({beam[5] + k, uint32_t(rng())});
+    }
+    sc.cycles = cycles;
+    sc.afe_groups = std::min(groups, build.groups_max());
+    sc.ring_size = uint32_t(events + 1);
+    sc.ring_base = 0x100000000ull;
+    sc.fire_gap = 0;
+    sc.watchdog = 4000000;
+
+    std::ifstream afe;
+    if (!open("afe.txt", afe))
+        return false;
+    std::string label;
+    int channels = 0, samples = 0, fires = 0;
+    afe >> label >> channels >> label >> samples >> label;
+    for (int e = 0; e < events && afe >> fires; ++e)
+        sc.fire_samples.push_back(uint64_t(fires));
+    if (int(sc.fire_samples.size()) != events) {
+        *error = "afe.txt: expected one fire time per event";
+        return false;
+    }
+    sc.phantom = std::make_shared<PhantomStream>();
+    sc.phantom->channels = channels;
+    sc.phantom->samples.assign(samples, std::vector<int16_t>(channels, 0));
+    for (int t = 0; t < samples; ++t)
+        for (int ch = 0; ch < channels; ++ch) {
+            int sample;
+            if (!(afe >> sample)) {
+                *error = "afe.txt: short sample table";
+                return false;
+            }
+            sc.phantom->samples[t][ch] = int16_t(sample);
+        }
+    return true;
+}
+
+}  // namespace dwd

@@ -1,0 +1,133 @@
+// Test case file and the scenario built from it
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "dwd_model.h"
+
+namespace dwd {
+
+class CaseFile {
+public:
+    bool load(const std::string &path, std::string *error);
+
+    bool has(const std::string &key) const { return values_.count(key) != 0; }
+    std::string text(const std::string &key, const std::string &fallback) const;
+    long long integer(const std::string &key, long long fallback) const;
+    double number(const std::string &key, double fallback) const;
+    std::vector<long long> list(const std::string &key) const;
+
+    // Event override "eN.key" ahead of "key"
+    long long event_integer(int event, const std::string &key, long long fallback) const;
+    double event_number(int event, const std::string &key, double fallback) const;
+    std::string event_text(int event, const std::string &key, const std::string &fallback) const;
+
+    std::vector<std::string> unused() const;
+
+private:
+    std::map<std::string, std::string> values_;
+    mutable std::set<std::string> used_;
+};
+
+// Deterministic AFE data
+class SyntheticStream : public StreamSource {
+public:
+    SyntheticStream(uint64_t seed, int amplitude, int tone_period) : seed_(seed), amplitude_(amplitude), tone_period_(tone_period) {}
+    int adc(int channel, uint64_t t) const override;
+
+private:
+    uint64_t seed_;
+    int amplitude_;
+    int tone_period_;
+};
+
+// Channel data of a phantom folder, sample 0 placed at global sample time base
+class PhantomStream : public StreamSource {
+public:
+    int adc(int channel, uint64_t t) const override;
+
+    int channels = 0;
+    uint64_t base = 0;
+    std::vector<std::vector<int16_t>> samples;  // [sample][channel]
+};
+
+// Bits 15:14 of every lane carry junk that the block must ignore
+uint32_t lane_junk(uint64_t seed, int channel, uint64_t t);
+
+struct EventPlan {
+    uint32_t header[32] = {};
+    std::vector<std::array<uint32_t, 8>> beams;
+    int capture_offset = 0;
+    int capture_length = 0;
+    bool invalid = false;
+    bool late = false;          // written after the extra fires
+    int early_at = -1;          // next fire comes this many samples into the capture
+    bool overrun = false;
+};
+
+struct Scenario {
+    Build build;
+    std::string name;
+    uint64_t seed = 1;
+
+    // Tables, both banks
+    std::vector<uint32_t> table[kTables][2];
+
+    // Ring and events
+    uint64_t ring_base = 0;
+    uint32_t ring_size = 0;
+    std::vector<EventPlan> events;
+    std::vector<std::pair<uint64_t, uint32_t>> line_init;  // address, word
+
+    // AFE
+    int afe_groups = 1;
+    int cycles = 16;
+    int amplitude = 2000;
+    int tone_period = 0;
+
+    // Bus and APB behaviour
+    int axi_latency = 64;
+    int backpressure = 20;
+    int apb_idle = 4;
+
+    // Program
+    int fire_gap = 16;
+    bool serial = false;
+    int fires_before_enable = 0;
+    int stall_fetch_fires = 0;
+    int extra_fires = 0;
+    int abort_event = -1;
+    int stop_after = -1;
+    int desc_error = -1;
+    int line_error_event = -1, line_error_beam = 0;
+    int status_error = -1;
+    int fires_while_stopped = 0;
+    long long reset_at = -1;
+    bool apb_first_cycle = false;
+    bool apb_errors = false;
+    bool busy_bank_check = false;
+    int dup_event = -1, dup_sample = 0, dup_group = 1;
+    int drop_event = -1, drop_sample = 0, drop_group = 1;
+    long long watchdog = 2000000;
+    bool dump = false;
+
+    // Phantom folder: fixed fire sample times and the data behind them
+    std::string phantom_dir;
+    std::vector<uint64_t> fire_samples;
+    std::shared_ptr<PhantomStream> phantom;
+};
+
+bool build_scenario(const CaseFile &file, const Build &build, Scenario &scenario, std::string *error);
+bool load_phantom(const std::string &folder, const Build &build, Scenario &scenario, std::string *error);
+
+// Slot address and the words software writes for event i
+void descriptor_words(const Scenario &scenario, int event, std::vector<std::pair<uint64_t, uint32_t>> &words,
+                      uint32_t slot);
+
+}  // namespace dwd

@@ -1,0 +1,1235 @@
+// Testbench around dwd_top
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vdwd_top.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+#include "dwd_case.h"
+#include "dwd_model.h"
+
+#ifndef DWD_LANES
+#define DWD_LANES 16
+#endif
+#ifndef DWD_UNITS
+#define DWD_UNITS 8
+#endif
+
+using namespace dwd;
+
+namespace {
+
+struct Hung {
+    std::string what;
+};
+struct ResetNow {};
+
+struct WriteBurst {
+    uint64_t address = 0;
+    int beats = 0;
+    bool have_address = false;
+    std::vector<std::array<uint8_t, 16>> data;
+    std::vector<uint16_t> strobes;
+    bool complete = false;
+    bool error = false;
+    uint64_t respond_at = 0;
+};
+
+struct ReadBurst {
+    uint64_t address = 0;
+    int beats = 0;
+    int sent = 0;
+    uint64_t ready_at = 0;
+    bool error = false;
+    std::vector<std::array<uint8_t, 16>> data;
+};
+
+struct Observed {
+    uint64_t address;
+    uint32_t word[4];
+    uint64_t cycle;
+};
+
+class Bench {
+public:
+    Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed)
+        : sc_(scenario), synthetic_(scenario.seed, scenario.amplitude, scenario.tone_period), rng_(scenario.seed),
+          coverage_path_(coverage_path) {
+        stream_ = scenario.phantom ? static_cast<const StreamSource *>(scenario.phantom.get()) : &synthetic_;
+        context_ = std::make_unique<VerilatedContext>();
+        context_->randReset(2);
+        context_->randSeed(int((state_seed >= 0 ? uint64_t(state_seed) : scenario.seed) & 0x7FFFFFFF));
+        context_->assertOn(true);
+        top_ = std::make_unique<Vdwd_top>(context_.get(), "top");
+        allowed_regions();
+    }
+
+    ~Bench() {
+        top_->final();
+#if VM_COVERAGE
+        if (!coverage_path_.empty())
+            context_->coveragep()->write(coverage_path_.c_str());
+#endif
+    }
+
+    int run();
+
+private:
+    // Clocking
+    void tick();
+    void drive();
+    void sample();
+    void check_protocol();
+    void wait_cycles(uint64_t count);
+    template <typename Pred> void wait_until(const std::string &what, Pred pred);
+
+    // Stimulus
+    void program(bool with_reset_fault);
+    void do_reset(int cycles);
+    uint32_t apb(bool write, uint32_t address, uint32_t data, uint32_t strb = 0xF, bool first = false);
+    void apb_write(uint32_t address, uint32_t data) {
+        if (address == reg::kCtrl && (data & 1))
+            std::fill(desc_beats_.begin(), desc_beats_.end(), 0);
+        apb(true, address, data);
+    }
+    bool fetched(int event) const;
+    uint32_t apb_read(uint32_t address) { return apb(false, address, 0); }
+    void fire();
+    void write_descriptor(int event, uint32_t slot);
+    void load_tables();
+    void apb_error_checks();
+    Txn &log(Op op, uint64_t address = 0, uint32_t data = 0);
+
+    // Memory
+    void allowed_regions();
+    bool allowed(uint64_t address) const;
+    void apply_write(const WriteBurst &burst);
+
+    // Results
+    void write_lines();
+    void error(const std::string &text);
+    void compare(const Results &results, bool complete);
+
+    const Scenario &sc_;
+    SyntheticStream synthetic_;
+    const StreamSource *stream_ = nullptr;
+    std::mt19937_64 rng_;
+    std::string coverage_path_;
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vdwd_top> top_;
+
+    uint64_t cycle_ = 0;
+    bool rst_ = true;
+    uint64_t reset_cycles_ = 0;
+    long long reset_fault_at_ = -1;
+    std::vector<Txn> log_;
+    std::vector<std::string> errors_;
+    size_t error_count_ = 0;
+    std::string waiting_for_;
+
+    // AFE
+    uint64_t g0_beats_ = 0;
+    int period_phase_ = 0;
+    int groups_this_time_ = 0;
+    std::vector<int> beat_plan_;
+    long long dup_at_ = -1, drop_at_ = -1;
+    int dup_group_ = 0, drop_group_ = 0;
+    bool beat_valid_ = false;
+    int beat_group_ = 0;
+    uint64_t beat_time_ = 0;
+
+    // Transmit
+    bool fire_now_ = false;
+    uint64_t last_fire_sample_ = 0;
+
+    // APB
+    bool apb_psel_ = false, apb_penable_ = false, apb_pwrite_ = false;
+    uint32_t apb_paddr_ = 0, apb_pwdata_ = 0, apb_pstrb_ = 0;
+    bool apb_done_ = false;
+    uint32_t apb_rdata_ = 0;
+    bool apb_err_ = false;
+
+    // Frame memory
+    Memory dram_;
+    std::vector<std::pair<uint64_t, uint64_t>> regions_;
+    std::deque<WriteBurst> writes_;          // in AW order
+    std::deque<ReadBurst> reads_;
+    int writes_outstanding_ = 0;
+    bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
+    bool b_valid_ = false, r_valid_ = false;
+    bool ar_stall_ = false, w_stall_ = false;
+    uint64_t read_error_at_ = UINT64_MAX;
+    uint64_t write_error_from_ = UINT64_MAX, write_error_to_ = 0;
+    std::vector<int> desc_beats_;             // descriptor beats read per slot since it was written or the ring started
+    std::vector<uint64_t> desc_done_cycle_;
+    std::vector<Observed> statuses_;
+    uint64_t statuses_seen_ = 0;
+    uint64_t last_status_cycle_ = 0;
+
+    // Sampled DUT outputs of the current cycle
+    struct {
+        bool awvalid, wvalid, arvalid, bready, rready, pready, pslverr;
+        uint64_t awaddr, araddr;
+        int awlen, arlen, awsize, arsize, awburst, arburst, awcache, arcache, awprot, arprot, awid, arid;
+        bool wlast;
+        uint16_t wstrb;
+        std::array<uint8_t, 16> wdata;
+        uint32_t prdata;
+        bool irq;
+    } out_{}, prev_{};
+    bool prev_valid_ = false;
+    bool prev_aw_taken_ = false, prev_ar_taken_ = false, prev_w_taken_ = false;
+};
+
+void Bench::error(const std::string &text) {
+    ++error_count_;
+    if (errors_.size() < 60) {
+        errors_.push_back(text);
+        std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, text.c_str());
+    }
+}
+
+Txn &Bench::log(Op op, uint64_t address, uint32_t data) {
+    Txn txn;
+    txn.op = op;
+    txn.cycle = cycle_;
+    txn.sample_time = g0_beats_;
+    txn.samples_before = g0_beats_;
+    txn.address = address;
+    txn.data = data;
+    log_.push_back(txn);
+    return log_.back();
+}
+
+// Allowed write bytes: every line of the scenario and the status words of every slot
+void Bench::allowed_regions() {
+    for (const EventPlan &plan : sc_.events) {
+        const bool iq = (plan.header[0] >> 13) & 1;
+        const int count = int(plan.header[2] & 0x3FFF) + 1;
+        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
+        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        for (const auto &beam : plan.beams) {
+            const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+            regions_.push_back({line, line + bytes});
+        }
+    }
+    for (uint32_t slot = 0; slot < sc_.ring_size; ++slot) {
+        const uint64_t status = sc_.ring_base + 2048ull * slot + 0x70;
+        regions_.push_back({status, status + 16});
+    }
+    std::sort(regions_.begin(), regions_.end());
+}
+
+bool Bench::allowed(uint64_t address) const {
+    auto it = std::upper_bound(regions_.begin(), regions_.end(), std::make_pair(address, UINT64_MAX));
+    while (it != regions_.begin()) {
+        --it;
+        if (address >= it->first && address < it->second)
+            return true;
+        if (it->second + 0x100000 < address)
+            break;
+    }
+    return false;
+}
+
+void Bench::apply_write(const WriteBurst &burst) {
+    for (int beat = 0; beat < burst.beats; ++beat) {
+        const uint64_t base = burst.address + 16ull * beat;
+        for (int byte = 0; byte < 16; ++byte) {
+            if (!(burst.strobes[beat] & (1u << byte)))
+                continue;
+            if (!allowed(base + byte)) {
+                char text[120];
+                std::snprintf(text, sizeof text, "write outside every line and status record at 0x%010" PRIx64,
+                              base + byte);
+                error(text);
+                return;
+            }
+            dram_.write8(base + byte, burst.data[beat][byte]);
+        }
+    }
+}
+
+// Drive the inputs of this cycle from the bench state
+void Bench::drive() {
+    Vdwd_top &t = *top_;
+    t.rst_n = !rst_;
+
+    // AFE beat: groups in order from the start of each sample period
+    beat_valid_ = false;
+    if (period_phase_ == 0) {
+        beat_plan_.clear();
+        const long long now = (long long)g0_beats_;
+        for (int g = 0; g < sc_.afe_groups; ++g) {
+            if (now == drop_at_ && g == drop_group_)
+                continue;
+            beat_plan_.push_back(g);
+            if (now == dup_at_ && g == dup_group_)
+                beat_plan_.push_back(g | 0x100);
+        }
+        if (now == dup_at_ || now == drop_at_)
+            log(now == dup_at_ ? Op::DupBeat : Op::DropBeat).group = now == dup_at_ ? dup_group_ : drop_group_;
+    }
+    if (period_phase_ < int(beat_plan_.size())) {
+        beat_valid_ = true;
+        beat_group_ = beat_plan_[period_phase_] & 0xFF;
+        const bool duplicate = beat_plan_[period_phase_] & 0x100;
+        beat_time_ = g0_beats_;
+        for (int lane = 0; lane < DWD_LANES; ++lane) {
+            const int channel = beat_group_ * DWD_LANES + lane;
+            uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) | (lane_junk(sc_.seed, channel, beat_time_) << 14);
+            if (duplicate)
+                value = uint32_t(rng_()) & 0xFFFF;
+            const int word = lane / 2;
+            const int shift = (lane % 2) * 16;
+            if (shift == 0)
+                t.s_axis_tdata[word] = value;
+            else
+                t.s_axis_tdata[word] |= value << 16;
+        }
+    } else {
+        for (int word = 0; word < DWD_LANES / 2; ++word)
+            t.s_axis_tdata[word] = uint32_t(rng_());
+    }
+    t.s_axis_tvalid = beat_valid_;
+    t.s_axis_tuser = beat_valid_ ? beat_group_ : uint32_t(rng_() % (DWD_LANES == 16 ? 16 : 8));
+
+    t.tx_fire = fire_now_;
+
+    // APB
+    t.s_apb_psel = apb_psel_;
+    t.s_apb_penable = apb_penable_;
+    t.s_apb_pwrite = apb_pwrite_;
+    t.s_apb_paddr = apb_paddr_;
+    t.s_apb_pwdata = apb_pwdata_;
+    t.s_apb_pstrb = apb_pstrb_;
+    t.s_apb_pprot = uint32_t(rng_() & 7);
+
+    // AXI slave readies, random back pressure
+    auto chance = [&]() { return int(rng_() % 100) >= sc_.backpressure; };
+    // Write data are taken only for an address already accepted
+    bool data_wanted = false;
+    for (const WriteBurst &burst : writes_)
+        data_wanted |= !burst.complete;
+    aw_ready_ = !rst_ && !w_stall_ && chance();
+    w_ready_ = !rst_ && !w_stall_ && data_wanted && chance();
+    ar_ready_ = !rst_ && !ar_stall_ && chance();
+    t.m_axi_awready = aw_ready_;
+    t.m_axi_wready = w_ready_;
+    t.m_axi_arready = ar_ready_;
+
+    // Write response in order, held until taken
+    if (!b_valid_ && !rst_ && !writes_.empty() && writes_.front().complete && writes_.front().respond_at <= cycle_)
+        b_valid_ = true;
+    t.m_axi_bvalid = b_valid_;
+    t.m_axi_bresp = (b_valid_ && writes_.front().error) ? 2 : (rng_() % 4 == 0 ? 1 : 0);
+    t.m_axi_bid = 0;
+
+    // Read data in order, held until taken
+    if (!r_valid_ && !rst_ && !reads_.empty() && reads_.front().ready_at <= cycle_ && chance())
+        r_valid_ = true;
+    t.m_axi_rvalid = r_valid_;
+    t.m_axi_rid = 0;
+    t.m_axi_rresp = (r_valid_ && reads_.front().error) ? 2 : (rng_() % 4 == 0 ? 1 : 0);
+    if (r_valid_) {
+        const ReadBurst &burst = reads_.front();
+        for (int word = 0; word < 4; ++word) {
+            uint32_t value = 0;
+            for (int byte = 0; byte < 4; ++byte)
+                value |= uint32_t(burst.data[burst.sent][4 * word + byte]) << (8 * byte);
+            t.m_axi_rdata[word] = value;
+        }
+        t.m_axi_rlast = burst.sent == burst.beats - 1;
+    } else {
+        for (int word = 0; word < 4; ++word)
+            t.m_axi_rdata[word] = uint32_t(rng_());
+        t.m_axi_rlast = rng_() & 1;
+    }
+}
+
+void Bench::sample() {
+    Vdwd_top &t = *top_;
+    out_.awvalid = t.m_axi_awvalid;
+    out_.wvalid = t.m_axi_wvalid;
+    out_.arvalid = t.m_axi_arvalid;
+    out_.bready = t.m_axi_bready;
+    out_.rready = t.m_axi_rready;
+    out_.pready = t.s_apb_pready;
+    out_.pslverr = t.s_apb_pslverr;
+    out_.prdata = t.s_apb_prdata;
+    out_.awaddr = t.m_axi_awaddr;
+    out_.araddr = t.m_axi_araddr;
+    out_.awlen = t.m_axi_awlen;
+    out_.arlen = t.m_axi_arlen;
+    out_.awsize = t.m_axi_awsize;
+    out_.arsize = t.m_axi_arsize;
+    out_.awburst = t.m_axi_awburst;
+    out_.arburst = t.m_axi_arburst;
+    out_.awcache = t.m_axi_awcache;
+    out_.arcache = t.m_axi_arcache;
+    out_.awprot = t.m_axi_awprot;
+    out_.arprot = t.m_axi_arprot;
+    out_.awid = t.m_axi_awid;
+    out_.arid = t.m_axi_arid;
+    out_.wlast = t.m_axi_wlast;
+    out_.wstrb = t.m_axi_wstrb;
+    for (int word = 0; word < 4; ++word)
+        for (int byte = 0; byte < 4; ++byte)
+            out_.wdata[4 * word + byte] = uint8_t(t.m_axi_wdata[word] >> (8 * byte));
+    out_.irq = t.irq;
+}
+
+void Bench::check_protocol() {
+    char text[200];
+    if (rst_) {
+        if (reset_cycles_ >= 2 && (out_.awvalid || out_.wvalid || out_.arvalid || out_.bready || out_.rready ||
+                                   out_.pready))
+            error("a VALID, READY or PREADY is high during reset");
+        prev_valid_ = false;
+        return;
+    }
+
+    prev_valid_ = true;
+
+    auto check_address = [&](const char *channel, uint64_t address, int len, int size, int burst, int cache, int prot,
+                             int id) {
+        if (size != 4 || burst != 1 || cache != 3 || prot != 0 || id != 0) {
+            std::snprintf(text, sizeof text, "%s: size %d burst %d cache %d prot %d id %d", channel, size, burst,
+                          cache, prot, id);
+            error(text);
+        }
+        if (len > 127) {
+            std::snprintf(text, sizeof text, "%s: burst of %d beats", channel, len + 1);
+            error(text);
+        }
+        if (address & 15) {
+            std::snprintf(text, sizeof text, "%s: address 0x%010" PRIx64 " not 16-byte aligned", channel, address);
+            error(text);
+        }
+        if ((address >> 12) != ((address + 16ull * (len + 1) - 1) >> 12)) {
+            std::snprintf(text, sizeof text, "%s: burst at 0x%010" PRIx64 " of %d beats crosses 4 KiB", channel,
+                          address, len + 1);
+            error(text);
+        }
+        if (address >> 40) {
+            std::snprintf(text, sizeof text, "%s: address above 40 bits", channel);
+            error(text);
+        }
+    };
+    if (out_.awvalid && aw_ready_)
+        check_address("AW", out_.awaddr, out_.awlen, out_.awsize, out_.awburst, out_.awcache, out_.awprot,
+                      out_.awid);
+    if (out_.arvalid && ar_ready_)
+        check_address("AR", out_.araddr, out_.arlen, out_.arsize, out_.arburst, out_.arcache, out_.arprot,
+                      out_.arid);
+}
+
+void Bench::tick() {
+    if (reset_fault_at_ >= 0 && (long long)cycle_ >= reset_fault_at_) {
+        reset_fault_at_ = -1;
+        throw ResetNow{};
+    }
+    if ((long long)cycle_ > sc_.watchdog)
+        throw Hung{waiting_for_};
+
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    sample();
+    check_protocol();
+
+    // VALID must stay high with a steady payload until READY
+    char text[200];
+    if (!rst_ && prev_valid_ && cycle_ > 0) {
+        if (prev_.awvalid && !prev_aw_taken_ &&
+            (!out_.awvalid || out_.awaddr != prev_.awaddr || out_.awlen != prev_.awlen))
+            error("AWVALID fell or AW payload changed before AWREADY");
+        if (prev_.arvalid && !prev_ar_taken_ &&
+            (!out_.arvalid || out_.araddr != prev_.araddr || out_.arlen != prev_.arlen))
+            error("ARVALID fell or AR payload changed before ARREADY");
+        if (prev_.wvalid && !prev_w_taken_ &&
+            (!out_.wvalid || out_.wdata != prev_.wdata || out_.wstrb != prev_.wstrb || out_.wlast != prev_.wlast))
+            error("WVALID fell or W payload changed before WREADY");
+    }
+
+    if (!rst_ && out_.wvalid && !out_.awvalid && !w_ready_) {
+        bool pending = false;
+        for (const WriteBurst &burst : writes_)
+            pending |= !burst.complete;
+        if (!pending)
+            error("WVALID raised before AWVALID of its burst");
+    }
+
+    const bool aw_taken = !rst_ && out_.awvalid && aw_ready_;
+    const bool w_taken = !rst_ && out_.wvalid && w_ready_;
+    const bool ar_taken = !rst_ && out_.arvalid && ar_ready_;
+    const bool b_taken = !rst_ && b_valid_ && out_.bready;
+    const bool r_taken = !rst_ && r_valid_ && out_.rready;
+
+    // APB completion
+    if (apb_psel_ && apb_penable_ && out_.pready && !rst_) {
+        apb_done_ = true;
+        apb_rdata_ = out_.prdata;
+        apb_err_ = out_.pslverr;
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    if (rst_)
+        ++reset_cycles_;
+
+    prev_ = out_;
+    prev_aw_taken_ = aw_taken;
+    prev_ar_taken_ = ar_taken;
+    prev_w_taken_ = w_taken;
+
+    // AFE bookkeeping
+    if (beat_valid_ && beat_group_ == 0 && !(period_phase_ < int(beat_plan_.size()) && (beat_plan_[period_phase_] & 0x100)))
+        ++g0_beats_;
+    if (beat_valid_)
+        groups_this_time_ = beat_group_ == 0 ? 1 : groups_this_time_ + 1;
+    period_phase_ = (period_phase_ + 1) % sc_.cycles;
+    fire_now_ = false;
+
+    // Write address and data, matched in order
+    if (aw_taken) {
+        WriteBurst burst;
+        burst.address = out_.awaddr;
+        burst.beats = out_.awlen + 1;
+        burst.have_address = true;
+        if (burst.address < write_error_to_ && write_error_from_ < burst.address + 16ull * burst.beats) {
+            burst.error = true;
+            write_error_from_ = UINT64_MAX;
+            write_error_to_ = 0;
+        }
+        writes_.push_back(burst);
+        ++writes_outstanding_;
+        if (writes_outstanding_ > 8)
+            error("more than 8 write bursts outstanding");
+    }
+    if (w_taken) {
+        size_t index = 0;
+        while (index < writes_.size() && writes_[index].complete)
+            ++index;
+        if (index >= writes_.size()) {
+            error("write data beat with no write address presented");
+        } else {
+            WriteBurst &burst = writes_[index];
+            burst.data.push_back(out_.wdata);
+            burst.strobes.push_back(out_.wstrb);
+            const bool last = int(burst.data.size()) == burst.beats;
+            if (out_.wlast != last) {
+                std::snprintf(text, sizeof text, "WLAST %d on beat %zu of a %d-beat burst at 0x%010" PRIx64,
+                              int(out_.wlast), burst.data.size(), burst.beats, burst.address);
+                error(text);
+            }
+            if (last) {
+                burst.complete = true;
+                burst.respond_at = cycle_ + (sc_.axi_latency ? rng_() % (sc_.axi_latency + 1) : 0);
+                apply_write(burst);
+            }
+        }
+    }
+    if (b_taken) {
+        const WriteBurst &burst = writes_.front();
+        const uint64_t offset = burst.address - sc_.ring_base;
+        if (burst.address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70) {
+            Observed status;
+            status.address = burst.address;
+            status.cycle = cycle_;
+            for (int w = 0; w < 4; ++w)
+                status.word[w] = dram_.read32(burst.address + 4 * w);
+            if (burst.beats != 1 || burst.strobes[0] != 0xFFFF)
+                error("status write is not one full beat");
+            statuses_.push_back(status);
+            ++statuses_seen_;
+            last_status_cycle_ = cycle_;
+            log(Op::StatusSeen, burst.address);
+        }
+        writes_.pop_front();
+        --writes_outstanding_;
+        b_valid_ = false;
+    }
+
+    // Read address: data are taken from memory now
+    if (ar_taken) {
+        ReadBurst burst;
+        burst.address = out_.araddr;
+        burst.beats = out_.arlen + 1;
+        burst.ready_at = cycle_ + (sc_.axi_latency ? rng_() % (sc_.axi_latency + 1) : 0);
+        if (burst.address == read_error_at_) {
+            burst.error = true;
+            read_error_at_ = UINT64_MAX;
+        }
+        const uint64_t end = burst.address + 16ull * burst.beats;
+        for (const WriteBurst &w : writes_)
+            if (w.address < end && burst.address < w.address + 16ull * w.beats) {
+                std::snprintf(text, sizeof text,
+                              "read at 0x%010" PRIx64 " overlaps a write at 0x%010" PRIx64 " that has no response",
+                              burst.address, w.address);
+                error(text);
+                break;
+            }
+        for (int beat = 0; beat < burst.beats; ++beat) {
+            std::array<uint8_t, 16> data;
+            for (int byte = 0; byte < 16; ++byte)
+                data[byte] = dram_.read8(burst.address + 16ull * beat + byte);
+            burst.data.push_back(data);
+        }
+        reads_.push_back(burst);
+        if (reads_.size() > 8)
+            error("more than 8 read bursts outstanding");
+    }
+    if (r_taken) {
+        ReadBurst &burst = reads_.front();
+        const uint64_t address = burst.address + 16ull * burst.sent;
+        if (address >= sc_.ring_base && address < sc_.ring_base + 2048ull * sc_.ring_size) {
+            const size_t slot = size_t((address - sc_.ring_base) / 2048);
+            ++desc_beats_[slot];
+            desc_done_cycle_[slot] = cycle_;
+        }
+        ++burst.sent;
+        if (burst.sent == burst.beats)
+            reads_.pop_front();
+        r_valid_ = false;
+    }
+}
+
+void Bench::wait_cycles(uint64_t count) {
+    for (uint64_t i = 0; i < count; ++i)
+        tick();
+}
+
+template <typename Pred> void Bench::wait_until(const std::string &what, Pred pred) {
+    waiting_for_ = what;
+    while (!pred())
+        tick();
+    waiting_for_.clear();
+}
+
+uint32_t Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb, bool first) {
+    if (!first)
+        wait_cycles(sc_.apb_idle ? rng_() % (sc_.apb_idle + 1) : 0);
+    Txn txn;
+    txn.op = write ? Op::ApbWrite : Op::ApbRead;
+    txn.address = address;
+    txn.data = data;
+    txn.strb = write ? strb : 0;
+    txn.sample_time = g0_beats_;
+
+    apb_psel_ = true;
+    apb_penable_ = false;
+    apb_pwrite_ = write;
+    apb_paddr_ = address;
+    apb_pwdata_ = write ? data : uint32_t(rng_());
+    apb_pstrb_ = write ? strb : 0;
+    apb_done_ = false;
+    tick();
+    apb_penable_ = true;
+    int waited = 0;
+    while (!apb_done_) {
+        tick();
+        if (++waited > 32 && !apb_done_) {
+            char text[100];
+            std::snprintf(text, sizeof text, "APB access to 0x%05x took more than 32 cycles", address);
+            error(text);
+            waiting_for_ = text;
+            while (!apb_done_)
+                tick();
+        }
+    }
+    apb_psel_ = false;
+    apb_penable_ = false;
+    apb_paddr_ = uint32_t(rng_()) & 0x3FFFF;
+
+    txn.cycle = cycle_;
+    txn.seen_rdata = apb_rdata_;
+    txn.seen_error = apb_err_;
+    // The write takes effect at the end of the completing cycle, so it is ordered at that cycle
+    txn.sample_time = g0_beats_;
+    txn.samples_before = g0_beats_;
+    log_.push_back(txn);
+    return apb_rdata_;
+}
+
+void Bench::fire() {
+    // Fire in the first idle cycle after the beats of a sample time, or with the last beat at full rate
+    const int slot = std::min(sc_.afe_groups + 1, sc_.cycles - 1);
+    wait_until("fire slot", [&] { return period_phase_ == slot; });
+    fire_now_ = true;
+    Txn txn;
+    txn.op = Op::Fire;
+    txn.cycle = cycle_;
+    const bool beat_in_fire_cycle = period_phase_ < int(beat_plan_.size());
+    const bool group0_now = beat_in_fire_cycle && (beat_plan_[period_phase_] & 0xFF) == 0;
+    txn.samples_before = g0_beats_;
+    txn.sample_time = g0_beats_ + (group0_now ? 1 : 0);
+    txn.group = groups_this_time_ + 0;
+    log_.push_back(txn);
+    last_fire_sample_ = txn.sample_time;
+    tick();
+}
+
+void Bench::write_descriptor(int event, uint32_t slot) {
+    desc_beats_[slot] = 0;
+    std::vector<std::pair<uint64_t, uint32_t>> words;
+    descriptor_words(sc_, event, words, slot);
+    for (const auto &word : words) {
+        dram_.write32(word.first, word.second);
+        log(Op::MemWrite, word.first, word.second);
+    }
+}
+
+// Every beat of the descriptor has arrived: the header, then the beam entries if the beam count is legal
+bool Bench::fetched(int event) const {
+    const EventPlan &plan = sc_.events[event];
+    const int beams = int(plan.header[0] & 0x3F);
+    const int expected = 8 + ((beams >= 1 && beams <= sc_.build.beams_max()) ? 2 * beams : 0);
+    const size_t slot = size_t(event) % sc_.ring_size;
+    return desc_beats_[slot] >= expected && cycle_ >= desc_done_cycle_[slot] + 64;
+}
+
+void Bench::do_reset(int cycles) {
+    rst_ = true;
+    reset_cycles_ = 0;
+    apb_psel_ = apb_penable_ = false;
+    fire_now_ = false;
+    writes_.clear();
+    reads_.clear();
+    writes_outstanding_ = 0;
+    b_valid_ = r_valid_ = false;
+    ar_stall_ = w_stall_ = false;
+    for (int i = 0; i < cycles; ++i)
+        tick();
+    rst_ = false;
+    log(Op::Reset);
+    desc_beats_.assign(sc_.ring_size, 0);
+    desc_done_cycle_.assign(sc_.ring_size, 0);
+    statuses_.clear();
+    statuses_seen_ = 0;
+
+    dram_.clear();
+    log(Op::MemClear);
+    for (const auto &word : sc_.line_init) {
+        dram_.write32(word.first, word.second);
+        log(Op::MemWrite, word.first, word.second);
+    }
+}
+
+void Bench::load_tables() {
+    static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute};
+    for (int bank = 0; bank < 2; ++bank)
+        for (int table : order) {
+            const auto &words = sc_.table[table][bank];
+            for (size_t w = 0; w < words.size(); ++w)
+                apb_write(reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w]);
+        }
+}
+
+void Bench::apb_error_checks() {
+    const uint32_t channels = uint32_t(sc_.build.channels_max());
+    apb(true, reg::kId, 1);
+    apb(true, reg::kBuild, 1);
+    apb(true, reg::kStatus, 1);
+    apb(true, reg::kRingHead, 1);
+    apb(true, reg::kFireDebt, 1);
+    apb(true, reg::kBankBusy, 1);
+    apb(false, 0x030, 0);
+    apb(true, 0x03C, 5);
+    apb(false, 0x068, 0);
+    apb(false, 0x0BFFC, 0);
+    apb(false, reg::kSatBase + 4 * channels, 0);
+    apb(true, reg::kSatBase + 4 * channels, 0);
+    apb(false, 0x28000, 0);
+    apb(true, 0x3FFFC, 0);
+    apb(false, reg::kTableBase + 0x4000 * 1 + 4 * 256, 0);
+    apb(true, reg::kTableBase + 0x4000 * 5 + 4 * (channels / 32), 0);
+    apb(true, reg::kTableBase + 0x4000 * 2, 0x1234, 0x3);
+    apb(true, reg::kRingSize, 0);
+    apb(true, reg::kRingSize, 4097);
+    apb(true, reg::kRingSize, 8);
+    apb(true, reg::kRingTail, 8);
+    apb(true, reg::kRingTail, 7);
+    apb(false, reg::kRingTail, 0);
+    apb(true, reg::kRingSize, 0x00000003, 0x1);
+    apb(false, reg::kRingHead, 0);
+    apb(false, reg::kRingTail, 0);
+    apb(true, reg::kIrqEnable, 0xFFFFFFFF, 0x2);
+    apb(false, reg::kIrqEnable, 0);
+    apb(true, reg::kIrqEnable, 0);
+    apb(true, reg::kRingBaseLo, 0xFFFFFFFF);
+    apb(false, reg::kRingBaseLo, 0);
+    apb(true, reg::kRingBaseHi, 0xFFFFFFFF);
+    apb(false, reg::kRingBaseHi, 0);
+    apb(false, reg::kBuild + 2, 0);
+    apb(false, reg::kTableBase + 0x4000 * 2 + 4, 0);
+    apb(true, reg::kCounterBase + 8, 0x55, 0);
+}
+
+void Bench::program(bool with_reset_fault) {
+    do_reset(8 + int(rng_() % 16));
+
+    // An access whose setup phase is in the first cycle after reset
+    if (sc_.apb_first_cycle)
+        apb(false, reg::kId, 0, 0xF, true);
+    apb_read(reg::kId);
+    apb_read(reg::kBuild);
+    for (int c = 0; c < reg::kCounters; ++c)
+        apb_read(reg::kCounterBase + 4 * c);
+    if (sc_.apb_errors)
+        apb_error_checks();
+
+    // Ignored fires before the first start
+    for (int i = 0; i < sc_.fires_before_enable; ++i) {
+        wait_cycles(100);
+        fire();
+    }
+
+    load_tables();
+    apb_write(reg::kIrqEnable, 0x1F);
+    apb_write(reg::kRingBaseLo, uint32_t(sc_.ring_base));
+    apb_write(reg::kRingBaseHi, uint32_t(sc_.ring_base >> 32));
+    apb_write(reg::kRingSize, sc_.ring_size);
+    for (int c = 0; c < sc_.build.channels_max(); c += 7)
+        apb_write(reg::kSatBase + 4 * c, 0);
+    if (sc_.apb_errors)
+        for (int c = 0; c < reg::kCounters; ++c)
+            apb_write(reg::kCounterBase + 4 * c, 0);
+
+    const int total = int(sc_.events.size());
+    int initial = 0;
+    while (initial < total && !sc_.events[initial].late)
+        ++initial;
+
+    // Software ring pointer: descriptors written so far
+    int written = 0;
+    auto refill = [&](int limit) {
+        bool advanced = false;
+        while (written < limit && written - int(statuses_seen_) < int(sc_.ring_size) - 1) {
+            write_descriptor(written, uint32_t(written % sc_.ring_size));
+            ++written;
+            advanced = true;
+        }
+        if (advanced)
+            apb_write(reg::kRingTail, uint32_t(written % sc_.ring_size));
+    };
+
+    if (sc_.stall_fetch_fires > 0) {
+        ar_stall_ = true;
+        log(Op::FetchStall);
+    }
+    if (sc_.desc_error >= 0) {
+        read_error_at_ = sc_.ring_base + 2048ull * (uint32_t(sc_.desc_error) % sc_.ring_size);
+        log(Op::ReadErrorArm, read_error_at_);
+    }
+    refill(initial);
+    apb_write(reg::kCtrl, 1);
+    if (with_reset_fault && sc_.reset_at >= 0)
+        reset_fault_at_ = (long long)cycle_ + sc_.reset_at;
+
+    // Fires during a stalled fetch go into debt and the first descriptors pay it
+    if (sc_.stall_fetch_fires > 0) {
+        for (int i = 0; i < sc_.stall_fetch_fires; ++i) {
+            wait_cycles(200);
+            fire();
+        }
+        wait_cycles(300);
+        ar_stall_ = false;
+        log(Op::FetchRelease);
+        wait_cycles(1500);
+    }
+
+    uint64_t next_earliest = g0_beats_;
+    int event = sc_.stall_fetch_fires;
+    while (event < initial) {
+        refill(initial);
+        const EventPlan &plan = sc_.events[event];
+
+        // The ring halted on this descriptor: a fire is ignored, then a stop and a start fetch it again
+        if (sc_.desc_error == event) {
+            wait_until("statuses before the halt", [&] { return int(statuses_seen_) >= event; });
+            wait_cycles(2000);
+            log(Op::Quiesce);
+            apb_read(reg::kStatus);
+            apb_read(reg::kIrqStatus);
+            fire();
+            wait_cycles(200);
+            apb_write(reg::kCtrl, 0);
+            apb_write(reg::kCtrl, 1);
+            wait_cycles(1500);
+        }
+
+        // Entry free and descriptor fetched, and the previous capture over
+        wait_until("descriptor " + std::to_string(event) + " fetch room", [&] {
+            if (written <= event)
+                refill(initial);
+            const int needed = sc_.serial ? event : event - 3;
+            return written > event && int(statuses_seen_) >= needed && fetched(event);
+        });
+        wait_until("sample time for event " + std::to_string(event),
+                   [&] { return sc_.phantom || g0_beats_ >= next_earliest; });
+
+        // A phantom event fires so that its sample time 0 is the phantom's own fire time
+        if (sc_.phantom) {
+            if (event == 0)
+                sc_.phantom->base = g0_beats_ + 2 - std::min<uint64_t>(sc_.fire_samples[0], g0_beats_ + 2);
+            const uint64_t target = sc_.phantom->base + sc_.fire_samples[event];
+            if (g0_beats_ > target)
+                error("phantom fire time of event " + std::to_string(event) + " has passed");
+            wait_until("phantom fire time", [&] { return g0_beats_ >= target; });
+        }
+
+        if (plan.overrun) {
+            w_stall_ = true;
+        }
+        fire();
+        const uint64_t fired = last_fire_sample_;
+        if (plan.overrun)
+            log(Op::ExpectOverrun);
+        if (sc_.line_error_event == event && sc_.line_error_beam < int(plan.beams.size())) {
+            const auto &beam = plan.beams[sc_.line_error_beam];
+            const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+            write_error_from_ = line;
+            write_error_to_ = line + 16;
+            log(Op::LineError, line);
+        }
+        if (sc_.status_error == event) {
+            write_error_from_ = sc_.ring_base + 2048ull * (uint32_t(event) % sc_.ring_size) + 0x70;
+            write_error_to_ = write_error_from_ + 16;
+            log(Op::StatusError, write_error_from_);
+        }
+        if (sc_.dup_event == event) {
+            dup_at_ = (long long)(fired + plan.capture_offset + sc_.dup_sample);
+            dup_group_ = sc_.dup_group;
+        }
+        if (sc_.drop_event == event) {
+            drop_at_ = (long long)(fired + plan.capture_offset + sc_.drop_sample);
+            drop_group_ = sc_.drop_group;
+        }
+        const uint64_t capture_end = fired + plan.capture_offset + plan.capture_length;
+        next_earliest = plan.invalid ? fired + sc_.fire_gap : capture_end + sc_.fire_gap;
+        if (plan.early_at >= 0)
+            next_earliest = fired + plan.capture_offset + plan.early_at;
+
+        // A table access to the bank of a capturing event must fail
+        if (sc_.busy_bank_check && !plan.invalid && plan.capture_length > 200) {
+            const uint32_t bank = (plan.header[0] >> 14) & 1;
+            wait_until("capture running", [&] { return g0_beats_ >= fired + plan.capture_offset + 20; });
+            apb(true, reg::kTableBase + 0x4000u * kWindow + 0x2000u * bank, 0x1234);
+            apb(false, reg::kTableBase + 0x4000u * kFir + 0x2000u * bank + 4, 0);
+        }
+
+        if (plan.overrun) {
+            wait_until("overrun capture end", [&] { return g0_beats_ >= capture_end + 64; });
+            wait_cycles(2000);
+            w_stall_ = false;
+            wait_until("overrun event status", [&] { return int(statuses_seen_) > event; });
+        }
+
+        // Stop the ring once this event is done, fire into the stopped ring, then start again
+        if (sc_.stop_after == event) {
+            wait_until("statuses before the stop", [&] { return int(statuses_seen_) > event; });
+            wait_cycles(1000);
+            apb_write(reg::kCtrl, 0);
+            wait_cycles(500);
+            log(Op::Quiesce);
+            apb_read(reg::kStatus);
+            for (int i = 0; i < sc_.fires_while_stopped; ++i) {
+                wait_cycles(150);
+                fire();
+            }
+            wait_cycles(200);
+            apb_write(reg::kCtrl, 1);
+            wait_cycles(1500);
+            next_earliest = g0_beats_;
+        }
+
+        if (sc_.abort_event == event) {
+            wait_until("abort point", [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
+            apb_write(reg::kCtrl, 2);
+            const uint64_t aborted_from = uint64_t(event);
+            wait_until("aborted statuses", [&] {
+                return statuses_seen_ > aborted_from && cycle_ >= last_status_cycle_ + 5000;
+            });
+            wait_cycles(1000);
+            log(Op::Quiesce);
+            apb_read(reg::kCtrl);
+            apb_read(reg::kRingHead);
+            apb_read(reg::kStatus);
+            event = int(statuses_seen_);
+            apb_write(reg::kCtrl, 1);
+            wait_cycles(1500);
+            next_earliest = g0_beats_;
+            continue;
+        }
+        ++event;
+    }
+
+    // Fires with an empty ring, then descriptors that pay the debt
+    if (sc_.extra_fires > 0) {
+        wait_until("all initial statuses", [&] { return int(statuses_seen_) >= initial; });
+        wait_until("sample time", [&] { return g0_beats_ >= next_earliest; });
+        for (int i = 0; i < sc_.extra_fires; ++i) {
+            wait_cycles(100);
+            fire();
+        }
+        wait_cycles(500);
+        log(Op::Quiesce);
+        apb_read(reg::kFireDebt);
+        apb_read(reg::kIrqStatus);
+        refill(total);
+        wait_until("missed statuses", [&] { return int(statuses_seen_) >= total - 1; });
+        wait_until("last descriptor fetch", [&] { return fetched(total - 1); });
+        fire();
+    }
+
+    waiting_for_ = "final statuses";
+    wait_until("every status record", [&] { return int(statuses_seen_) >= total; });
+    wait_cycles(3000);
+    log(Op::Quiesce);
+
+    // Final register state
+    for (uint32_t address = 0; address <= reg::kBankBusy; address += 4)
+        if (address < 0x030 || address >= 0x040)
+            apb_read(address);
+    for (int c = 0; c < sc_.build.channels_max(); ++c)
+        apb_read(reg::kSatBase + 4 * c);
+    for (int t = 0; t < kTables; ++t)
+        apb_read(reg::kTableBase + 0x4000u * t + 0x2000u * (t & 1));
+    const bool irq_pin = out_.irq;
+    const uint32_t status = apb_read(reg::kIrqStatus);
+    const uint32_t enable = apb_read(reg::kIrqEnable);
+    if (irq_pin != ((status & enable) != 0))
+        error("irq pin disagrees with IRQ_STATUS & IRQ_ENABLE");
+    apb_write(reg::kIrqStatus, status);
+    wait_cycles(3);
+    apb_read(reg::kIrqStatus);
+    if (out_.irq)
+        error("irq still high after IRQ_STATUS was cleared");
+    for (int c = 0; c < reg::kCounters; ++c) {
+        apb_write(reg::kCounterBase + 4 * c, 0xFFFFFFFF);
+        apb_read(reg::kCounterBase + 4 * c);
+    }
+}
+
+void Bench::compare(const Results &results, bool complete) {
+    char text[240];
+
+    // APB answers
+    for (const ApbExpect &expect : results.apb) {
+        const Txn &txn = log_[expect.txn];
+        if (expect.error_checked && txn.seen_error != expect.error) {
+            std::snprintf(text, sizeof text, "APB %s 0x%05" PRIx64 " at cycle %" PRIu64 ": PSLVERR %d, expected %d",
+                          txn.op == Op::ApbWrite ? "write" : "read", txn.address, txn.cycle, int(txn.seen_error),
+                          int(expect.error));
+            error(text);
+        } else if (expect.data_checked && txn.op == Op::ApbRead && txn.seen_rdata != expect.rdata) {
+            std::snprintf(text, sizeof text, "APB read 0x%05" PRIx64 " at cycle %" PRIu64 ": 0x%08x, expected 0x%08x",
+                          txn.address, txn.cycle, txn.seen_rdata, expect.rdata);
+            error(text);
+        }
+    }
+
+    if (!complete)
+        return;
+
+    // Status records in ring order
+    if (statuses_.size() != results.statuses.size()) {
+        std::snprintf(text, sizeof text, "%zu status records written, expected %zu", statuses_.size(),
+                      results.statuses.size());
+        error(text);
+    }
+    for (size_t i = 0; i < std::min(statuses_.size(), results.statuses.size()); ++i) {
+        const Observed &seen = statuses_[i];
+        const StatusRecord &want = results.statuses[i];
+        if (seen.address != want.address) {
+            std::snprintf(text, sizeof text, "status %zu at 0x%010" PRIx64 ", expected slot %d at 0x%010" PRIx64, i,
+                          seen.address, want.ring_index, want.address);
+            error(text);
+            continue;
+        }
+        for (int w = 0; w < 4; ++w)
+            if ((seen.word[w] ^ want.word[w]) & want.care[w]) {
+                std::snprintf(text, sizeof text, "status of slot %d word %d: 0x%08x, expected 0x%08x (mask 0x%08x)",
+                              want.ring_index, w, seen.word[w], want.word[w], want.care[w]);
+                error(text);
+            }
+    }
+
+    // Output lines
+    int line_errors = 0;
+    for (const auto &item : results.lines) {
+        const LineRegion &region = item.second;
+        if (!region.defined)
+            continue;
+        int mismatches = 0;
+        for (uint32_t k = 0; k < region.bytes; k += 4) {
+            const uint32_t seen = dram_.read32(region.address + k);
+            const uint32_t want = results.memory.read32(region.address + k);
+            if (seen != want) {
+                if (mismatches < 4 && line_errors < 40) {
+                    std::snprintf(text, sizeof text, "line 0x%010" PRIx64 " word %u: 0x%08x, expected 0x%08x",
+                                  region.address, k / 4, seen, want);
+                    error(text);
+                    ++line_errors;
+                }
+                ++mismatches;
+            }
+        }
+        if (mismatches >= 4) {
+            std::snprintf(text, sizeof text, "line 0x%010" PRIx64 ": %d of %u words differ", region.address,
+                          mismatches, region.bytes / 4);
+            error(text);
+        }
+    }
+
+    for (const std::string &note : results.notes)
+        if (note.rfind("reset at", 0) != 0)
+            error("model: " + note);
+}
+
+// Frame memory words of every line, as the design left them
+void Bench::write_lines() {
+    const std::string path = sc_.phantom_dir + "/lines.txt";
+    FILE *out = std::fopen(path.c_str(), "w");
+    if (!out) {
+        error("cannot write " + path);
+        return;
+    }
+    for (const EventPlan &plan : sc_.events) {
+        const bool iq = (plan.header[0] >> 13) & 1;
+        const int count = int(plan.header[2] & 0x3FFF) + 1;
+        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
+        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        for (const auto &beam : plan.beams) {
+            const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+            for (uint64_t k = 0; k < bytes; k += 4)
+                std::fprintf(out, "%010" PRIx64 " %08x\n", line + k, dram_.read32(line + k));
+        }
+    }
+    std::fclose(out);
+}
+
+int Bench::run() {
+    std::printf("case %s, build %dx%d, seed %" PRIu64 "\n", sc_.name.c_str(), DWD_LANES, DWD_UNITS, sc_.seed);
+    bool hung = false;
+    try {
+        try {
+            program(true);
+        } catch (const ResetNow &) {
+            std::printf("reset in mid-traffic at cycle %" PRIu64 "\n", cycle_);
+            program(false);
+        }
+    } catch (const Hung &hang) {
+        error("watchdog: no progress by cycle " + std::to_string(cycle_) + " while waiting for " + hang.what);
+        hung = true;
+    }
+
+    Model model(sc_.build, *stream_);
+    FILE *dump = nullptr;
+    if (sc_.dump) {
+        const std::string path = sc_.phantom_dir.empty() ? sc_.name + ".delays" : sc_.phantom_dir + "/delays.txt";
+        dump = std::fopen(path.c_str(), "w");
+        if (!dump)
+            error("cannot write " + path);
+        model.set_dump(dump);
+    }
+    const Results results = model.run(log_);
+    if (dump)
+        std::fclose(dump);
+    compare(results, !hung);
+    if (!sc_.phantom_dir.empty())
+        write_lines();
+
+    for (const EventReport &event : results.events)
+        std::printf("event slot %d: flags 0x%03x, captured %d, fire %u, spread %u, %s\n", event.ring_index, event.flags,
+                    event.captured, event.fire_seq, event.spread, event.shape.c_str());
+    for (const Observed &status : statuses_)
+        std::printf("status seen at cycle %" PRIu64 ": 0x%010" PRIx64 " %08x %08x %08x %08x\n", status.cycle,
+                    status.address, status.word[0], status.word[1], status.word[2], status.word[3]);
+    std::printf("%" PRIu64 " cycles, %zu transactions, %zu status records seen\n", cycle_, log_.size(),
+                statuses_.size());
+    if (error_count_) {
+        std::printf("FAIL %s: %zu mismatches\n", sc_.name.c_str(), error_count_);
+        return 1;
+    }
+    std::printf("PASS %s\n", sc_.name.c_str());
+    return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+    std::string case_path, coverage, phantom_dir;
+    long long seed_override = -1, state_seed = -1;
+    for (int i = 1; i < argc; ++i) {
+        const std::string arg = argv[i];
+        if (arg == "--case" && i + 1 < argc)
+            case_path = argv[++i];
+        else if (arg == "--coverage" && i + 1 < argc)
+            coverage = argv[++i];
+        else if (arg == "--seed" && i + 1 < argc)
+            seed_override = std::atoll(argv[++i]);
+        else if (arg == "--state-seed" && i + 1 < argc)
+            state_seed = std::atoll(argv[++i]);
+        else if (arg == "--phantom" && i + 1 < argc)
+            phantom_dir = argv[++i];
+    }
+    if (case_path.empty() == phantom_dir.empty()) {
+        std::fprintf(stderr, "usage: %s --case FILE | --phantom DIR [--seed N] [--state-seed N] [--coverage FILE]\n",
+                     argv[0]);
+        return 2;
+    }
+    Build build;
+    build.lanes = DWD_LANES;
+    build.units = DWD_UNITS;
+    std::string problem;
+
+    if (!phantom_dir.empty()) {
+        Scenario scenario;
+        if (!load_phantom(phantom_dir, build, scenario, &problem)) {
+            std::fprintf(stderr, "%s: %s\n", phantom_dir.c_str(), problem.c_str());
+            return 2;
+        }
+        Bench bench(scenario, coverage, state_seed);
+        return bench.run();
+    }
+
+    CaseFile file;
+    if (!file.load(case_path, &problem)) {
+        std::fprintf(stderr, "%s\n", problem.c_str());
+        return 2;
+    }
+    const std::string builds = file.text("builds", "both");
+    if ((builds == "large" && DWD_LANES != 16) || (builds == "small" && DWD_LANES != 8)) {
+        std::printf("case %s is for the %s build only\n", case_path.c_str(), builds.c_str());
+        return 3;
+    }
+    Scenario scenario;
+    if (!build_scenario(file, build, scenario, &problem)) {
+        std::fprintf(stderr, "%s: %s\n", case_path.c_str(), problem.c_str());
+        return 2;
+    }
+    if (seed_override >= 0)
+        scenario.seed = uint64_t(seed_override);
+    for (const std::string &key : file.unused()) {
+        std::fprintf(stderr, "%s: unknown key %s\n", case_path.c_str(), key.c_str());
+        return 2;
+    }
+
+    Bench bench(scenario, coverage, state_seed);
+    return bench.run();
+}

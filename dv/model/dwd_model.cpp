@@ -1,0 +1,979 @@
+// Transaction-level reference model of Dwight-DAS
+
+#include "dwd_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace dwd {
+
+namespace {
+
+int64_t saturate(int64_t value, int bits) {
+    const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+    const int64_t low = -(int64_t(1) << (bits - 1));
+    return std::min(std::max(value, low), high);
+}
+
+uint32_t merge_strobes(uint32_t old_value, uint32_t new_value, uint32_t strb) {
+    uint32_t mask = 0;
+    for (int i = 0; i < 4; ++i)
+        if (strb & (1u << i))
+            mask |= 0xFFu << (8 * i);
+    return (old_value & ~mask) | (new_value & mask);
+}
+
+}  // namespace
+
+int32_t sign_extend(uint32_t value, int bits) {
+    const uint32_t mask = bits >= 32 ? 0xFFFFFFFFu : ((1u << bits) - 1);
+    value &= mask;
+    if (bits < 32 && (value & (1u << (bits - 1))))
+        value |= ~mask;
+    return int32_t(value);
+}
+
+Descriptor decode_descriptor(const Memory &memory, uint64_t slot, const Build &build) {
+    Descriptor d;
+    for (int i = 0; i < 32; ++i)
+        d.word[i] = memory.read32(slot + 4 * i);
+    const uint32_t *w = d.word;
+
+    d.beams = w[0] & 0x3F;
+    d.groups = (w[0] >> 6) & 0x1F;
+    d.tx_model = (w[0] >> 11) & 0x3;
+    d.iq = (w[0] >> 13) & 1;
+    d.bank = (w[0] >> 14) & 1;
+    d.irq = (w[0] >> 15) & 1;
+    d.decimation = ((w[0] >> 16) & 0x7) + 1;
+    d.compound = (w[0] >> 24) & 0xFF;
+    d.capture_offset = w[1] & 0xFFFF;
+    d.capture_length = w[1] >> 16;
+    d.count = (w[2] & 0x3FFF) + 1;
+    d.start = w[2] >> 16;
+    d.cycles = w[3] & 0x3F;
+    d.hold = w[3] >> 16;
+    d.scale = w[4] & 0x3FFFFFF;
+    d.tx_sin = sign_extend(w[5], 16);
+    d.tx_cos = sign_extend(w[5] >> 16, 16);
+    d.tx_origin_x = sign_extend(w[6], 20);
+    d.tx_origin_z = sign_extend(w[7], 20);
+    d.tx_source_x = sign_extend(w[8], 20);
+    d.tx_source_z = sign_extend(w[9], 20);
+    d.delay_adjust = sign_extend(w[10], 16);
+    d.ap_slope = w[11] & 0xFFFF;
+    d.ap_accept_cos = w[11] >> 16;
+    d.ap_min = w[12] & 0xFFFFF;
+    d.nco = w[13];
+    d.rf_gain = w[14] & 0xFFFF;
+    d.iq_gain = w[14] >> 16;
+
+    const int beams = std::min(d.beams, build.beams_max());
+    for (int b = 0; b < beams; ++b) {
+        const uint64_t base = slot + 0x80 + 32 * b;
+        Beam beam;
+        beam.origin_x = sign_extend(memory.read32(base + 0), 20);
+        beam.origin_z = sign_extend(memory.read32(base + 4), 20);
+        const uint32_t direction = memory.read32(base + 8);
+        beam.dir_sin = sign_extend(direction, 16);
+        beam.dir_cos = sign_extend(direction >> 16, 16);
+        beam.ap_centre = sign_extend(memory.read32(base + 12), 20);
+        beam.ap_drift = sign_extend(memory.read32(base + 16), 16);
+        beam.line = memory.read32(base + 20) | (uint64_t(memory.read32(base + 24) & 0xFF) << 32);
+        d.beam.push_back(beam);
+    }
+    return d;
+}
+
+bool validate_descriptor(const Descriptor &d, const Build &build, std::string *why) {
+    auto fail = [&](const char *text) {
+        if (why)
+            *why = text;
+        return false;
+    };
+    if (d.beams < 1 || d.beams > build.beams_max())
+        return fail("beams");
+    if (d.groups < 1 || d.groups > build.groups_max())
+        return fail("groups");
+    if (d.tx_model > 2)
+        return fail("tx model");
+    if (d.capture_length < 1)
+        return fail("capture length");
+    if (d.cycles < 8 || d.cycles > 48)
+        return fail("cycles per sample");
+    const int passes = (d.beams + build.units - 1) / build.units;
+    if (d.groups * passes > d.cycles)
+        return fail("cost rule");
+    if (d.scale == 0)
+        return fail("scale");
+    if (d.ap_slope == 0)
+        return fail("aperture slope");
+    if (std::abs(d.tx_sin) > 23170)
+        return fail("tx direction");
+    for (const Beam &beam : d.beam) {
+        if (beam.line & 0xF)
+            return fail("line alignment");
+        if (std::abs(beam.dir_sin) > 23170)
+            return fail("beam direction");
+    }
+    return true;
+}
+
+int32_t Model::nco_cos(int index) {
+    static std::vector<int32_t> table;
+    if (table.empty())
+        for (int k = 0; k < 1024; ++k)
+            table.push_back(int32_t(std::lround(32767.0 * std::cos(2.0 * M_PI * k / 1024.0))));
+    return table[index & 1023];
+}
+
+int32_t Model::nco_sin(int index) {
+    static std::vector<int32_t> table;
+    if (table.empty())
+        for (int k = 0; k < 1024; ++k)
+            table.push_back(int32_t(std::lround(32767.0 * std::sin(2.0 * M_PI * k / 1024.0))));
+    return table[index & 1023];
+}
+
+Model::Model(const Build &build, const StreamSource &stream, Rules rules)
+    : build_(build), stream_(stream), rules_(rules) {
+    reset_state();
+}
+
+int Model::table_words(int table) const {
+    switch (table) {
+    case kElement:
+        return 4 * build_.channels_max();
+    case kWindow:
+        return 256;
+    case kFir:
+        return 128;
+    case kIqFir:
+        return 16;
+    case kTrim:
+        return build_.channels_max();
+    case kMute:
+        return build_.channels_max() / 32;
+    default:
+        return 0;
+    }
+}
+
+void Model::reset_state() {
+    for (int bank = 0; bank < 2; ++bank)
+        for (int t = 0; t < kTables; ++t) {
+            bank_[bank].word[t].assign(table_words(t), 0);
+            written_[t][bank].assign(table_words(t), 0);
+        }
+    enable_ = false;
+    halted_ = false;
+    read_error_slot_ = UINT64_MAX;
+    fetch_stalled_ = false;
+    sat_uncertain_ = false;
+    quiet_ = true;
+    irq_status_ = 0;
+    irq_enable_ = 0;
+    ring_base_ = 0;
+    ring_size_ = 1;
+    ring_head_ = 0;
+    ring_tail_ = 0;
+    fetch_ptr_ = 0;
+    debt_ = 0;
+    owed_seq_.clear();
+    fire_seq_ = 0;
+    for (uint32_t &c : counter_)
+        c = 0;
+    saturation_.assign(build_.channels_max(), 0);
+    compound_broken_ = false;
+    events_.clear();
+    pending_.clear();
+    capturing_ = -1;
+    next_unseen_ = 0;
+}
+
+void Model::count(Counter counter, uint64_t amount) {
+    const uint64_t sum = uint64_t(counter_[counter]) + amount;
+    counter_[counter] = uint32_t(std::min<uint64_t>(sum, 0xFFFFFFFFu));
+}
+
+int Model::live() const {
+    int n = int(pending_.size());
+    for (size_t i = next_unseen_; i < events_.size(); ++i)
+        if (!events_[i].seen && std::find(pending_.begin(), pending_.end(), i) == pending_.end())
+            ++n;
+    return n;
+}
+
+// Log walk
+
+Results Model::run(const std::vector<Txn> &log) {
+    results_ = Results();
+    reset_state();
+
+    for (size_t i = 0; i < log.size(); ++i) {
+        const Txn &txn = log[i];
+        if (txn.op != Op::MemWrite && txn.op != Op::MemClear)
+            settle(txn.sample_time);
+
+        switch (txn.op) {
+        case Op::ApbWrite:
+            apb_write(txn, i);
+            break;
+        case Op::ApbRead:
+            apb_read(txn, i);
+            break;
+        case Op::MemWrite:
+            memory_.write32(txn.address, txn.data);
+            break;
+        case Op::MemClear:
+            memory_.clear();
+            break;
+        case Op::Fire:
+            fire(txn);
+            break;
+        case Op::Reset:
+            reset_state();
+            results_.statuses.clear();
+            results_.lines.clear();
+            results_.events.clear();
+            results_.notes.push_back("reset at cycle " + std::to_string(txn.cycle));
+            break;
+        case Op::FetchStall:
+            fetch_stalled_ = true;
+            break;
+        case Op::FetchRelease:
+            fetch_stalled_ = false;
+            quiet_ = false;
+            fetch();
+            break;
+        case Op::DupBeat:
+            if (capturing_ >= 0)
+                events_[capturing_].dup_beats.push_back({txn.sample_time, txn.group});
+            break;
+        case Op::DropBeat:
+            if (capturing_ >= 0)
+                events_[capturing_].drop_beats.push_back({txn.sample_time, txn.group});
+            break;
+        case Op::StatusSeen:
+            status_seen(txn);
+            break;
+        case Op::Quiesce:
+            for (size_t e = next_unseen_; e < events_.size(); ++e)
+                if (!events_[e].processed && std::find(pending_.begin(), pending_.end(), e) == pending_.end())
+                    complete(events_[e]);
+            quiet_ = true;
+            break;
+        case Op::ExpectOverrun:
+            if (capturing_ >= 0)
+                events_[capturing_].overrun = true;
+            break;
+        case Op::ReadErrorArm:
+            read_error_slot_ = txn.address;
+            break;
+        case Op::LineError:
+            if (capturing_ >= 0)
+                events_[capturing_].error_lines.push_back(txn.address);
+            break;
+        case Op::StatusError:
+            if (capturing_ >= 0)
+                events_[capturing_].status_error = true;
+            break;
+        }
+    }
+
+    for (Event &event : events_)
+        if (!event.processed && event.bound)
+            complete(event);
+
+    results_.memory = memory_;
+    results_.irq_status = irq_status_;
+    results_.irq_enable = irq_enable_;
+    return results_;
+}
+
+void Model::settle(uint64_t sample_time) {
+    now_sample_ = std::max(now_sample_, sample_time);
+    if (capturing_ < 0)
+        return;
+    Event &event = events_[capturing_];
+    if (int64_t(now_sample_) >= event.capture_start + event.desc.capture_length) {
+        event.captured = event.desc.capture_length;
+        event.capture_done = true;
+        capturing_ = -1;
+    }
+}
+
+void Model::end_capture(uint64_t sample_time, bool by_fire, int cut_groups) {
+    if (capturing_ < 0)
+        return;
+    Event &event = events_[capturing_];
+    const int64_t end = event.capture_start + event.desc.capture_length;
+    if (int64_t(sample_time) < end) {
+        event.captured = int(std::max<int64_t>(0, int64_t(sample_time) - event.capture_start));
+        event.early = by_fire;
+        if (event.captured > 0 && cut_groups >= 0 && cut_groups < event.desc.groups)
+            event.cut_groups = cut_groups;
+    } else {
+        event.captured = event.desc.capture_length;
+    }
+    event.capture_done = true;
+    capturing_ = -1;
+}
+
+void Model::fetch() {
+    while (enable_ && !halted_ && !fetch_stalled_ && ring_size_ > 0 && fetch_ptr_ != ring_tail_ && live() < 4) {
+        Event event;
+        event.ring_index = int(fetch_ptr_);
+        const uint64_t slot = ring_base_ + 2048ull * fetch_ptr_;
+
+        // An error on the header read halts the ring and leaves the slot for the next start
+        if (slot == read_error_slot_) {
+            read_error_slot_ = UINT64_MAX;
+            halted_ = true;
+            irq_status_ |= kIrqRingHalt;
+            count(kBusErrors);
+            return;
+        }
+        event.desc = decode_descriptor(memory_, slot, build_);
+        event.valid = validate_descriptor(event.desc, build_, &event.why);
+        event.tables = bank_[event.desc.bank & 1];
+        fetch_ptr_ = (fetch_ptr_ + 1) % ring_size_;
+
+        if (debt_ > 0) {
+            --debt_;
+            event.missed = true;
+            event.bound = true;
+            event.flags |= kMissed;
+            if (!owed_seq_.empty()) {
+                event.fire_seq = owed_seq_.front();
+                event.fire_seq_known = true;
+                owed_seq_.pop_front();
+            }
+            events_.push_back(event);
+        } else {
+            events_.push_back(event);
+            pending_.push_back(events_.size() - 1);
+        }
+    }
+}
+
+void Model::fire(const Txn &txn) {
+    if (!enable_ || (halted_ && pending_.empty())) {
+        count(kIgnoredFires);
+        return;
+    }
+    quiet_ = false;
+    const uint32_t seq = ++fire_seq_;
+    end_capture(txn.samples_before, true, txn.group);
+    fetch();
+
+    if (pending_.empty()) {
+        debt_ = std::min<uint32_t>(debt_ + 1, 65535);
+        owed_seq_.push_back(seq);
+        count(kMissedFires);
+        irq_status_ |= kIrqMissedFire;
+        return;
+    }
+
+    const size_t index = pending_.front();
+    pending_.pop_front();
+    Event &event = events_[index];
+    event.bound = true;
+    event.fire_sample = txn.sample_time;
+    event.fire_seq = seq;
+    event.fire_seq_known = true;
+    if (!event.valid) {
+        event.flags |= kInvalid;
+        return;
+    }
+    event.capture_start = int64_t(txn.sample_time) + event.desc.capture_offset;
+    event.capture_done = false;
+    capturing_ = long(index);
+}
+
+void Model::abort(const Txn &txn) {
+    end_capture(txn.sample_time, false);
+    for (size_t i = next_unseen_; i < events_.size(); ++i) {
+        Event &event = events_[i];
+        if (event.seen)
+            continue;
+        event.aborted = true;
+        if (!event.bound) {
+            event.bound = true;
+            event.fire_seq = 0;
+            event.fire_seq_known = true;
+            event.captured = 0;
+        } else if (!event.missed && event.valid) {
+            sat_uncertain_ = true;
+        }
+        event.flags |= kAborted;
+    }
+    pending_.clear();
+    enable_ = false;
+    halted_ = false;
+}
+
+// Fetched events that have not fired are dropped and fetched again at the next start
+void Model::stop() {
+    while (!pending_.empty()) {
+        events_.erase(events_.begin() + long(pending_.back()));
+        pending_.pop_back();
+    }
+    enable_ = false;
+    halted_ = false;
+}
+
+void Model::status_seen(const Txn &txn) {
+    if (next_unseen_ >= events_.size()) {
+        results_.notes.push_back("status written with no event expected at cycle " + std::to_string(txn.cycle));
+        return;
+    }
+    Event &event = events_[next_unseen_];
+    if (!event.processed)
+        complete(event);
+    event.seen = true;
+    ++next_unseen_;
+    fetch();
+}
+
+// Completion: status, counters, interrupt, head
+void Model::complete(Event &event) {
+    if (event.processed)
+        return;
+    if (!event.capture_done && capturing_ >= 0 && &events_[capturing_] == &event)
+        end_capture(now_sample_, false);
+    process(event);
+    event.processed = true;
+    if (!event.error_lines.empty() && !(event.flags & (kInvalid | kMissed | kAborted)) && !event.overrun) {
+        event.flags |= kBusError;
+        count(kBusErrors, event.error_lines.size());
+        for (uint64_t line : event.error_lines)
+            results_.lines[line].defined = false;
+    }
+    if (event.status_error) {
+        count(kBusErrors);
+        irq_status_ |= kIrqEventError;
+    }
+
+    const bool failed = event.flags & (kInvalid | kMissed | kOverrun | kBusError | kAborted);
+    if (event.desc.compound == 0)
+        compound_broken_ = false;
+    else if (compound_broken_)
+        event.flags |= kCompoundBroken;
+    if (failed)
+        compound_broken_ = true;
+
+    if (event.flags & kInvalid)
+        count(kInvalidEvents);
+    if (event.flags & kOverrun)
+        count(kOverruns);
+    if (event.flags & kRange)
+        count(kRangeEvents);
+    count(kSpreadOverflows, event.spread);
+    count(kEventsDone);
+
+    StatusRecord status;
+    status.ring_index = event.ring_index;
+    status.address = ring_base_ + 2048ull * event.ring_index + 0x70;
+    status.word[0] = event.flags | (uint32_t(event.ring_index & 0xFFFF) << 16);
+    status.word[1] = std::min(event.spread, rules_.spread_status_max);
+    status.word[2] = uint32_t(event.captured);
+    status.word[3] = event.fire_seq;
+    status.care[0] = 0xFFFF07FF;
+    status.care[1] = 0xFFFFFFFF;
+    status.care[2] = 0xFFFFFFFF;
+    status.care[3] = event.fire_seq_known ? 0xFFFFFFFF : 0;
+    if (event.aborted) {
+        status.care[0] = 0xFFFF0000 | kDone | kAborted | kInvalid | kMissed;
+        status.care[1] = 0;
+        status.care[2] = event.fire_seq == 0 ? 0xFFFFFFFF : 0;
+    }
+    if (event.status_error)
+        for (uint32_t &care : status.care)
+            care = 0;
+    if (event.overrun) {
+        sat_uncertain_ = true;
+        status.care[0] = 0xFFFF0000 | kDone | kOverrun | kInvalid | kMissed;
+        status.care[1] = 0;
+        status.care[2] = 0;
+    }
+    results_.statuses.push_back(status);
+
+    EventReport report;
+    report.ring_index = event.ring_index;
+    report.flags = event.flags;
+    report.captured = event.captured;
+    report.fire_sample = event.fire_sample;
+    report.fire_seq = event.fire_seq;
+    report.spread = event.spread;
+    const Descriptor &d = event.desc;
+    static const char *const models[] = {"plane", "focused", "diverging", "model 3"};
+    char shape[200];
+    std::snprintf(shape, sizeof shape, "%s %s D%d, %d groups, %d beams, N %d, n0 %d, offset %d, length %d, bank %d%s",
+                  models[d.tx_model & 3], d.iq ? "IQ" : "RF", d.decimation, d.groups, d.beams, d.count, d.start,
+                  d.capture_offset, d.capture_length, d.bank, d.compound ? " accumulate" : "");
+    report.shape = shape;
+    results_.events.push_back(report);
+
+    if (event.desc.irq)
+        irq_status_ |= kIrqEventDone;
+    if (event.flags & rules_.error_flags)
+        irq_status_ |= kIrqEventError;
+    if (ring_size_ > 0)
+        ring_head_ = (uint32_t(event.ring_index) + 1) % ring_size_;
+    if (enable_ && ring_head_ == ring_tail_)
+        irq_status_ |= kIrqRingEmpty;
+}
+
+// Engine: capture, delays, weights, taps, FIR, sums, outputs
+void Model::process(Event &event) {
+    const Descriptor &d = event.desc;
+    const bool failed = event.flags & (kInvalid | kMissed | kAborted) || event.overrun || !event.valid;
+
+    if (event.overrun) {
+        event.flags |= kOverrun;
+        event.captured = d.capture_length;
+    }
+
+    // Lines of a failed event are undefined
+    if (failed) {
+        if (event.valid)
+            for (const Beam &beam : d.beam) {
+                LineRegion &region = results_.lines[beam.line];
+                region.address = beam.line;
+                region.bytes = std::max(region.bytes, d.line_bytes());
+                region.defined = false;
+            }
+        if (event.early)
+            event.flags |= kFireEarly;
+        return;
+    }
+    if (event.early)
+        event.flags |= kFireEarly;
+
+    const int lanes = build_.lanes;
+    const int units = build_.units;
+    const int channels = d.groups * lanes;
+    const int captured = event.captured;
+    const TableBank &tables = event.tables;
+
+    // Framing faults inside the capture
+    std::map<int, int> zero_from;
+    for (const auto &dup : event.dup_beats) {
+        const int64_t s = int64_t(dup.first) - event.capture_start;
+        if (s >= 0 && s < captured && dup.second < d.groups) {
+            event.flags |= kFraming;
+            count(kFramingErrors);
+        }
+    }
+    for (const auto &drop : event.drop_beats) {
+        const int64_t s = int64_t(drop.first) - event.capture_start;
+        if (s < 0 || s >= captured || drop.second >= d.groups || drop.second == 0)
+            continue;
+        // Every later group of that sample time is out of order, and the next group-0 beat finds it short
+        event.flags |= kFraming;
+        count(kFramingErrors, uint64_t(d.groups - drop.second));
+        zero_from[int(s)] = std::min(zero_from.count(int(s)) ? zero_from[int(s)] : d.groups, drop.second);
+    }
+    if (event.cut_groups >= 0 && captured > 0)
+        zero_from[captured - 1] = event.cut_groups;
+
+    // Ingest
+    std::vector<std::vector<int16_t>> samples(channels, std::vector<int16_t>(captured, 0));
+    for (int c = 0; c < channels; ++c) {
+        const bool muted = (tables.word[kMute][c / 32] >> (c % 32)) & 1;
+        if (muted)
+            continue;
+        const uint32_t trim = tables.word[kTrim][c];
+        const int64_t offset = sign_extend(trim, 16);
+        const int64_t gain = trim >> 16;
+        for (int s = 0; s < captured; ++s) {
+            auto zero = zero_from.find(s);
+            if (zero != zero_from.end() && c / lanes >= zero->second)
+                continue;
+            const int64_t x = sign_extend(uint32_t(stream_.adc(c, uint64_t(event.capture_start + s))), 14);
+            const int64_t y = ((x - offset) * gain + 2048) >> 12;
+            const int64_t clipped = saturate(y, 16);
+            if (clipped != y && saturation_[c] < 65535)
+                ++saturation_[c];
+            samples[c][s] = int16_t(clipped);
+        }
+    }
+
+    const int count_n = d.count;
+    const int passes = (d.beams + units - 1) / units;
+    std::vector<std::vector<int64_t>> sums(d.beams, std::vector<int64_t>(count_n, 0));
+    bool range = false;
+
+    for (int pass = 0; pass < passes; ++pass) {
+        std::vector<int> beams;
+        for (int u = 0; u < units; ++u)
+            if (pass * units + u < d.beams)
+                beams.push_back(pass * units + u);
+
+        std::vector<std::vector<uint32_t>> delay(beams.size());
+        std::vector<std::vector<uint16_t>> weight(beams.size());
+        std::vector<std::vector<uint8_t>> mask(beams.size());
+        for (size_t u = 0; u < beams.size(); ++u) {
+            focus_delays(d, beams[u], tables, build_, delay[u]);
+            apod_weights(d, beams[u], tables, build_, weight[u], mask[u]);
+            for (int c = 0; c < channels; ++c)
+                for (int n = 1; n < count_n; ++n) {
+                    const uint32_t previous = delay[u][size_t(n - 1) * channels + c];
+                    const uint32_t current = delay[u][size_t(n) * channels + c];
+                    if (current < previous || current > previous + 16)
+                        results_.notes.push_back("model delay step out of 0..16 at event " +
+                                                 std::to_string(event.ring_index));
+                }
+            if (dump_)
+                for (int n = 0; n < count_n; ++n)
+                    for (int c = 0; c < channels; ++c) {
+                        const size_t k = size_t(n) * channels + c;
+                        std::fprintf(dump_, "%d %d %d %d %u %u %u\n", event.ring_index, beams[u], n, c,
+                                     delay[u][k], weight[u][k], mask[u][size_t(n / 64) * channels + c]);
+                    }
+        }
+
+        for (int tile = 0; tile * 64 < count_n; ++tile) {
+            const int first = tile * 64;
+            const int last = std::min(count_n, first + 64);
+            for (int c = 0; c < channels; ++c) {
+                std::vector<bool> active(beams.size(), false);
+                for (size_t u = 0; u < beams.size(); ++u)
+                    active[u] = mask[u][size_t(tile) * channels + c] != 0;
+
+                for (int n = first; n < last; ++n) {
+                    const size_t k = size_t(n) * channels + c;
+                    int64_t base = INT64_MAX;
+                    for (size_t u = 0; u < beams.size(); ++u)
+                        if (active[u])
+                            base = std::min<int64_t>(base, int64_t(delay[u][k] >> 4) - 3);
+
+                    for (size_t u = 0; u < beams.size(); ++u) {
+                        const bool contributing = weight[u][k] != 0;
+                        const int64_t floor_d = delay[u][k] >> 4;
+                        const int phase = delay[u][k] & 15;
+                        if (!active[u]) {
+                            if (contributing && results_.notes.size() < 100)
+                                results_.notes.push_back("weight outside the activity mask at event " +
+                                                         std::to_string(event.ring_index));
+                            continue;
+                        }
+                        const int64_t offset = floor_d - 3 - base;
+                        if (offset > 24) {
+                            if (contributing)
+                                ++event.spread;
+                            continue;
+                        }
+                        if (!contributing)
+                            continue;
+
+                        int64_t acc = 0;
+                        for (int tap = 0; tap < 8; ++tap) {
+                            const int64_t index = floor_d - 3 + tap;
+                            int64_t x = 0;
+                            if (index >= captured)
+                                range = true;
+                            else if (index >= 0)
+                                x = samples[c][index];
+                            const int64_t coef = sign_extend(tables.word[kFir][8 * phase + tap], 16);
+                            acc += coef * x;
+                        }
+                        const int64_t fir = saturate((acc + (1 << 12)) >> 13, 20);
+                        const int64_t product = (fir * int64_t(weight[u][k]) + (1 << 15)) >> 16;
+                        sums[beams[u]][n] += product;
+                    }
+                }
+            }
+        }
+    }
+    if (event.spread)
+        event.flags |= kSpread;
+    if (range)
+        event.flags |= kRange;
+
+    // RF or IQ per line
+    for (int b = 0; b < d.beams; ++b) {
+        const std::vector<int64_t> &a = sums[b];
+        const uint64_t line = d.beam[b].line;
+        LineRegion &region = results_.lines[line];
+        region.address = line;
+        region.bytes = std::max(region.bytes, d.line_bytes());
+        if (d.compound == 0)
+            region.defined = true;
+
+        if (!d.iq) {
+            for (int n = 0; n < count_n; ++n) {
+                const int64_t out = saturate((a[n] * int64_t(d.rf_gain) + 128) >> 8, 24);
+                write_line_word(event, line + 4ull * n, int32_t(out));
+            }
+            continue;
+        }
+
+        std::vector<int64_t> in_i(count_n), in_q(count_n);
+        for (int n = 0; n < count_n; ++n) {
+            const uint32_t phase = uint32_t(uint64_t(n) * d.nco);
+            const int index = int(phase >> 22);
+            in_i[n] = (a[n] * nco_cos(index) + (1 << 14)) >> 15;
+            in_q[n] = (-(a[n] * nco_sin(index)) + (1 << 14)) >> 15;
+        }
+        for (int m = 0; m < d.outputs(); ++m) {
+            int64_t y_i = 0, y_q = 0;
+            for (int k = 0; k < 16; ++k) {
+                const int n = m * d.decimation - k;
+                if (n < 0)
+                    continue;
+                const int64_t h = sign_extend(tables.word[kIqFir][k], 16);
+                y_i += h * in_i[n];
+                y_q += h * in_q[n];
+            }
+            const int64_t t_i = (y_i + (1 << 14)) >> 15;
+            const int64_t t_q = (y_q + (1 << 14)) >> 15;
+            const int64_t out_i = saturate((t_i * int64_t(d.iq_gain) + 128) >> 8, 24);
+            const int64_t out_q = saturate((t_q * int64_t(d.iq_gain) + 128) >> 8, 24);
+            write_line_word(event, line + 8ull * m, int32_t(out_i));
+            write_line_word(event, line + 8ull * m + 4, int32_t(out_q));
+        }
+    }
+}
+
+void Model::write_line_word(const Event &event, uint64_t address, int32_t value) {
+    if (event.desc.compound == 0) {
+        memory_.write32(address, uint32_t(value));
+        return;
+    }
+    const int64_t old_value = int32_t(memory_.read32(address));
+    memory_.write32(address, uint32_t(int32_t(saturate(old_value + value, 32))));
+}
+
+// Registers and tables
+
+bool Model::table_decode(uint32_t address, int *table, int *bank, int *word) const {
+    if (address < reg::kTableBase)
+        return false;
+    const uint32_t offset = address - reg::kTableBase;
+    *table = int(offset / 0x4000);
+    *bank = int((offset / 0x2000) & 1);
+    *word = int((offset & 0x1FFF) / 4);
+    return *table < kTables && *word < table_words(*table) && (address & 3) == 0;
+}
+
+bool Model::bank_certainly_busy(int bank) const {
+    if (capturing_ < 0)
+        return false;
+    const Event &event = events_[capturing_];
+    return event.desc.bank == bank && !event.capture_done;
+}
+
+bool Model::bank_certainly_free(int) const { return quiet_ && pending_.empty() && live() == 0; }
+
+
+static uint32_t table_mask(int table, int word) {
+    switch (table) {
+    case kElement:
+        return (word & 3) == 3 ? 0xFFFFFFFFu : 0xFFFFFu;
+    case kWindow:
+    case kFir:
+    case kIqFir:
+        return 0xFFFFu;
+    default:
+        return 0xFFFFFFFFu;
+    }
+}
+
+void Model::apb_write(const Txn &txn, size_t index) {
+    ApbExpect expect;
+    expect.txn = index;
+    expect.error_checked = true;
+    const uint32_t address = uint32_t(txn.address) & 0x3FFFC;
+    const uint32_t data = txn.data;
+    auto done = [&](bool error) {
+        expect.error = error;
+        results_.apb.push_back(expect);
+    };
+    auto unsure = [&]() {
+        expect.error_checked = false;
+        results_.apb.push_back(expect);
+        return !txn.seen_error;
+    };
+    const bool idle = !enable_ && quiet_ && live() == 0;
+    const bool surely_live = capturing_ >= 0;
+
+    if (address >= reg::kTableBase) {
+        int table, bank, word;
+        if (!table_decode(address, &table, &bank, &word) || txn.strb != 0xF)
+            return done(true);
+        if (bank_certainly_busy(bank))
+            return done(true);
+        const bool free = bank_certainly_free(bank);
+        if (free || unsure()) {
+            bank_[bank].word[table][word] = data & table_mask(table, word);
+            written_[table][bank][word] = 1;
+        }
+        if (free)
+            done(false);
+        return;
+    }
+
+    if (address >= reg::kSatBase && address < 0x10000) {
+        if (address >= reg::kSatBase + 4u * build_.channels_max())
+            return done(true);
+        saturation_[(address - reg::kSatBase) / 4] = 0;
+        return done(false);
+    }
+    if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters) {
+        counter_[(address - reg::kCounterBase) / 4] = 0;
+        return done(false);
+    }
+
+    switch (address) {
+    case reg::kCtrl: {
+        const uint32_t value = merge_strobes(enable_ ? 1u : 0u, data, txn.strb);
+        quiet_ = false;
+        if (value & 2) {
+            abort(txn);
+            return done(false);
+        }
+        if ((value & 1) && !enable_) {
+            if (surely_live)
+                return done(true);
+            if (!idle && !unsure())
+                return;
+            enable_ = true;
+            fetch_ptr_ = ring_head_;
+            debt_ = 0;
+            owed_seq_.clear();
+            fire_seq_ = 0;
+            fetch();
+            if (idle)
+                done(false);
+            return;
+        }
+        if (!(value & 1) && enable_)
+            stop();
+        return done(false);
+    }
+    case reg::kIrqStatus:
+        irq_status_ &= ~merge_strobes(0, data, txn.strb);
+        return done(false);
+    case reg::kIrqEnable:
+        irq_enable_ = merge_strobes(irq_enable_, data, txn.strb) & 0x1F;
+        return done(false);
+    case reg::kRingBaseLo:
+    case reg::kRingBaseHi:
+    case reg::kRingSize: {
+        if (enable_ || surely_live)
+            return done(true);
+        if (address == reg::kRingSize) {
+            const uint32_t value = merge_strobes(ring_size_, data, txn.strb) & 0x1FFF;
+            if (value == 0 || value > 4096)
+                return done(true);
+        }
+        if (!idle && !unsure())
+            return;
+        if (address == reg::kRingBaseLo) {
+            ring_base_ = (ring_base_ & ~0xFFFFFFFFull) |
+                         (merge_strobes(uint32_t(ring_base_), data, txn.strb) & ~0x7FFu);
+        } else if (address == reg::kRingBaseHi) {
+            ring_base_ = (ring_base_ & 0xFFFFFFFFull) |
+                         (uint64_t(merge_strobes(uint32_t(ring_base_ >> 32), data, txn.strb) & 0xFF) << 32);
+        } else {
+            ring_size_ = merge_strobes(ring_size_, data, txn.strb) & 0x1FFF;
+            ring_head_ = 0;
+            ring_tail_ = 0;
+            fetch_ptr_ = 0;
+        }
+        if (idle)
+            done(false);
+        return;
+    }
+    case reg::kRingTail: {
+        const uint32_t value = merge_strobes(ring_tail_, data, txn.strb) & 0xFFF;
+        if (value >= ring_size_)
+            return done(true);
+        ring_tail_ = value;
+        quiet_ = false;
+        fetch();
+        return done(false);
+    }
+    default:
+        return done(true);
+    }
+}
+
+void Model::apb_read(const Txn &txn, size_t index) {
+    ApbExpect expect;
+    expect.txn = index;
+    expect.error_checked = true;
+    const uint32_t address = uint32_t(txn.address) & 0x3FFFC;
+    auto answer = [&](bool determinate, uint32_t value) {
+        expect.error = false;
+        expect.data_checked = determinate;
+        expect.rdata = value;
+        results_.apb.push_back(expect);
+    };
+    auto error = [&]() {
+        expect.error = true;
+        expect.data_checked = true;
+        expect.rdata = 0;
+        results_.apb.push_back(expect);
+    };
+
+    if (address >= reg::kTableBase) {
+        int table, bank, word;
+        if (!table_decode(address, &table, &bank, &word))
+            return error();
+        if (bank_certainly_busy(bank))
+            return error();
+        if (!bank_certainly_free(bank)) {
+            expect.error_checked = false;
+            results_.apb.push_back(expect);
+            return;
+        }
+        return answer(written_[table][bank][word] != 0, bank_[bank].word[table][word]);
+    }
+
+    if (address >= reg::kSatBase && address < 0x10000) {
+        if (address >= reg::kSatBase + 4u * build_.channels_max())
+            return error();
+        return answer(quiet_ && !sat_uncertain_, saturation_[(address - reg::kSatBase) / 4]);
+    }
+    if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters)
+        return answer(quiet_, counter_[(address - reg::kCounterBase) / 4]);
+
+    const bool idle = quiet_ && live() == 0;
+    switch (address) {
+    case reg::kId:
+        return answer(true, reg::kIdValue);
+    case reg::kBuild:
+        return answer(true, uint32_t(build_.lanes) | uint32_t(build_.units) << 8 |
+                                uint32_t(build_.groups_max()) << 16 | uint32_t(build_.beams_max()) << 24);
+    case reg::kCtrl:
+        return answer(true, enable_ ? 1 : 0);
+    case reg::kStatus:
+        return answer(idle, (enable_ && !halted_ ? 1u : 0u) | (halted_ ? 2u : 0u));
+    case reg::kIrqStatus:
+        return answer(quiet_, irq_status_);
+    case reg::kIrqEnable:
+        return answer(true, irq_enable_);
+    case reg::kRingBaseLo:
+        return answer(true, uint32_t(ring_base_) & ~0x7FFu);
+    case reg::kRingBaseHi:
+        return answer(true, uint32_t(ring_base_ >> 32) & 0xFF);
+    case reg::kRingSize:
+        return answer(true, ring_size_);
+    case reg::kRingHead:
+        return answer(quiet_, ring_head_);
+    case reg::kRingTail:
+        return answer(true, ring_tail_);
+    case reg::kFireDebt:
+        return answer(quiet_, debt_);
+    case reg::kBankBusy:
+        return answer(idle, 0);
+    default:
+        return error();
+    }
+}
+
+}  // namespace dwd
