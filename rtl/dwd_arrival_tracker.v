@@ -65,6 +65,7 @@ module dwd_arrival_tracker #(
   reg [           SEQ_W-1:0] samples_reg        [0:EVENTS-1];
   reg [           TAG_W-1:0] current_tag_reg;
   reg [                 4:0] current_groups_reg;
+  reg                        skip_last_word_reg;
 
   reg                        last_write_reg;
   reg [         GROUP_W-1:0] last_group_reg;
@@ -99,21 +100,8 @@ module dwd_arrival_tracker #(
       ended_reg          <= {EVENTS{1'b0}};
       current_tag_reg    <= {TAG_W{1'b0}};
       current_groups_reg <= 5'd0;
+      skip_last_word_reg <= 1'b0;
     end else begin
-      if (cap_begin) begin
-        for (g = 0; g < GROUPS_MAX; g = g + 1) begin
-          known_reg[cap_report_tag*GROUPS_MAX+g]  <= 1'b0;
-          closed_reg[cap_report_tag*GROUPS_MAX+g] <= 1'b0;
-        end
-        open_reg[cap_report_tag]  <= 1'b1;
-        ended_reg[cap_report_tag] <= 1'b0;
-        current_tag_reg           <= cap_report_tag;
-        current_groups_reg        <= cap_report_groups;
-      end
-      if (cap_end) begin
-        open_reg[cap_report_tag]  <= 1'b0;
-        ended_reg[cap_report_tag] <= 1'b1;
-      end
       if (wr_valid) begin
         issued_reg[SEQ_W*wr_group+:SEQ_W] <= write_sequence + 1'b1;
         if (!known_reg[write_entry]) begin
@@ -124,6 +112,25 @@ module dwd_arrival_tracker #(
         if (handover) begin
           closed_reg[previous_entry] <= 1'b1;
         end
+      end
+
+      // The begin clears come after the write on purpose. A handover in the
+      // begin cycle can close the old capture of the beginning tag, and that
+      // close must not survive into the new capture.
+      if (cap_begin) begin
+        for (g = 0; g < GROUPS_MAX; g = g + 1) begin
+          known_reg[cap_report_tag*GROUPS_MAX+g]  <= 1'b0;
+          closed_reg[cap_report_tag*GROUPS_MAX+g] <= 1'b0;
+        end
+        open_reg[cap_report_tag]  <= 1'b1;
+        ended_reg[cap_report_tag] <= 1'b0;
+        current_tag_reg           <= cap_report_tag;
+        current_groups_reg        <= cap_report_groups;
+        skip_last_word_reg        <= cap_report_groups < 5'd4;
+      end
+      if (cap_end) begin
+        open_reg[cap_report_tag]  <= 1'b0;
+        ended_reg[cap_report_tag] <= 1'b1;
       end
     end
   end
@@ -208,13 +215,17 @@ module dwd_arrival_tracker #(
 
   reg [16*GROUPS_MAX-1:0] group_samples_next;
 
+  // The last word of a capture is zero-padded, and we only learn which word
+  // was last from the end report. With four or more groups some group's last
+  // word is full, so the minimum is exact. With fewer, the newest word of
+  // every group is left out until the end, to avoid counting padding.
   always @* begin : group_landed
     reg [SEQ_W-1:0] words;
-    reg [SEQ_W+1:0] scaled;
+    reg [SEQ_W+2:0] scaled;
     for (g = 0; g < GROUPS_MAX; g = g + 1) begin
       words  = issued_reg[SEQ_W*g+:SEQ_W] - base_reg[SEQ_W*(current_tag_reg*GROUPS_MAX+g)+:SEQ_W];
-      scaled = {words, 2'b00} - {{SEQ_W{1'b0}}, ~g[1:0]};
-      if (!known_reg[current_tag_reg*GROUPS_MAX+g] || (words == {SEQ_W{1'b0}})) begin
+      scaled = {1'b0, words, 2'b00} - {{SEQ_W{1'b0}}, skip_last_word_reg, ~g[1:0]};
+      if (!known_reg[current_tag_reg*GROUPS_MAX+g] || scaled[SEQ_W+2]) begin
         group_samples_next[16*g+:16] = 16'd0;
       end else if (scaled[SEQ_W+1:SEQ_W] != 2'b00) begin
         group_samples_next[16*g+:16] = 16'hFFFF;
@@ -237,7 +248,8 @@ module dwd_arrival_tracker #(
   reg [15:0] landed_minimum;
 
   always @* begin
-    landed_minimum = 16'hFFFF;
+    // zero while no group is active, as after reset
+    landed_minimum = {16{|group_active_reg}};
     for (g = 0; g < GROUPS_MAX; g = g + 1) begin
       if (group_active_reg[g] && (group_samples_reg[16*g+:16] < landed_minimum)) begin
         landed_minimum = group_samples_reg[16*g+:16];

@@ -12,6 +12,7 @@ module dwd_chmem_checker #(
     input wire [                          8:0] wr_slot,
     input wire [               `DWD_TAG_W-1:0] wr_tag,
     input wire                                 cap_begin,
+    input wire                                 cap_end,
     input wire [               `DWD_TAG_W-1:0] cap_report_tag,
     input wire                                 write_valid_reg,
     input wire [((LANES == 16) ? 13 : 12) - 1:0] write_address_reg,
@@ -23,7 +24,9 @@ module dwd_chmem_checker #(
     input wire [                  2*LANES-1:0] read_status,
     input wire [                    LANES-1:0] rs_valid,
     input wire [                  2*LANES-1:0] rs_status,
-    input wire [16*((LANES == 16) ? 16 : 8)-1:0] issued
+    input wire [16*((LANES == 16) ? 16 : 8)-1:0] issued,
+    input wire [                         15:0] landed_samples,
+    input wire [               `DWD_TAG_W-1:0] landed_tag
 );
 
   `include "dwd_build.vh"
@@ -48,6 +51,25 @@ module dwd_chmem_checker #(
       else $error("landed count of group %0d moved back", group);
     end
   endgenerate
+
+  // The landed count of a capture never falls. It reaches the output three
+  // cycles after the begin, so the check waits that long.
+  logic [1:0] since_begin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cap_begin) begin
+      since_begin <= 2'd0;
+    end else if (since_begin != 2'd3) begin
+      since_begin <= since_begin + 2'd1;
+    end
+  end
+
+  landed_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   since_begin == 2'd3 && !cap_begin && $stable(landed_tag) |->
+                   landed_samples >= $past(landed_samples))
+  else $error("landed samples of tag %0d fell from %0d to %0d", landed_tag, $past(landed_samples),
+              landed_samples);
 
   // per lane: one port use per cycle, answers three cycles after acceptance
   genvar lane;
@@ -124,6 +146,82 @@ module dwd_chmem_checker #(
     end
   end
 
+  // Capture bounds per event and group. The words of a group are final once
+  // the end is reported or a newer capture has written that group.
+  int  words_of[4][GROUPS_MAX];
+  bit  ended_of[4];
+  bit  closed_of[4][GROUPS_MAX];
+  bit  wrote_of[4][GROUPS_MAX];
+  bit  newer_of[4][4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 4; t++) begin
+        ended_of[t] <= 1'b0;
+        for (int g = 0; g < GROUPS_MAX; g++) begin
+          words_of[t][g]  <= 0;
+          closed_of[t][g] <= 1'b0;
+          wrote_of[t][g]  <= 1'b0;
+        end
+        for (int u = 0; u < 4; u++) newer_of[t][u] <= 1'b0;
+      end
+    end else begin
+      if (cap_end) ended_of[cap_report_tag] <= 1'b1;
+      if (cap_begin) begin
+        ended_of[cap_report_tag] <= 1'b0;
+        for (int g = 0; g < GROUPS_MAX; g++) begin
+          words_of[cap_report_tag][g]  <= 0;
+          closed_of[cap_report_tag][g] <= 1'b0;
+          wrote_of[cap_report_tag][g]  <= 1'b0;
+        end
+        for (int t = 0; t < 4; t++) begin
+          newer_of[t][cap_report_tag] <= (t != int'(cap_report_tag));
+          newer_of[cap_report_tag][t] <= 1'b0;
+        end
+      end
+      if (wr_valid) begin
+        words_of[wr_tag][wr_group] <= words_of[wr_tag][wr_group] + 1;
+        wrote_of[wr_tag][wr_group] <= 1'b1;
+        for (int t = 0; t < 4; t++) begin
+          if (wrote_of[t][wr_group] && newer_of[t][wr_tag]) closed_of[t][wr_group] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bound
+      wire [TAG_W-1:0] tag = rq_tag[TAG_W*lane+:TAG_W];
+      wire [GROUP_W-1:0] group = rq_group[GROUP_W*lane+:GROUP_W];
+      wire [15:0] word = rq_word[16*lane+:16];
+      wire accept = rq_valid[lane] && rq_ready[lane];
+      wire final_words = ended_of[tag] || closed_of[tag][group];
+      wire beyond = !word[15] && (int'(word) >= words_of[tag][group]);
+      wire outside = word[15] || (final_words && beyond);
+
+      // OUTSIDE exactly for words before the capture or past its final end
+      outside_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       accept |-> (read_status[2*lane+:2] == `DWD_RD_OUTSIDE) == outside)
+      else $error("lane %0d word %0d answered %0d against the capture bounds", lane, $signed(word),
+                  read_status[2*lane+:2]);
+
+      // A word past the last one written so far waits until the end is known
+      not_yet_waits :
+      assert property (@(posedge clk) disable iff (!rst_n) accept && !word[15] |-> !beyond || final_words)
+      else $error("lane %0d word %0d accepted before it landed", lane, word);
+
+      // Once the end is registered, a held request goes in its first cycle
+      // without a write in it or the cycle before
+      ended_never_waits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       rq_valid[lane] && $past(rq_valid[lane] && !rq_ready[lane]) &&
+                       $stable({tag, group, word}) && $past(ended_of[tag]) && !wr_valid &&
+                       !$past(wr_valid) |-> rq_ready[lane])
+      else $error("lane %0d request of an ended capture waits", lane);
+    end
+  endgenerate
+
 endmodule
 
 bind dwd_chmem dwd_chmem_checker #(
@@ -137,6 +235,7 @@ bind dwd_chmem dwd_chmem_checker #(
     .wr_slot          (wr_slot),
     .wr_tag           (wr_tag),
     .cap_begin        (cap_begin),
+    .cap_end          (cap_end),
     .cap_report_tag   (cap_report_tag),
     .write_valid_reg  (write_valid_reg),
     .write_address_reg(write_address_reg),
@@ -148,5 +247,7 @@ bind dwd_chmem dwd_chmem_checker #(
     .read_status      (read_status),
     .rs_valid         (rs_valid),
     .rs_status        (rs_status),
-    .issued           (u_tracker.issued_reg)
+    .issued           (u_tracker.issued_reg),
+    .landed_samples   (landed_samples),
+    .landed_tag       (landed_tag)
 );

@@ -14,6 +14,7 @@ module tb_chmem #(
   localparam integer ANSWER_LATENCY = 3;
   localparam integer WAIT_LIMIT = 200000;
   localparam integer EDGE_EVENTS = 24;
+  localparam integer COLLISION_ROUNDS = 40;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -162,6 +163,8 @@ module tb_chmem #(
   bit cap_begun_of[$];
   longint cap_end_cycle_of[$];
   longint cap_base_of[$];  // GROUPS_MAX entries per capture
+  int cap_previous_of[$];
+  int cap_role_of[$];
 
   longint total_words[GROUPS_MAX];
 
@@ -181,6 +184,17 @@ module tb_chmem #(
   bit last_write_first = 0;
   int last_write_group = 0;
   int last_write_capture = -1;
+  int group_writer[GROUPS_MAX];
+
+  // collision phase: a begin in the same cycle as a new capture's first write
+  // to a group that the beginning tag wrote last
+  bit collision_phase = 0;
+  int collision_started = 0;
+  int collision_hits = 0;
+  int collision_checked = 0;
+  int collision_target = -1;
+  int collided[GROUPS_MAX];
+  int collision_asked[LANES];
 
   // refill requests
   bit lane_busy[LANES];
@@ -196,6 +210,7 @@ module tb_chmem #(
   // per-tag end reports seen
   bit tag_free[4] = '{1, 1, 1, 1};
   int tag_capture[4] = '{-1, -1, -1, -1};
+  int tag_begun[4] = '{-1, -1, -1, -1};
 
   function automatic longint key(int capture, int group, int lane, int sample);
     return ((longint'(capture) * 64 + group) * 64 + lane) * 131072 + sample;
@@ -320,6 +335,9 @@ module tb_chmem #(
     cap_reported_of.push_back(0);
     cap_begun_of.push_back(0);
     cap_end_cycle_of.push_back(0);
+    cap_previous_of.push_back(tag_capture[tag]);
+    cap_role_of.push_back(collision_phase ? collision_started % 4 : -1);
+    if (collision_phase) collision_started++;
     for (int g = 0; g < GROUPS_MAX; g++) cap_base_of.push_back(total_words[g]);
     running = cap_count;
     cap_count++;
@@ -378,9 +396,27 @@ module tb_chmem #(
       last_write_first = (write_word[g] == 0);
       last_write_capture = c;
       write_word[g]++;
+      if (cap_begin && group_writer[g] >= 0 && group_writer[g] != c &&
+          cap_tag_of[group_writer[g]] == int'(cap_report_tag)) begin
+        collision_hits++;
+        collided[g] = tag_capture[cap_report_tag];
+      end
+      group_writer[g] = c;
     end
     last_write_group = g;
     issued[g]++;
+  endtask
+
+  // The landed count never runs ahead of the samples the model has captured.
+  // The model takes a beat when it is driven, so it is never behind.
+  task automatic check_landed();
+    int c, captured;
+    c = tag_begun[landed_tag];
+    if (c < 0) return;
+    captured = (c == running) ? frame_started : cap_samples_of[c];
+    if (int'(landed_samples) > captured)
+      fail($sformatf("capture %0d landed %0d samples of %0d captured", c, landed_samples,
+                     captured));
   endtask
 
   task automatic check_report();
@@ -390,6 +426,8 @@ module tb_chmem #(
       if (c < 0 || cap_groups_of[c] != cap_report_groups)
         fail($sformatf("begin report tag %0d groups %0d", cap_report_tag, cap_report_groups));
       else cap_begun_of[c] = 1;
+      tag_begun[cap_report_tag] = c;
+      if (c >= 0 && cap_role_of[c] == 0) collision_target = c;
     end
     if (cap_end) begin
       c = tag_capture[cap_report_tag];
@@ -527,10 +565,31 @@ module tb_chmem #(
     lane_since[lane] = cycle;
   endtask
 
+  // The collision phase repeats four captures: a long one, two that leave the
+  // upper groups alone, and a short one whose words drain while the long
+  // one's tag begins again. Once that tag has begun, each lane asks for the
+  // word of its group just past the tag's previous capture. The new capture
+  // has not written it yet, so it must wait rather than come back outside.
+  task automatic new_collision_request(int lane);
+    int c, g, previous;
+    c = collision_target;
+    if (c < 0 || collision_asked[lane] == c || tag_capture[cap_tag_of[c]] != c) return;
+    g = lane % cap_groups_of[c];
+    previous = cap_previous_of[c];
+    collision_asked[lane] = c;
+    lane_busy[lane] = 1;
+    lane_capture[lane] = c;
+    lane_group[lane] = g;
+    lane_word[lane] = (previous >= 0 && g < cap_groups_of[previous]) ? word_count(previous, g) : 8;
+    lane_since[lane] = cycle;
+    if (collided[g] == c) collision_checked++;
+  endtask
+
   task automatic drive_requests();
     for (int lane = 0; lane < LANES; lane++) begin
       if (!lane_busy[lane] && requests_on) begin
-        if (edge_phase) new_edge_request(lane);
+        if (collision_phase) new_collision_request(lane);
+        else if (edge_phase) new_edge_request(lane);
         else if ($urandom_range(0, 3) == 0) new_request(lane);
       end
       rq_valid[lane] = lane_busy[lane];
@@ -647,6 +706,27 @@ module tb_chmem #(
       plan_period = GROUPS_MAX;
       plan_errors = 0;
     end
+    if (collision_phase) begin
+      fire_start = 1;
+      fire_offset = 0;
+      case (collision_started % 4)
+        0: begin
+          fire_groups = GROUPS_MAX;
+          fire_length = $urandom_range(40, 100);
+        end
+        3: begin
+          fire_groups = GROUPS_MAX;
+          fire_length = $urandom_range(1, 3);
+        end
+        default: begin
+          fire_groups = 1;
+          fire_length = $urandom_range(1, 4);
+        end
+      endcase
+      plan_groups = fire_groups;
+      plan_period = (fire_groups < 2) ? 2 : fire_groups;
+      plan_errors = 0;
+    end
   endtask
 
   task automatic drive_fire(output bit fire_now);
@@ -667,6 +747,12 @@ module tb_chmem #(
       plan_event();
       fire_at = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(3, 400) : 1000000000);
       if (edge_phase) fire_at = cycle + GROUPS_MAX * $urandom_range(4, 12);
+
+      // The next begin sweeps across the short capture's drain, one cycle
+      // later every round.
+      if (collision_phase && cap_role_of[cap_count-1] == 3)
+        fire_at = cycle + 1 + (collision_started / 4) % COLLISION_ROUNDS;
+      else if (collision_phase) fire_at = cycle + 1000000000;
       return;
     end
     if (event_index >= event_limit) return;
@@ -759,6 +845,7 @@ module tb_chmem #(
         if (rq_valid[lane] && rq_ready[lane]) check_accept(lane);
         if (rs_valid[lane]) check_answer(lane);
       end
+      check_landed();
       if (wr_valid) check_write();
       else last_write_first = 0;
       check_report();
@@ -785,7 +872,14 @@ module tb_chmem #(
       write_word[g] = 0;
       issued[g] = 0;
     end
-    for (int lane = 0; lane < LANES; lane++) lane_busy[lane] = 0;
+    for (int g = 0; g < GROUPS_MAX; g++) begin
+      group_writer[g] = -1;
+      collided[g] = -1;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_busy[lane] = 0;
+      collision_asked[lane] = -1;
+    end
     repeat (5) @(negedge clk);
     rst_n = 1;
     load_tables();
@@ -804,11 +898,18 @@ module tb_chmem #(
     plan_event();
     event_limit = EVENTS + EDGE_EVENTS;
     wait (event_index >= event_limit && !fire_pending);
+
+    // collision phase
+    edge_phase = 0;
+    collision_phase = 1;
+    plan_event();
+    event_limit += 4 * COLLISION_ROUNDS;
+    wait (event_index >= event_limit && !fire_pending);
     // let the last capture finish, then drain the requests
     fire_at = cycle + 100000000;
     wait (running < 0);
     repeat (200) @(negedge clk);
-    edge_phase = 0;
+    collision_phase = 0;
     requests_on = 0;
     idle_since = cycle;
     while (cycle - idle_since < 4000) begin
@@ -839,6 +940,9 @@ module tb_chmem #(
       fail("some answer kind never occurred");
     $display("refills held over a write that opened the next capture: %0d", edge_hits);
     if (edge_hits == 0) fail("no refill met the cycle after a capture's first write");
+    $display("begins on a first write to a group the tag wrote last: %0d, refills asked: %0d",
+             collision_hits, collision_checked);
+    if (collision_checked == 0) fail("no refill asked after a begin on such a write");
     if (errors == 0) $display("tb_chmem LANES=%0d: 1 passed, 0 failed", LANES);
     else $error("tb_chmem LANES=%0d: 0 passed, 1 failed (%0d errors)", LANES, errors);
     $finish;

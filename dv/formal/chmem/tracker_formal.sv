@@ -1,0 +1,321 @@
+// Formal harness of the arrival tracker, small build, requests on lane 0
+`include "dwd_defs.vh"
+
+module tracker_formal (
+    input logic        clk,
+    input logic        wr_valid,
+    input logic [ 2:0] wr_group,
+    input logic [ 1:0] wr_tag,
+    input logic        cap_begin,
+    input logic        cap_end,
+    input logic [ 1:0] cap_report_tag,
+    input logic [ 4:0] cap_report_groups,
+    input logic [15:0] cap_end_samples,
+    input logic        request_valid,
+    input logic [ 1:0] request_tag,
+    input logic [ 2:0] request_group,
+    input logic [15:0] request_word,
+    input logic [ 1:0] tag_seed,
+    input logic [ 2:0] group_seed
+);
+
+  localparam integer LANES = 8;
+  localparam integer UNITS = 4;
+  localparam logic [15:0] RING_WORDS = `DWD_RING_WORDS;
+  localparam logic [15:0] AGE_MAX = 16'h7000;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // One capture and group stand for all, loaded from free inputs in reset
+  logic [1:0] watched_tag;
+  logic [2:0] watched_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watched_tag   <= tag_seed;
+      watched_group <= group_seed;
+    end
+  end
+
+  // Lanes 1 to 7 are the same logic as lane 0 and only read the shared
+  // tables, so they stay idle.
+  logic [LANES-1:0] rq_ready;
+  logic [1:0] status;
+  logic [12*LANES-1:0] read_address;
+  logic [2*LANES-1:0] read_status;
+  logic [15:0] landed_samples;
+  logic [1:0] landed_tag;
+  logic [3:0] capture_open;
+
+  dwd_arrival_tracker #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_valid         (wr_valid),
+      .wr_group         (wr_group),
+      .wr_tag           (wr_tag),
+      .cap_begin        (cap_begin),
+      .cap_end          (cap_end),
+      .cap_report_tag   (cap_report_tag),
+      .cap_report_groups(cap_report_groups),
+      .cap_end_samples  (cap_end_samples),
+      .rq_valid         ({7'd0, request_valid}),
+      .rq_ready         (rq_ready),
+      .rq_tag           ({14'd0, request_tag}),
+      .rq_group         ({21'd0, request_group}),
+      .rq_word          ({112'd0, request_word}),
+      .read_address     (read_address),
+      .read_status      (read_status),
+      .landed_samples   (landed_samples),
+      .landed_tag       (landed_tag),
+      .capture_open     (capture_open)
+  );
+
+  assign status = read_status[1:0];
+
+  // Captures as the ingest reports them
+  logic [3:0] open;
+  logic [3:0] begun;
+  logic [3:0] newer;
+  logic [4:0] watched_groups;
+  logic       watched_ended;
+  logic       ended_before;
+  logic       known;
+  logic       final_words;
+  logic       handed_over;
+  logic       passed;
+  logic       any_begun;
+  logic [1:0] last_begun;
+  wire        watched_begin = cap_begin && (cap_report_tag == watched_tag);
+  logic [15:0] written;
+  logic [15:0] age;
+
+  wire watched_write = wr_valid && (wr_group == watched_group);
+  wire [15:0] last_samples = cap_end_samples - 16'd1;
+  wire [17:0] phase = {16'd0, ~watched_group[1:0]};
+  wire [17:0] last_word = ({2'b00, last_samples} + phase) >> 2;
+  wire [15:0] words_at_end = (cap_end_samples == 16'd0) ? 16'd0 : last_word[15:0] + 16'd1;
+
+  always_comb begin
+    if (rst_n) begin
+      // begin and end reports never share a cycle
+      assume (!(cap_begin && cap_end));
+
+      // tags begin in ring order, with at most the previous capture still open
+      if (cap_begin) begin
+        assume (!open[cap_report_tag] && (!any_begun || (cap_report_tag == last_begun + 2'd1)));
+        assume (open == 4'd0 || open == 4'd1 || open == 4'd2 || open == 4'd4 || open == 4'd8);
+        assume ((cap_report_groups != 5'd0) && (cap_report_groups <= 5'd8));
+      end
+
+      // an end follows its begin and reports as many samples as the group's
+      // words hold, with zero padding on both sides
+      if (cap_end) begin
+        assume (open[cap_report_tag]);
+      end
+      if (cap_end && (cap_report_tag == watched_tag)) begin
+        assume (written == (({2'b00, watched_group} < watched_groups) ? words_at_end : 16'd0));
+      end
+
+      // words come between the begin and the end of their capture
+      if (wr_valid) begin
+        assume (open[wr_tag] && !(cap_end && (cap_report_tag == wr_tag)));
+        assume (!(cap_begin && (cap_report_tag == wr_tag)));
+      end
+
+      // only active groups write, and a group finishes one capture's words
+      // before the next capture's
+      if (watched_write && (wr_tag == watched_tag)) begin
+        assume ({2'b00, watched_group} < watched_groups);
+        assume (!passed);
+      end
+      if (watched_write && known && (wr_tag != watched_tag)) begin
+        assume (newer[wr_tag]);
+      end
+
+`ifdef LANDED
+      // One capture of one group, so the group's word count is the whole story
+      assume (!cap_begin || ((cap_report_tag == watched_tag) && (cap_report_groups == 5'd1)));
+      assume (watched_group == 3'd0);
+`endif
+`ifdef NO_BEGIN_COLLISION
+      // Keeps writes out of begin cycles, to look past the closing fault
+      assume (!(cap_begin && wr_valid));
+`endif
+
+      // The engine finishes with a capture long before its group wraps the
+      // 16-bit word sequence.
+      assume (age < AGE_MAX);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open          <= 4'd0;
+      begun         <= 4'd0;
+      newer         <= 4'd0;
+      any_begun     <= 1'b0;
+      watched_ended <= 1'b0;
+      ended_before  <= 1'b0;
+      known         <= 1'b0;
+      passed        <= 1'b0;
+      written       <= 16'd0;
+      age           <= 16'd0;
+    end else begin
+      ended_before <= watched_ended;
+      if (cap_begin) begin
+        any_begun             <= 1'b1;
+        last_begun            <= cap_report_tag;
+        open[cap_report_tag]  <= 1'b1;
+        begun[cap_report_tag] <= 1'b1;
+        newer[cap_report_tag] <= 1'b1;
+        if (cap_report_tag == watched_tag) begin
+          newer          <= 4'd0;
+          watched_groups <= cap_report_groups;
+          watched_ended  <= 1'b0;
+          ended_before   <= 1'b0;
+          known          <= 1'b0;
+          passed         <= 1'b0;
+          written        <= 16'd0;
+          age            <= 16'd0;
+        end
+      end
+      if (cap_end) begin
+        open[cap_report_tag] <= 1'b0;
+        if (cap_report_tag == watched_tag) begin
+          watched_ended <= 1'b1;
+        end
+      end
+      if (watched_write && (wr_tag == watched_tag)) begin
+        known   <= 1'b1;
+        written <= written + 16'd1;
+      end
+      if (watched_write && !watched_begin && (known || (wr_tag == watched_tag))) begin
+        age <= age + 16'd1;
+      end
+      if (watched_write && !watched_begin && (wr_tag != watched_tag) && newer[wr_tag]) begin
+        passed <= 1'b1;
+      end
+    end
+  end
+
+  // A newer capture writing the group closes the words of this one
+  assign handed_over = known && passed;
+  assign final_words = watched_ended || handed_over;
+
+  // Requests hold until taken and come only for a begun capture. A tag is
+  // begun again only once the engine is done with its previous capture.
+  logic        held_valid;
+  logic [ 1:0] held_tag;
+  logic [ 2:0] held_group;
+  logic [15:0] held_word;
+  logic        held_quiet;
+
+  always_ff @(posedge clk) begin
+    held_valid <= rst_n && request_valid && !rq_ready[0];
+    held_tag   <= request_tag;
+    held_group <= request_group;
+    held_word  <= request_word;
+    held_quiet <= !wr_valid;
+  end
+
+  always_comb begin
+    if (rst_n && held_valid) begin
+      assume (request_valid && (request_tag == held_tag) && (request_group == held_group) &&
+              (request_word == held_word));
+    end
+    if (rst_n && request_valid) begin
+      assume (begun[request_tag] && !(cap_begin && (cap_report_tag == request_tag)));
+    end
+  end
+
+  // Answers for the watched capture and group
+  wire accept = rst_n && request_valid && rq_ready[0];
+  wire watched_request = (request_tag == watched_tag) && (request_group == watched_group);
+  wire negative = request_word[15];
+  wire landed = !negative && (request_word < written);
+  wire [16:0] reuse_limit = {1'b0, request_word} + {1'b0, RING_WORDS};
+  wire rewritten = {1'b0, age} > reuse_limit;
+
+  always_comb begin
+    if (accept) begin
+      accept_without_write : assert (!wr_valid);
+    end
+    if (accept && watched_request) begin
+      if (status == `DWD_RD_ARRIVED) begin
+        arrived_only_landed : assert (landed);
+        arrived_not_rewritten : assert (!rewritten);
+      end
+      if (status == `DWD_RD_OVERWRITTEN) begin
+        overwritten_only_rewritten : assert (landed && rewritten);
+      end
+      outside_exact : assert ((status == `DWD_RD_OUTSIDE) == (negative || (final_words && !landed)));
+    end
+
+    // Once the end is registered, a held request goes at the first quiet cycle
+    if (rst_n && ended_before && held_valid && held_quiet && !wr_valid && watched_request) begin
+      ended_never_waits : assert (rq_ready[0]);
+    end
+  end
+
+endmodule
+
+// Word counts and the landed sample count, bound into the tracker
+module tracker_counts (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cap_begin,
+    input logic [127:0] issued_reg,
+    input logic [ 15:0] landed_samples,
+    input logic [  1:0] landed_tag
+);
+
+  logic         checked;
+  logic [127:0] issued_before;
+  logic [ 15:0] landed_before;
+  logic [  1:0] landed_tag_before;
+  logic [  1:0] since_begin;
+
+  always_ff @(posedge clk) begin
+    checked           <= rst_n;
+    issued_before     <= issued_reg;
+    landed_before     <= landed_samples;
+    landed_tag_before <= landed_tag;
+    if (!rst_n || cap_begin) begin
+      since_begin <= 2'd0;
+    end else if (since_begin != 2'd3) begin
+      since_begin <= since_begin + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && checked) begin
+      // issued counts grow by at most one word
+      for (int group = 0; group < 8; group++) begin
+        assert ((issued_reg[16*group+:16] == issued_before[16*group+:16]) ||
+                (issued_reg[16*group+:16] == issued_before[16*group+:16] + 16'd1));
+      end
+    end
+`ifdef LANDED
+    // The landed count reaches the output three cycles after a begin
+    if (rst_n && checked && (since_begin == 2'd3) && !cap_begin &&
+        (landed_tag == landed_tag_before)) begin
+      landed_grows : assert (landed_samples >= landed_before);
+    end
+`endif
+  end
+
+endmodule
+
+bind dwd_arrival_tracker tracker_counts u_counts (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cap_begin     (cap_begin),
+    .issued_reg    (issued_reg),
+    .landed_samples(landed_samples),
+    .landed_tag    (landed_tag)
+);
