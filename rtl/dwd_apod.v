@@ -386,6 +386,11 @@ module dwd_apod #(
         pair_half_reg <= {(UNIT_W - 1) {1'b0}};
         pair_group_reg <= set_context_reg[pair_next_set][15:12];
       end
+      // The beam walk starts every event on set 0, so the pair walk must too.
+      // After an event with an odd block count it would otherwise wait on set 1.
+      if (state_reg == STATE_HEADER) begin
+        pair_set_reg <= 1'b0;
+      end
       if (drop_here || state_reg == STATE_FLUSH) begin
         pair_active_reg <= 1'b0;
         pair_set_reg <= 1'b0;
