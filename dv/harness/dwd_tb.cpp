@@ -286,7 +286,9 @@ void Bench::drive() {
         beat_valid_ = true;
         beat_group_ = beat_plan_[period_phase_] & 0xFF;
         const bool duplicate = beat_plan_[period_phase_] & 0x100;
-        beat_time_ = g0_beats_;
+        // The group-0 beat has already been counted when later groups of the
+        // same sample time go out, so they take the time before the count
+        beat_time_ = beat_group_ == 0 ? g0_beats_ : g0_beats_ - 1;
         for (int lane = 0; lane < DWD_LANES; ++lane) {
             const int channel = beat_group_ * DWD_LANES + lane;
             uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) | (lane_junk(sc_.seed, channel, beat_time_) << 14);
