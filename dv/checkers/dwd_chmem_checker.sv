@@ -109,8 +109,15 @@ module dwd_chmem_checker #(
     for (int g = 0; g < GROUPS_MAX; g++) next_sequence[g] = 0;
   end
 
+  // A reset forgets every landed word, as the tracker does
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < GROUPS_MAX * 512; index++) slot_sequence[index] = -1;
+      for (int g = 0; g < GROUPS_MAX; g++) begin
+        next_sequence[g] = 0;
+        for (int t = 0; t < 4; t++) known[t][g] = 0;
+      end
+    end else begin
       for (int j = 0; j < LANES; j++) begin
         int g, t, word, expected, slot;
         if (rq_valid[j] && rq_ready[j]) begin

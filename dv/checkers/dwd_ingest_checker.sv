@@ -48,7 +48,10 @@ module dwd_ingest_checker #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS_MAX; g++) next_slot[g] = 0;
+      for (int t = 0; t < 4; t++) open[t] = 0;
+    end else begin
       if (wr_valid) begin
         if (!open[wr_tag]) $error("word of tag %0d outside its capture", wr_tag);
         if (int'(wr_slot) != next_slot[wr_group]) $error("group %0d slot out of order", wr_group);

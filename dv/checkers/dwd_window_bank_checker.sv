@@ -93,12 +93,15 @@ module dwd_window_bank_checker #(
     end
   end
 
+  // A generator may withdraw in the drop cycle itself
+  wire [3:0] dropping = dropped | (drop_valid ? (4'b0001 << drop_tag) : 4'b0000);
+
   // Streams hold until taken, except that a beat of a dropped tag may go away
   fb_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       fb_valid && !fb_ready |=> (fb_valid && $stable(
       {fb_context, fb_first_delay, fb_hold_sample}
-  )) || dropped[$past(
+  )) || dropping[$past(
       fb_context[1:0]
   )]);
 
@@ -106,7 +109,7 @@ module dwd_window_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ab_valid && !ab_ready |=> (ab_valid && $stable(
       {ab_context, ab_active}
-  )) || dropped[$past(
+  )) || dropping[$past(
       ab_context[1:0]
   )]);
 
@@ -114,7 +117,7 @@ module dwd_window_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_valid && !fc_ready |=> (fc_valid && $stable(
       {fc_delay, fc_last, fc_tag}
-  )) || dropped[$past(
+  )) || dropping[$past(
       fc_tag
   )]);
 
@@ -122,7 +125,7 @@ module dwd_window_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ac_valid && !ac_ready |=> (ac_valid && $stable(
       {ac_weight, ac_zero, ac_last, ac_tag}
-  )) || dropped[$past(
+  )) || dropping[$past(
       ac_tag
   )]);
 

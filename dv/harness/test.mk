@@ -12,7 +12,7 @@ DV_TOP_large := $(shell grep -L '^builds *= *small' $(DV_TOP_CASES) /dev/null 2>
 DV_TOP_small := $(shell grep -L '^builds *= *large' $(DV_TOP_CASES) /dev/null 2>/dev/null | grep -v /dev/null)
 DV_TOP_TESTS := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(DV_TOP_$(b))))
 
-DV_TOP_FLAGS = --cc --exe --build -j 0 --top-module $(TOP) -Irtl/include -F $(RTL_LIST) \
+DV_TOP_FLAGS = --cc --exe --build -j 0 --top-module $(TOP) -Irtl/include -F dv/sim.f \
   -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) --assert --x-assign unique --x-initial unique -Wno-fatal \
   -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness) -DDWD_LANES=$(LANES_$(1)) -DDWD_UNITS=$(UNITS_$(1))"
 
@@ -22,7 +22,7 @@ TOP_TESTS += $(DV_TOP_TESTS) model_selftest
 dv-top-large: $(DV_TOP_DIR)/large/Vdwd_top
 dv-top-small: $(DV_TOP_DIR)/small/Vdwd_top
 
-$(DV_TOP_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(RTL_LIST)
+$(DV_TOP_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(RTL_LIST) dv/sim.f $(wildcard dv/checkers/*.sv)
 	@mkdir -p $(DV_TOP_DIR)/$*
 	$(SIM_VERILATE) $(call DV_TOP_FLAGS,$*) --Mdir $(DV_TOP_DIR)/$* -o Vdwd_top $(DV_TOP_SOURCES)
 
