@@ -8,8 +8,8 @@ MUTANTS_ARGS ?=
 mutants:
 	$(if $(SIM_BUILD),,$(error SIM_BUILD, a simulator command that only builds, is not set))
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --waivers dv/mutants/waivers.tsv \
-	  --proofs dv/mutants/equivalence/proofs.tsv --rtl $(RTL_DIR) --build $(MUTANTS_DIR) \
-	  --build-sim "$(SIM_BUILD)" --jobs $(MUTANTS_JOBS) $(MUTANTS_ARGS)
+	  --proofs dv/mutants/equivalence/proofs.tsv --added dv/mutants/added_tests.tsv --rtl $(RTL_DIR) --build $(MUTANTS_DIR) \
+	  --build-sim "$(SIM_BUILD)" --rtl-list $(notdir $(RTL_LIST)) --top $(TOP) --jobs $(MUTANTS_JOBS) $(MUTANTS_ARGS)
 
 # Draws, one per unit, each run once when the unit's own tests first pass.
 # A later draw for the same unit takes a new seed and --add.
@@ -57,6 +57,35 @@ MUTANTS_TESTS_apod   := apod_large apod_small
 MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
   rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
   rtl/dwd_apod_tables.v
+
+MUTANTS_SHARE_focus   := 6
+MUTANTS_CONTROL_focus := 3
+MUTANTS_SEED_focus    := 1
+MUTANTS_TESTS_focus   := focus-small focus-large
+MUTANTS_FILES_focus   := rtl/dwd_focus.v rtl/dwd_block_planner.v rtl/dwd_sqrt_pool.v \
+  rtl/dwd_sqrt_unit.v rtl/dwd_delay_stepper.v rtl/dwd_focus_eval.v rtl/dwd_focus_mult.v \
+  rtl/dwd_focus_delay.v rtl/dwd_focus_divider.v rtl/dwd_focus_convert.v
+
+# Lane, beam unit and IQ demodulator are reached only through the top-level
+# cases. Their lines do not change with the build, so one build is run.
+MUTANTS_SHARE_lane   := 1
+MUTANTS_CONTROL_lane := 0
+MUTANTS_SEED_lane    := 1
+MUTANTS_TESTS_lane   := top_plane_rf_small
+MUTANTS_FILES_lane   := rtl/dwd_lane.v rtl/dwd_coef_table.v
+
+# The beam unit has no datapath line of its own, so its one row is control
+MUTANTS_SHARE_beam_unit   := 1
+MUTANTS_CONTROL_beam_unit := 1
+MUTANTS_SEED_beam_unit    := 1
+MUTANTS_TESTS_beam_unit   := top_plane_rf_small
+MUTANTS_FILES_beam_unit   := rtl/dwd_beam_unit.v
+
+MUTANTS_SHARE_iq_demod   := 2
+MUTANTS_CONTROL_iq_demod := 1
+MUTANTS_SEED_iq_demod    := 1
+MUTANTS_TESTS_iq_demod   := top_iq_compound_small
+MUTANTS_FILES_iq_demod   := rtl/dwd_iq_demod.v rtl/dwd_iq_saturate.v rtl/dwd_iq_fir_table.v
 
 mutants-draw-%:
 	python3 dv/mutants/draw.py --unit $* --share $(MUTANTS_SHARE_$*) \

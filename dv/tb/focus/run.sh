@@ -6,6 +6,7 @@ build=${1:?usage: run.sh large|small OUT_DIR}
 out=${2:?usage: run.sh large|small OUT_DIR}
 : "${FOCUS_SIM:?FOCUS_SIM must hold the simulator command with top, parameters and seed}"
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+rtl=${FOCUS_RTL:-$root/rtl}
 
 case $build in
   large) lanes=16 units=8 ;;
@@ -21,13 +22,13 @@ files="$out/files.f"
 for f in dwd_focus dwd_block_planner dwd_sqrt_pool dwd_sqrt_unit dwd_delay_stepper \
          dwd_focus_eval dwd_focus_mult dwd_focus_delay dwd_focus_divider dwd_focus_convert \
          dwd_fifo dwd_ram_sp dwd_ram_1r1w; do
-  echo "$root/rtl/$f.v" >> "$files"
+  echo "$rtl/$f.v" >> "$files"
 done
 echo "$root/dv/checkers/dwd_focus_checker.sv" >> "$files"
 echo "$root/dv/tb/focus/tb_focus.sv" >> "$files"
 
 # The testbench ends with PASS only when every header and delay matched
-$FOCUS_SIM -f "$files" "+incdir+$root/rtl/include" "+dir=$out" 2>&1 | tee "$out/sim.log"
+$FOCUS_SIM -f "$files" "+incdir+$rtl/include" "+dir=$out" 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 if [ "$status" -ne 0 ] || ! grep -q '^PASS$' "$out/sim.log"; then
   echo "focus $build: FAIL" >&2

@@ -1,5 +1,7 @@
 # Focusing generator: bit-exact study and the unit testbench on both builds
 
+RTL_DIR ?= rtl
+
 UNIT_TESTS += focus-study focus-small focus-large
 
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_sqrt_pool dwd_sqrt_unit dwd_delay_stepper \
@@ -14,7 +16,7 @@ run-focus-study:
 	$(call run_test,focus-study,python3 dv/scripts/focus_study.py)
 
 run-focus-small run-focus-large: run-focus-%:
-	$(call run_test,focus-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/$*)
+	$(call run_test,focus-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/$*)
 
 # Direct run with a non-zero exit on any mismatch
 focus: run-focus-study run-focus-small run-focus-large
