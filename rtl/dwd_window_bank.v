@@ -102,6 +102,7 @@ module dwd_window_bank #(
   localparam integer CTX_TILE = 2;
   localparam integer CTX_PASS = 10;
   localparam integer CTX_GROUP = 12;
+  localparam integer CTX_COUNT = 16;
   localparam integer CTX_FIRST_GROUP = 23;
   localparam integer CTX_BEAM_MASK = 26;
 
@@ -156,6 +157,7 @@ module dwd_window_bank #(
   reg                    w_live_reg;
   reg                    w_retired_reg;
   reg  [            1:0] w_id_reg;
+  reg  [            6:0] w_reach_reg;
 
   // Front stages
   reg  [            1:0] prep_id_reg;
@@ -194,6 +196,7 @@ module dwd_window_bank #(
   wire [INT_W*LANES-1:0] c_min;
   wire [    3*LANES-1:0] w_level;
   wire [    2*LANES-1:0] p_level;
+  wire [      LANES-1:0] p_full_next;
   wire [      LANES-1:0] overrun;
   wire [TAG_W*LANES-1:0] overrun_tag;
 
@@ -492,14 +495,10 @@ module dwd_window_bank #(
     end
   end
 
-  reg [LANES-1:0] p_level_low;
-
-  always @(*) begin : prefetch_levels
-    integer j;
-
-    for (j = 0; j < LANES; j = j + 1) begin
-      p_level_low[j] = p_level[j*2];
-    end
+  // Outputs the active block has left from the front stage on, so at most as
+  // many window steps. A cycle late it only overstates the reach.
+  always @(posedge clk) begin
+    w_reach_reg <= c_context[CTX_COUNT+:7] - {1'b0, c_index_reg};
   end
 
   // Window ownership: the prefetch window becomes the active one at the first
@@ -513,7 +512,7 @@ module dwd_window_bank #(
       w_retired_reg  <= 1'b0;
       w_id_reg       <= 2'd0;
     end else begin
-      p_complete_reg <= p_live_reg && !swap_now && (&(p_level_low | ~p_lanes));
+      p_complete_reg <= p_live_reg && !swap_now && (&(p_full_next | ~p_lanes));
       if (swap_now || p_dead) begin
         p_live_reg <= 1'b0;
       end
@@ -643,6 +642,7 @@ module dwd_window_bank #(
           .w_id          (w_id_reg),
           .w_tag         (w_tag),
           .w_group       (w_group),
+          .w_reach       (w_reach_reg),
           .p_load        (hdr_take),
           .p_start       (hdr_start[lane*17+:17]),
           .p_live        (p_live_reg),
@@ -665,6 +665,7 @@ module dwd_window_bank #(
           .late          (ln_late[lane*WINDOW+:WINDOW]),
           .w_level       (w_level[lane*3+:3]),
           .p_level       (p_level[lane*2+:2]),
+          .p_full_next   (p_full_next[lane]),
           .overrun       (overrun[lane]),
           .overrun_tag   (overrun_tag[lane*TAG_W+:TAG_W])
       );

@@ -26,6 +26,7 @@ module dwd_window_lane #(
     input wire [                    1:0] w_id,
     input wire [         `DWD_TAG_W-1:0] w_tag,
     input wire [`DWD_GROUP_W(LANES)-1:0] w_group,
+    input wire [                    6:0] w_reach,
 
     // Prefetch window
     input wire                           p_load,
@@ -55,6 +56,7 @@ module dwd_window_lane #(
     output wire [              `DWD_WINDOW_SAMPLES-1:0] late,
     output wire [                                  2:0] w_level,
     output wire [                                  1:0] p_level,
+    output wire                                         p_full_next,
     output wire                                         overrun,
     output wire [                       `DWD_TAG_W-1:0] overrun_tag
 );
@@ -71,6 +73,7 @@ module dwd_window_lane #(
   localparam signed [POS_W-1:0] LEVEL_0 = 8'sd32;
   localparam signed [POS_W-1:0] LEVEL_1 = 8'sd33;
   localparam signed [POS_W-1:0] LEVEL_2 = 8'sd34;
+  localparam signed [POS_W-1:0] LEVEL_LAST_WORD = 8'sd28;
 
   // Active window
   reg [SAMPLE_W*DEPTH-1:0] w_sample_reg;
@@ -155,7 +158,12 @@ module dwd_window_lane #(
   // Request choice
   wire load_rq = !rq_valid_reg || rq_ready;
   wire queue_space = (queue_count_reg < QUEUE);
-  wire w_room = ($signed(w_rpos_reg) <= ROOM_LIMIT);
+  // The active window stops at the last sample its block can still reach, so
+  // the refill slots near the end of a block go to the prefetch window
+  wire [8:0] w_reach_limit = {2'd0, w_reach} + 9'd32;
+  wire [8:0] w_position = {w_rpos_reg[POS_W-1], w_rpos_reg};
+  wire w_reach_ok = $signed(w_position) < $signed(w_reach_limit);
+  wire w_room = ($signed(w_rpos_reg) <= ROOM_LIMIT) && w_reach_ok;
   wire p_room = ($signed(p_rpos_reg) <= ROOM_LIMIT);
   wire w_can = w_fetch && w_room && queue_space && landed_ok(
       w_tag, w_phase, w_word_reg, ended, landed_tag, landed_samples
@@ -368,6 +376,7 @@ module dwd_window_lane #(
   assign w_level[2]  = ($signed(w_wpos_reg) >= LEVEL_2);
   assign p_level[0]  = ($signed(p_wpos_reg) >= LEVEL_0);
   assign p_level[1]  = ($signed(p_wpos_reg) >= LEVEL_1);
+  assign p_full_next = p_level[0] || (to_p && ($signed(p_wpos_reg) >= LEVEL_LAST_WORD));
   assign overrun     = answer_lost && (to_p || to_w);
   assign overrun_tag = head_tag;
 

@@ -4,7 +4,8 @@ module tb_window_bank #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8,
     // 0 random events, 1 utilization at the cost limit, 2 overrun and drop,
-    // 3 overruns and aborts with the dropped work withdrawn
+    // 3 overruns and aborts with the dropped work withdrawn, 4 utilization
+    // with the channel memory's refill timing
     parameter integer SCENARIO = 0
 );
 
@@ -168,6 +169,8 @@ module tb_window_bank #(
   int cycle = 0;
   bit gaps;
   bit stalls;
+  bit rated;
+  bit paced;
 
   function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c,
                                       int unsigned d);
@@ -260,10 +263,12 @@ module tb_window_bank #(
 
   // Scenario set-up
   initial begin
-    gaps   = (SCENARIO != 1);
-    stalls = (SCENARIO != 1);
+    rated  = (SCENARIO == 1 || SCENARIO == 4);
+    paced  = (SCENARIO == 4);
+    gaps   = !rated;
+    stalls = !rated;
     for (int t = 0; t < 4; t++) tag_event[t] = -1;
-    if (SCENARIO == 1) begin
+    if (rated) begin
       events = 1;
       ev_groups[0] = GROUPS_MAX;
       ev_beams[0] = UNITS;
@@ -319,7 +324,7 @@ module tb_window_bank #(
         last = (ev_outputs[e] < 64) ? ev_outputs[e] - 1 : 63;
         if (delay_of(e, g, j, b, last) / 16 + 5 > need) need = delay_of(e, g, j, b, last) / 16 + 5;
       end
-      ev_hold[e] = (SCENARIO == 1) ? need + 32 : need / 2 + $urandom % (need / 2 + 1);
+      ev_hold[e] = rated ? need + 32 : need / 2 + $urandom % (need / 2 + 1);
     end
   end
 
@@ -594,18 +599,44 @@ module tb_window_bank #(
     return landed_of(e, cycle) >= 4 * word + 4 - phase;
   endfunction
 
+  // Paced memory: as in the channel memory, a request is looked up in the
+  // cycle after it appears and accepted only in a cycle without a write that
+  // does not follow a write to its group. The stream brings the groups of a
+  // sample time in order, one beat each, and a group writes in the sample
+  // times congruent to it modulo 4, so a quarter of the cycles write.
+  logic [LANES-1:0] lookup_valid;
+
+  function automatic int write_group_at(int t);
+    int g;
+    if (t < 0) return -1;
+    g = (t % ev_cps[0]) * ev_groups[0] / ev_cps[0];
+    return (g % 4 == (t / ev_cps[0]) % 4) ? g : -1;
+  endfunction
+
   always @(negedge clk) begin
     for (int j = 0; j < LANES; j++) begin
       int e;
+      int g;
       e = tag_event[rq_tag[j*2+:2]];
-      rq_ready[j] = !bank_busy[j] && e >= 0 &&
-          answerable(e, rq_group[j*GROUP_W+:GROUP_W], $signed(rq_word[j*16+:16]));
+      g = rq_group[j*GROUP_W+:GROUP_W];
+      rq_ready[j] = !bank_busy[j] && e >= 0 && answerable(e, g, $signed(rq_word[j*16+:16]));
+      if (paced) begin
+        rq_ready[j] = rq_ready[j] && rq_valid[j] && lookup_valid[j] && write_group_at(cycle) < 0 &&
+            write_group_at(cycle - 1) != g;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (!rst_n) lookup_valid <= '0;
+    else lookup_valid <= rq_valid & ~rq_ready;
+  end
+
+  always @(posedge clk) begin
     for (int j = 0; j < LANES; j++) begin
-      if (SCENARIO == 1) begin
+      if (paced) begin
+        bank_busy[j] <= 1'b0;
+      end else if (SCENARIO == 1) begin
         bank_busy[j] <= ((cycle + 1) % ev_cps[0]) < (ev_groups[0] + 3) / 4;
       end else begin
         bank_busy[j] <= stalls && ($urandom % 4 == 0);
@@ -683,7 +714,7 @@ module tb_window_bank #(
           for (int k = 0; k < 2; k++) begin
             if (buffer_state[u][k] == 1 && buffer_tag[u][k] == ln_context[1:0]) begin
               buffer_state[u][k]   = 2;
-              buffer_free_at[u][k] = cycle + 20 + $urandom % ((SCENARIO == 1) ? 200 : 400);
+              buffer_free_at[u][k] = cycle + 20 + $urandom % (rated ? 200 : 400);
               break;
             end
           end
@@ -701,6 +732,9 @@ module tb_window_bank #(
   int last_beat = -1;
   int busy = 0;
   int flags_seen = 0;
+  int blocks_seen = 0;
+  int start_waits = 0;
+  int block_waits = 0;
 
   task automatic advance_expect();
     expect_index++;
@@ -839,7 +873,14 @@ module tb_window_bank #(
         $error("beat of event %0d after its drop", e);
         errors++;
       end
-      if (first_beat < 0) first_beat = cycle;
+      if (first_beat < 0) begin
+        first_beat = cycle;
+      end else if (ln_index == 0) begin
+        blocks_seen++;
+        start_waits += cycle - last_beat - 1;
+      end else begin
+        block_waits += cycle - last_beat - 1;
+      end
       last_beat = cycle;
       busy++;
       check_beat();
@@ -914,10 +955,12 @@ module tb_window_bank #(
       $error("%0d overrun flags, expected %0d", flags_seen, lost);
       errors++;
     end
-    if (SCENARIO == 1) begin
+    if (rated) begin
       real ratio;
       ratio = real'(busy) / real'(last_beat - first_beat + 1);
       $display("utilization %0d of %0d cycles, %f", busy, last_beat - first_beat + 1, ratio);
+      $display("waits: %0d at %0d block starts, %0d inside blocks", start_waits, blocks_seen,
+               block_waits);
       if (ratio < 0.98) begin
         $error("utilization below 98%%");
         errors++;

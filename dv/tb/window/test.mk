@@ -1,11 +1,12 @@
 # Window bank testbench: random events, utilization at the cost limit, overrun
-# with drop, and drops whose work the generators withdraw, on both builds with
-# a random register start state
+# with drop, drops whose work the generators withdraw, and utilization with the
+# channel memory's refill timing, on both builds with a random register start
+# state
 
 RTL_DIR     ?= rtl
 WINDOW_TB   := dv/tb/window
 WINDOW_RTL   = $(addprefix $(RTL_DIR)/,dwd_window_prep.v dwd_window_lane.v dwd_window_bank.v)
-WINDOW_SIM   = $(SIM) -I$(RTL_DIR)/include $(WINDOW_RTL) dv/checkers/dwd_window_bank_checker.sv \
+WINDOW_SIM   = $(SIM) -I$(RTL_DIR)/include $(WINDOW_RTL) dv/checkers/dwd_window_bank_checker.sv dv/checkers/dwd_perf_monitor.sv \
   $(WINDOW_TB)/tb_window_bank.sv --top tb_window_bank -GLANES=$(LANES_$(1)) \
   -GUNITS=$(UNITS_$(1)) -GSCENARIO=$(2) $(call SIM_SEED,$(3)) \
   $(call SIM_RANDOM_STATE,$(3),dwd_window_bank dwd_window_lane dwd_window_prep)
@@ -14,8 +15,9 @@ WINDOW_SCENARIO_random      := 0
 WINDOW_SCENARIO_utilization := 1
 WINDOW_SCENARIO_overrun     := 2
 WINDOW_SCENARIO_withdraw    := 3
+WINDOW_SCENARIO_refill      := 4
 
-UNIT_TESTS += $(foreach s,random utilization overrun withdraw,$(foreach b,$(BUILDS),window_$(s)_$(b)))
+UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill,$(foreach b,$(BUILDS),window_$(s)_$(b)))
 
 run-window_%:
 	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(SEED)))
@@ -23,5 +25,5 @@ run-window_%:
 # Direct run with a non-zero exit on the first failing build, scenario or seed
 WINDOW_SEEDS ?= 1 2 3
 window:
-	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3,$(foreach s,$(WINDOW_SEEDS), \
+	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3 4,$(foreach s,$(WINDOW_SEEDS), \
 	  echo "window $(b) scenario $(c) seed $(s)"; $(call WINDOW_SIM,$(b),$(c),$(s)) > /dev/null;)))
