@@ -11,3 +11,4 @@ checkers/dwd_tile_acc_checker.sv
 checkers/dwd_iq_demod_checker.sv
 checkers/dwd_axi_master_checker.sv
 checkers/dwd_top_checker.sv
+checkers/dwd_perf_monitor.sv
