@@ -202,7 +202,8 @@ module dwd_chmem_checker #(
       wire [GROUP_W-1:0] group = rq_group[GROUP_W*lane+:GROUP_W];
       wire [15:0] word = rq_word[16*lane+:16];
       wire accept = rq_valid[lane] && rq_ready[lane];
-      wire final_words = ended_of[tag] || closed_of[tag][group];
+      wire ended = ended_of[tag];
+      wire final_words = ended || closed_of[tag][group];
       wire beyond = !word[15] && (int'(word) >= words_of[tag][group]);
       wire outside = word[15] || (final_words && beyond);
 
@@ -223,7 +224,7 @@ module dwd_chmem_checker #(
       ended_never_waits :
       assert property (@(posedge clk) disable iff (!rst_n)
                        rq_valid[lane] && $past(rq_valid[lane] && !rq_ready[lane]) &&
-                       $stable({tag, group, word}) && $past(ended_of[tag]) && !wr_valid &&
+                       $stable({tag, group, word}) && $past(ended) && !wr_valid &&
                        !$past(wr_valid) |-> rq_ready[lane])
       else $error("lane %0d request of an ended capture waits", lane);
     end

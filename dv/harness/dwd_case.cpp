@@ -290,6 +290,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.amplitude = int(file.integer("amplitude", 2000));
     sc.tone_period = int(file.integer("tone_period", 0));
     sc.axi_latency = int(file.integer("axi_latency", 64));
+    sc.axi_latency_min = int(file.integer("axi_latency_min", 0));
     sc.backpressure = int(file.integer("backpressure", 20));
     sc.apb_idle = int(file.integer("apb_idle", 4));
     sc.fire_gap = int(file.integer("fire_gap", 16));
@@ -314,6 +315,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.busy_bank_check = file.integer("busy_bank_check", 0) != 0;
     sc.watchdog = file.integer("watchdog", 2000000);
     sc.dump = file.integer("dump", 0) != 0;
+    sc.min_utilization = int(file.integer("min_utilization", 0));
     {
         auto dup = file.list("dup_beat");
         if (dup.size() == 3) {
@@ -470,6 +472,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         plan.late = i >= events;
         plan.early_at = early_set.count(i) ? int(file.event_integer(i, "early_at", length / 2)) : -1;
         plan.overrun = i == overrun_event;
+        plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
         sc.events.push_back(plan);
     }
 

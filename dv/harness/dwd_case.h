@@ -69,6 +69,7 @@ struct EventPlan {
     bool late = false;          // written after the extra fires
     int early_at = -1;          // next fire comes this many samples into the capture
     bool overrun = false;
+    bool overrun_expected = false;  // from the channel memory lag, no write stall
 };
 
 struct Scenario {
@@ -93,6 +94,7 @@ struct Scenario {
 
     // Bus and APB behaviour
     int axi_latency = 64;
+    int axi_latency_min = 0;
     int backpressure = 20;
     int apb_idle = 4;
 
@@ -116,6 +118,7 @@ struct Scenario {
     int drop_event = -1, drop_sample = 0, drop_group = 1;
     long long watchdog = 2000000;
     bool dump = false;
+    int min_utilization = 0;
 
     // Phantom folder: fixed fire sample times and the data behind them
     std::string phantom_dir;

@@ -64,11 +64,17 @@ struct Observed {
 
 class Bench {
 public:
-    Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed)
+    Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed, int argc, char **argv)
         : sc_(scenario), synthetic_(scenario.seed, scenario.amplitude, scenario.tone_period), rng_(scenario.seed),
           coverage_path_(coverage_path) {
         stream_ = scenario.phantom ? static_cast<const StreamSource *>(scenario.phantom.get()) : &synthetic_;
         context_ = std::make_unique<VerilatedContext>();
+        // The engine utilization monitor takes its limit as a plusarg
+        std::vector<const char *> args(argv, argv + argc);
+        const std::string utilization = "+min_utilization=" + std::to_string(scenario.min_utilization);
+        if (scenario.min_utilization > 0)
+            args.push_back(utilization.c_str());
+        context_->commandArgs(int(args.size()), args.data());
         context_->randReset(2);
         context_->randSeed(int((state_seed >= 0 ? uint64_t(state_seed) : scenario.seed) & 0x7FFFFFFF));
         context_->assertOn(true);
@@ -89,6 +95,13 @@ public:
 private:
     // Clocking
     void tick();
+
+    // Bus latency of one burst, from the case's floor up to its limit
+    uint64_t latency() {
+        if (sc_.axi_latency <= sc_.axi_latency_min)
+            return uint64_t(sc_.axi_latency_min);
+        return uint64_t(sc_.axi_latency_min) + rng_() % uint64_t(sc_.axi_latency - sc_.axi_latency_min + 1);
+    }
     void drive();
     void sample();
     void check_protocol();
@@ -487,6 +500,8 @@ void Bench::tick() {
         apb_err_ = out_.pslverr;
     }
 
+    // Simulation time counts cycles, so assertion messages give the cycle
+    context_->timeInc(1);
     top_->clk = 1;
     top_->eval();
     ++cycle_;
@@ -540,7 +555,7 @@ void Bench::tick() {
             }
             if (last) {
                 burst.complete = true;
-                burst.respond_at = cycle_ + (sc_.axi_latency ? rng_() % (sc_.axi_latency + 1) : 0);
+                burst.respond_at = cycle_ + latency();
                 apply_write(burst);
             }
         }
@@ -571,7 +586,7 @@ void Bench::tick() {
         ReadBurst burst;
         burst.address = out_.araddr;
         burst.beats = out_.arlen + 1;
-        burst.ready_at = cycle_ + (sc_.axi_latency ? rng_() % (sc_.axi_latency + 1) : 0);
+        burst.ready_at = cycle_ + latency();
         if (burst.address == read_error_at_) {
             burst.error = true;
             read_error_at_ = UINT64_MAX;
@@ -899,7 +914,7 @@ void Bench::program(bool with_reset_fault) {
         }
         fire();
         const uint64_t fired = last_fire_sample_;
-        if (plan.overrun)
+        if (plan.overrun || plan.overrun_expected)
             log(Op::ExpectOverrun);
         if (sc_.line_error_event == event && sc_.line_error_beam < int(plan.beams.size())) {
             const auto &beam = plan.beams[sc_.line_error_beam];
@@ -1206,7 +1221,7 @@ int main(int argc, char **argv) {
             std::fprintf(stderr, "%s: %s\n", phantom_dir.c_str(), problem.c_str());
             return 2;
         }
-        Bench bench(scenario, coverage, state_seed);
+        Bench bench(scenario, coverage, state_seed, argc, argv);
         return bench.run();
     }
 
@@ -1232,6 +1247,6 @@ int main(int argc, char **argv) {
         return 2;
     }
 
-    Bench bench(scenario, coverage, state_seed);
+    Bench bench(scenario, coverage, state_seed, argc, argv);
     return bench.run();
 }

@@ -1,0 +1,334 @@
+// Cover points of the top-level tests, bound into dwd_top
+
+`include "dwd_defs.vh"
+
+module dwd_cover #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB port and register file
+    input logic       s_apb_psel,
+    input logic       s_apb_penable,
+    input logic       s_apb_pready,
+    input logic       s_apb_pwrite,
+    input logic [3:0] s_apb_pstrb,
+    input logic       s_apb_pslverr,
+    input logic       regs_access,
+    input logic       regs_table_hit,
+    input logic       regs_table_bank,
+    input logic [1:0] bank_busy,
+
+    // sequencer
+    input logic        ctrl_enable,
+    input logic        tx_fire,
+    input logic        ignored_fire,
+    input logic [15:0] fire_debt,
+    input logic [ 2:0] events_live,
+    input logic        stat_done,
+    input logic [10:0] stat_flags,
+    input logic        head_wraps,
+    input logic        desc_rd_valid,
+    input logic        desc_rd_err,
+    input logic        stat_wb_valid,
+    input logic        stat_wb_err,
+    input logic        flag_valid_dma,
+    input logic [10:0] flag_bits_dma,
+    input logic        evt_accept,
+    input logic [ 1:0] evt_tag,
+    input logic        lines_done,
+    input logic [ 1:0] lines_done_tag,
+
+    // descriptor checks at commit
+    input logic         commit,
+    input logic         commit_ok,
+    input logic [511:0] header,
+    input logic [  3:0] passes,
+    input logic [  8:0] cost,
+    input logic         beams_ok,
+    input logic         beam_fields_ok,
+
+    // channel ingest
+    input logic             beat_out_of_order,
+    input logic [      4:0] beat_group,
+    input logic [      4:0] beat_expected,
+    input logic             beat_zero_missing,
+    input logic             trim_turn,
+    input logic [LANES-1:0] trim_clip,
+    input logic [LANES-1:0] trim_mute,
+
+    // engine and DMA
+    input logic                   ab_valid,
+    input logic                   ab_ready,
+    input logic [LANES*UNITS-1:0] ab_active,
+    input logic                   dma_read_waits,
+    input logic                   dma_read_blocked
+);
+
+  localparam integer GROUPS_LIMIT = (LANES == 16) ? 16 : 8;
+  localparam logic signed [15:0] SIN_LIMIT = 16'sd23170;
+
+  // header fields
+  logic [31:0] control;
+  logic [31:0] capture;
+  logic [31:0] output_word;
+  logic [31:0] timing;
+  logic [31:0] scale;
+  logic [31:0] tx_direction;
+  logic [31:0] aperture;
+  logic [ 4:0] groups;
+  logic [ 5:0] cycles;
+  logic        accepted;
+
+  assign control      = header[`DWD_HDR_CONTROL*32+:32];
+  assign capture      = header[`DWD_HDR_CAPTURE*32+:32];
+  assign output_word  = header[`DWD_HDR_OUTPUT*32+:32];
+  assign timing       = header[`DWD_HDR_TIMING*32+:32];
+  assign scale        = header[`DWD_HDR_SCALE*32+:32];
+  assign tx_direction = header[`DWD_HDR_TX_DIRECTION*32+:32];
+  assign aperture     = header[`DWD_HDR_APERTURE*32+:32];
+  assign groups       = control[`DWD_CTL_GROUPS];
+  assign cycles       = timing[`DWD_TIM_CYCLES];
+  assign accepted     = commit && commit_ok;
+
+  // history
+  logic       enabled_once;
+  logic       stopped_once;
+  logic       enable_last;
+  logic       overrun_last;
+  logic [4:0] groups_last;
+  logic [3:0] engine_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_once <= 1'b0;
+      stopped_once <= 1'b0;
+      enable_last  <= 1'b0;
+      overrun_last <= 1'b0;
+      groups_last  <= 5'd0;
+      engine_open  <= 4'd0;
+    end else begin
+      enable_last <= ctrl_enable;
+      if (ctrl_enable) enabled_once <= 1'b1;
+      if (enable_last && !ctrl_enable) stopped_once <= 1'b1;
+      if (stat_done) overrun_last <= stat_flags[`DWD_ST_OVERRUN];
+      if (accepted) groups_last <= groups;
+      for (int tag = 0; tag < 4; tag++) begin
+        if (evt_accept && evt_tag == tag[1:0]) engine_open[tag] <= 1'b1;
+        else if (lines_done && lines_done_tag == tag[1:0]) engine_open[tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Completed events
+  event_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stat_done && stat_flags == 11'd1 << `DWD_ST_DONE);
+
+  // Line modes and transmits
+  rf_lines :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && !control[`DWD_CTL_IQ]);
+  iq_lines :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && control[`DWD_CTL_IQ]);
+  iq_decimation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_IQ] && control[`DWD_CTL_DECIMATION] > 3'd1);
+  tx_plane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_TX_MODEL] == `DWD_TX_PLANE);
+  tx_focused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_TX_MODEL] == `DWD_TX_FOCUSED);
+  tx_diverging :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING);
+
+  // Beam passes
+  passes_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && passes == 4'd1);
+  passes_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && passes == 4'd2);
+  passes_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && passes == 4'd3);
+  passes_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && passes == 4'd4);
+
+  // Invalid descriptors, one cover per check
+  logic rejected;
+  assign rejected = commit && !commit_ok;
+
+  invalid_groups_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && groups == 5'd0);
+  invalid_groups_over :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && groups > GROUPS_LIMIT);
+  invalid_tx_model :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && control[`DWD_CTL_TX_MODEL] == 2'd3);
+  invalid_capture_length :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && capture[`DWD_CAP_LENGTH] == 16'd0);
+  invalid_cycles :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && (cycles < 6'd8 || cycles > 6'd48));
+  invalid_cost :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && cost > {3'd0, cycles});
+  invalid_scale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rejected && scale[`DWD_SCALE_W-1:0] == {`DWD_SCALE_W{1'b0}});
+  invalid_aperture :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && aperture[`DWD_AP_SLOPE] == 16'd0);
+  invalid_tx_direction :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && ($signed(
+      tx_direction[15:0]
+  ) < -SIN_LIMIT || $signed(
+      tx_direction[15:0]
+  ) > SIN_LIMIT));
+  invalid_beams :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && !beams_ok);
+  invalid_beam_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected && beams_ok && !beam_fields_ok);
+
+  // Capture and output shapes
+  capture_odd_length :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && capture[17:16] != 2'd0);
+  short_last_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && output_word[5:0] != 6'd0);
+  wide_then_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && groups < groups_last);
+
+  // Status flags
+  status_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_INVALID]);
+  status_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_MISSED]);
+  status_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_OVERRUN]);
+  status_bus_error :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_BUS_ERROR]);
+  status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_ABORTED]);
+  status_fire_early :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_FIRE_EARLY]);
+  status_range :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_RANGE]);
+  status_spread :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_SPREAD]);
+  status_compound_broken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stat_done && stat_flags[`DWD_ST_COMPOUND_BROKEN]);
+  status_framing :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && stat_flags[`DWD_ST_FRAMING]);
+  clean_after_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stat_done && overrun_last && stat_flags == 11'd1 << `DWD_ST_DONE);
+
+  // Fires and the ring
+  fire_debt_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) fire_debt != 16'd0);
+  fire_before_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored_fire && !enabled_once);
+  fire_while_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored_fire && stopped_once);
+  ring_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_enable && !enable_last && stopped_once);
+  ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_done && head_wraps);
+
+  // Reset with events live, and an access right after it
+  reset_mid_traffic :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(events_live != 3'd0));
+  apb_after_reset :
+  cover property (@(posedge clk) rst_n && $past(!rst_n) && s_apb_psel);
+
+  // Bus errors
+  descriptor_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_rd_valid && desc_rd_err);
+  line_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) flag_valid_dma && flag_bits_dma[`DWD_ST_BUS_ERROR]);
+  status_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wb_valid && stat_wb_err);
+
+  // Channel ingest
+  beat_repeated :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_out_of_order && beat_group < beat_expected);
+  beat_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_zero_missing || (beat_out_of_order && beat_group > beat_expected));
+  saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) trim_turn && trim_clip != '0);
+  mute :
+  cover property (@(posedge clk) disable iff (!rst_n) trim_turn && trim_mute != '0);
+
+  // APB
+  apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr);
+  apb_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_pstrb != 4'hF);
+  busy_bank_access :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      regs_access && regs_table_hit && bank_busy[regs_table_bank]);
+
+  // Engine and DMA
+  zero_apodization_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) ab_valid && ab_ready && ab_active == '0);
+  compound_read_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) dma_read_waits && dma_read_blocked);
+  back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_accept && (engine_open & ~(4'd1 << evt_tag)) != 4'd0);
+
+endmodule
+
+bind dwd_top dwd_cover #(
+    .LANES(LANES),
+    .UNITS(UNITS)
+) u_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_pstrb      (s_apb_pstrb),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .regs_access      (u_regs.access),
+    .regs_table_hit   (u_regs.table_hit),
+    .regs_table_bank  (u_regs.table_bank),
+    .bank_busy        (u_regs.bank_busy),
+    .ctrl_enable      (u_seq.ctrl_enable),
+    .tx_fire          (u_seq.tx_fire),
+    .ignored_fire     (u_seq.fire_ignore),
+    .fire_debt        (u_seq.fire_debt),
+    .events_live      (u_seq.events_live),
+    .stat_done        (u_seq.stat_done),
+    .stat_flags       (u_seq.stat_flags_reg),
+    .head_wraps       (u_seq.head_plus >= u_seq.ring_size),
+    .desc_rd_valid    (u_seq.desc_rd_valid),
+    .desc_rd_err      (u_seq.desc_rd_err),
+    .stat_wb_valid    (u_seq.stat_wb_valid),
+    .stat_wb_err      (u_seq.stat_wb_err),
+    .flag_valid_dma   (u_seq.flag_valid_dma),
+    .flag_bits_dma    (u_seq.flag_bits_dma),
+    .evt_accept       (evt_accept),
+    .evt_tag          (evt_tag),
+    .lines_done       (lines_done),
+    .lines_done_tag   (lines_done_tag),
+    .commit           (u_seq.u_fetch.commit),
+    .commit_ok        (u_seq.u_fetch.commit_ok),
+    .header           (u_seq.u_fetch.hdr),
+    .passes           (u_seq.u_fetch.passes),
+    .cost             (u_seq.u_fetch.cost),
+    .beams_ok         (u_seq.u_fetch.beams_ok_reg),
+    .beam_fields_ok   (u_seq.u_fetch.beam_fields_ok_reg),
+    .beat_out_of_order(u_ingest.out_of_order),
+    .beat_group       (u_ingest.beat_group),
+    .beat_expected    (u_ingest.expect_reg),
+    .beat_zero_missing(u_ingest.zero_missing),
+    .trim_turn        (u_ingest.u_trim.t3_turn_reg),
+    .trim_clip        (u_ingest.u_trim.t3_clip),
+    .trim_mute        (u_ingest.u_trim.t3_mute_reg),
+    .ab_valid         (u_apod.ab_valid),
+    .ab_ready         (u_apod.ab_ready),
+    .ab_active        (u_apod.ab_active),
+    .dma_read_waits   (u_dma.u_order.read_head_valid),
+    .dma_read_blocked (u_dma.u_order.read_blocked)
+);
