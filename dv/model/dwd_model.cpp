@@ -400,6 +400,10 @@ void Model::abort(const Txn &txn) {
             continue;
         event.aborted = true;
         if (!event.bound) {
+            // A fetched descriptor was validated at its fetch, fired or not
+            const bool fetched = std::find(pending_.begin(), pending_.end(), i) != pending_.end();
+            if (fetched && !event.valid)
+                event.flags |= kInvalid;
             event.bound = true;
             event.fire_seq = 0;
             event.fire_seq_known = true;
