@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
-for none) and the test or run that covers it. A test marked *planned* does not
-run yet and is listed in ``known_issues.rst``.
+for none) and the test or run that covers it. The ``top_rate_*`` cases run in
+``make test-rate``, outside CI because of their run time, and their results
+are in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -27,9 +28,10 @@ run yet and is listed in ``known_issues.rst``.
      - None is possible within 2,048 samples per channel at the cost limit.
        ``envelope.rst`` states the channel memory lag bound as part of the
        rating and names the conflict between the block's own figures.
-     - ``window_overrun_*`` (overrun reported, the event's blocks dropped);
-       planned: a top-level steered plane wave just inside the bound, and one
-       beyond it whose next event must be bit-exact.
+     - ``window_overrun_*`` (overrun reported, the event's blocks dropped),
+       ``top_iq_cost_limit_overrun`` (an overrun, then the next event
+       bit-exact), ``top_rate_steered_lag`` (a steered event inside the
+       bound and one beyond it).
    * - R2
      - 256 channels x 8 beams at 30 MSPS. All 16 groups complete their words
        in the same sample time, so a bank takes 16 writes in a row and the
@@ -39,17 +41,17 @@ run yet and is listed in ``known_issues.rst``.
      - Group ``g`` completes its words in sample times congruent to ``g``
        modulo 4 (a per-group packing phase), and each lane has a refill buffer
        of a few words behind its window.
-     - ``chmem_*`` (write order and landing), ``window_utilization_*``;
-       planned: top-level utilization at 256 x 8 at 30 MSPS with a 16-sample
-       pass spread.
+     - ``chmem_*`` (write order and landing), ``window_refill_*``
+       (utilization against the channel memory's port timing, at least 98 %),
+       ``top_rate_256x8_30``.
    * - R3
      - Back-to-back events. The third event is fetched into the entry that the
        first still needs for its IQ settings, line addresses and status slot.
      - high
      - An event table of four entries indexed by the event tag, each freed
        only after its status write.
-     - ``seq_*`` (ring with fetch-ahead and wrap); planned: top-level
-       back-to-back events of 128 and 256 outputs at 480 cycles of AXI latency.
+     - ``seq_*`` (ring with fetch-ahead and wrap), ``top_back_to_back``,
+       ``top_rate_back_to_back``.
    * - R4
      - Focused transmit at 30 mm with a beam 1.05 mm off axis. The
        virtual-source model jumps 82 samples at the focal depth, and a new
@@ -67,7 +69,7 @@ run yet and is listed in ``known_issues.rst``.
      - medium
      - Demand stated per build. RF runs at one sample per cycle and IQ at
        twice the build's own demand (4 taps per cycle large, 8 small).
-     - planned: small-build utilization in RF and in IQ with D = 2.
+     - ``top_rate_16x16_60_small_rf``, ``top_rate_16x16_60_small_iq``.
    * - R6
      - Compounding events k and k+1 on the same lines with 128 outputs. Event
        k+1 reads its segments while k's writes are still in the engine or in
@@ -92,8 +94,9 @@ run yet and is listed in ``known_issues.rst``.
      - high
      - Later events of the set are flagged COMPOUND_BROKEN up to the next
        index 0. A failed event's lines are undefined.
-     - ``seq_*`` (INVALID inside a compounding set); planned: OVERRUN inside
-       a set at the top level, next set bit-exact.
+     - ``seq_*`` (INVALID inside a compounding set),
+       ``top_rate_compound_overrun`` (OVERRUN inside a set, next set
+       bit-exact).
    * - R9
      - A fire arrives 42 samples into a capture whose first tile needs sample
        100. The first-tile hold never releases, the packed samples 40 and 41
@@ -103,8 +106,8 @@ run yet and is listed in ``known_issues.rst``.
        packed word is written with zero padding, and the tracker knows the
        exact end, so taps past it read as zero and flag RANGE.
      - ``chmem_*`` (early fires, odd lengths, no wait after a capture ends),
-       ``window_random_*``; planned: top-level early fire with RANGE and
-       FIRE_EARLY checked.
+       ``window_random_*``, ``top_early_fire`` (RANGE and FIRE_EARLY
+       checked).
    * - R10
      - A 32-beam event followed by an 8-beam event. Staging divided per event
        is repartitioned while the first event's segments wait for the bus.
@@ -127,15 +130,15 @@ run yet and is listed in ``known_issues.rst``.
      - high
      - Segments end on 2 KiB boundaries (see S3), with 64 KiB of staging
        in the large build.
-     - ``dma_*`` (unaligned lines, burst size and 4 KiB checks); planned:
-       top-level run at that point with constant latency 480.
+     - ``dma_*`` (unaligned lines, burst size and 4 KiB checks),
+       ``top_rate_64x16_60`` (constant latency 480).
    * - R13
      - 32 channels x 24 beams at 60 MSPS in RF meets the cost rule and needs
        12 bytes per cycle, which the plan's 8-byte rule excluded.
      - high
      - The DMA is built for the whole bus. Only points above 16 bytes per
        cycle are outside the rating.
-     - planned: top-level run at that point with latency up to 480.
+     - ``top_rate_32x24_60``.
    * - S1
      - Any join of the two virtual-source branches has a mean slope above one
        sample per output on a beam that misses the focus, so the clamp leaves
@@ -160,8 +163,8 @@ run yet and is listed in ``known_issues.rst``.
      - high
      - Segments end on 2 KiB boundaries (bursts of up to 128 beats), which
        carry 26.9 bytes per cycle at that latency.
-     - ``dma_*`` (bursts up to 128 beats, none crossing 4 KiB); planned:
-       top-level throughput at that point.
+     - ``dma_*`` (bursts up to 128 beats, none crossing 4 KiB),
+       ``top_rate_16x32_60``.
    * - S4
      - 128 channels x 8 beams at 60 MSPS, f-number 0.5, lines from the skin.
        While the aperture grows, each tile needs data further ahead than the
@@ -170,8 +173,8 @@ run yet and is listed in ``known_issues.rst``.
      - high
      - The descriptor's hold field lets software hold the first block for the
        whole line's start lag, on top of the hardware's own first-tile need.
-     - ``window_random_*`` (hold released by landing or by capture end);
-       planned: top-level utilization at that point.
+     - ``window_random_*`` (hold released by landing or by capture end),
+       ``top_rate_fnumber_skin``.
    * - S5
      - Anchors 32 outputs apart near the skin: a line from depth 0 at 10 MSPS
        with an element 2 sample lengths off the beam origin is 5 steps off at

@@ -35,9 +35,12 @@ Tests
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model.
-   * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``
+   * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``,
+       ``window_withdraw_*``, ``window_refill_*``
      - Window base, refills, prefetch and swap, the engine advance, lane
-       utilization at the cost limit and overrun with drop.
+       utilization at the cost limit (also against the channel memory's port
+       timing), overrun with drop, and headers and beats withdrawn after a
+       drop.
    * - ``tile_acc_*``, ``formal`` (tile accumulator)
      - Read-modify-write with forwarding and buffer handover, simulated and
        proved.
@@ -50,14 +53,18 @@ Tests
        register and counter is compared.
    * - ``model_selftest``
      - The model's own arithmetic examples from ``arithmetic.rst``.
-   * - ``phantom-rf`` (planned)
+   * - ``phantom-top``, then ``das_reference.py`` (outside CI)
      - RF lines of the phantom cases against double-precision delay-and-sum,
        and point targets, with ``dv/scripts/das_reference.py``.
-   * - ``delay-accuracy`` (planned)
+   * - ``delay_accuracy.py`` on the phantom runs (outside CI)
      - The delays of the phantom cases against exact geometry, and the step
        rule on every delay, with ``dv/scripts/delay_accuracy.py``.
-   * - ``coverage-top``
-     - Line and branch coverage of the top-level tests.
+   * - ``coverage`` (outside CI)
+     - Line and branch coverage of the top-level tests under Verilator, and
+       the cover points below.
+   * - ``top_rate_*`` (``make test-rate``, outside CI)
+     - Rated points and design-review points, with the utilization monitor
+       (``dwd_perf_monitor``) failing an event below 98 %.
 
 Accuracy targets
 ----------------
@@ -284,8 +291,8 @@ unless the row names one.
    * - plane, focused and diverging transmits
      - ``top_plane_rf``, ``top_focused_offaxis``, ``top_random_*``
    * - linear, phased and convex arrays
-     - ``phantom_*`` through the testbench (planned), the harness builds only
-       linear arrays
+     - ``phantom_*`` through the testbench (``make phantom-top``, outside CI).
+       The ``top_*`` cases build linear arrays only.
    * - one to four beam passes
      - ``top_focused_offaxis``, ``top_wide_narrow``, ``top_random_*``
    * - invalid descriptor of every kind
@@ -319,7 +326,8 @@ unless the row names one.
    * - compounding against in-flight writes
      - ``top_iq_compound``
    * - failed event inside a compounding set
-     - planned (INVALID and OVERRUN inside a set)
+     - ``seq_*`` (INVALID inside a set), ``top_rate_compound_overrun``
+       (OVERRUN inside a set, outside CI)
    * - zero-apodization tile
      - ``top_zero_apod``
    * - spread overflow
