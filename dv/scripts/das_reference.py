@@ -187,8 +187,10 @@ def score_folder(folder, lines_name, delays_name, split=False):
     for e, ev in enumerate(events):
         head = descriptors[e]
         table = phantom.read_tables(folder, (head[0] >> 14) & 1)
+        # The lane keeps two fraction bits more than the Q1.15 coefficients,
+        # so a unit-gain FIR row and an ideal interpolator both scale by 4
         coef = signed(table[phantom.TABLE_FIR], 16).reshape(16, 8) / 32768.0
-        gain = (head[14] & 0xFFFF) / 256.0
+        gain = 4.0 * (head[14] & 0xFFFF) / 256.0
         channels = ev.elements
         captured = head[1] >> 16
         samples = stored_samples(afe, fires[e], ev, captured, table, channels)
