@@ -131,8 +131,8 @@ every lane and every group ``0..G-1`` of the event:
 
    a[b][n] = sum_{c=0}^{LANES*G-1} p(c, b, n)      28-bit signed
 
-With at most 256 channels and ``|p| <= 2^17``, the sum stays within
-``2^25``, so 28 bits cannot overflow. Muted channels take part with zero
+With at most 256 channels and ``|p| < 2^19``, the sum stays within
+``2^27``, so 28 bits cannot overflow. Muted channels take part with zero
 samples. The order of summation does not matter because the sum is exact.
 
 RF output
