@@ -78,12 +78,14 @@ Contributing pairs and window base
 
 A pair (channel, beam) *contributes* at output ``n`` when its weight ``w`` at
 that output is not zero. The zero flag of the apodization generator is set
-exactly when ``w`` is zero. A pair is *active* in a tile when it contributes
-at one or more outputs of that tile.
+exactly when ``w`` is zero. A pair is *active* in a block when its bit of the
+block's activity mask is set. The mask is defined bit-exactly in
+``apodization.rst``: it holds every pair that contributes at one or more
+outputs of the block, and may hold a few more.
 
 At output ``n`` of a pass, each channel has a window base ``base``, the
 smallest ``i - 3`` over the beams of the pass whose pair with that channel is
-active in the tile of ``n``. Each active pair then has a tap offset
+active in the block of ``n``. Each active pair then has a tap offset
 
 .. code-block:: text
 
@@ -96,7 +98,7 @@ When ``off`` is 24 or less and the pair contributes, any tap index
 ``i - 3 + k`` at or beyond ``K`` flags the event RANGE (the tap reads as zero).
 Tap indices below 0 read as zero without a flag.
 
-Note that the base uses the activity of the whole tile, so a pair that is
+Note that the base uses the activity of the whole block, so a pair that is
 active but has zero weight at this output still sets the base. It cannot flag
 SPREAD or RANGE at this output.
 
