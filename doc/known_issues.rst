@@ -53,13 +53,15 @@ that shows it, where there is one.
        in ``dv/formal/``). PDR and k-induction did not close in two minutes.
        The overwrite properties are vacuous at the bounded depth and are
        checked in simulation only.
-   * - RF accuracy scored on the reference model, not on the RTL
-       (``dv/scripts/das_reference.py``)
-     - The phantom cases run through the model (delays 99.981 % exact, none
-       off by more than one step). The RTL's lines are bit-exact with the
-       model in every top case, and ``make phantom-top`` runs the phantoms
-       through the testbench, but that run and its scoring are not in CI.
-   * - ``phantom_phased_diverging_10``: -34.8 dB against exact delays
+   * - RF accuracy not scored on the phased-array phantoms
+       (``make phantom-top``)
+     - Six of the eight phantom cases ran through the testbench and were
+       scored on the RTL's lines (all targets met). The two phased-array
+       cases take longest and had not finished, so the phased array is
+       scored on the reference model only, and the phantom runs are not in
+       CI.
+   * - ``phantom_phased_diverging_10``: -34.8 dB against exact delays, on
+       the reference model
      - Below the -36 dB target. The delay rounding alone gives -35.9 dB for
        this case, so the miss comes from the 1/16-sample delay step at
        10 MSPS, not from the datapath.

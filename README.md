@@ -79,6 +79,9 @@ layout estimate at the ASAP7 slow corner at 2.083 ns, unit by unit.
 | unit testbenches | 24 runs pass (sequencer, channel memory, focusing, apodization, window bank, tile accumulator, DMA) | `make test` |
 | top level against the reference model | 29 cases, 53 runs over both builds, every line word, status record, register and counter bit-exact, AXI latency up to 480 | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % of 38.0 M counted delays over 12 geometries, none off by more than one step | `make run-focus-study` |
+| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.3 to -93.1 dB on 6 phantom cases (linear and convex arrays), lines bit-exact with the model | `make phantom-top`, then `dv/scripts/das_reference.py` |
+| RF lines against exact delays and ideal interpolation | -36.3 to -44.6 dB on the same cases, and all 44 point targets within one output sample on their line | `make phantom-top`, then `dv/scripts/das_reference.py` |
+| delays of the phantom cases | 99.981 % of 8.9 M counted delays exact, none off by more than one step, every step 0 to 16 sixteenths | `dv/scripts/delay_accuracy.py` |
 | bounded proofs (accumulator forwarding and drain, tracker answers and landed count) | 5 of 5 pass, depths 9 to 11 | `make formal` |
 | mutants | 30 rows: 28 killed, 2 proved equivalent, none waived (rows run per unit, not yet in one run) | `make mutants` |
 | window bank utilization against the channel memory's port timing | 99.38 % small, 100 % large | `make run-window_refill_small run-window_refill_large` |
