@@ -793,15 +793,17 @@ writes and status writes share the write channel. Between these clients the
 order is free, with three guarantees:
 
 * the status write of an event follows every write response of its lines,
-* every line write burst of an event is issued before any line write burst
-  of a later event,
+* the write bursts of one beam's line are issued in address order, and
+  those of a later event's line with the same beam index follow them,
 * a compounding read of a segment is issued only after every earlier event has
   delivered its last output to the DMA and while no write that overlaps those
   bytes is waiting in the DMA or outstanding on the bus.
 
 All requests carry ID 0, so a slave that follows AXI ordering lets a later
-event's data land last where lines of two events overlap in write mode, and a
-compounding read always sees every earlier event's result. Lines of beams of
+event's data land last where lines of the same beam index of two events
+overlap in write mode, and a compounding read always sees every earlier
+event's result. Where lines of different beam indexes of two events overlap
+in write mode, the order is free. Lines of beams of
 the same event must not overlap. If they do, the bytes they share are
 undefined.
 
@@ -1131,8 +1133,9 @@ Requests that meet
      - The read waits until the write has its response, so it returns the
        earlier event's result.
    * - line writes of two events to the same bytes in write mode
-     - The later event's burst is issued after the earlier one with the same
-       ID, so its data land last.
+     - For the same beam index, the later event's burst is issued after the
+       earlier one with the same ID, so its data land last. For different
+       beam indexes the order is free.
    * - status write of slot ``i`` and a later fetch of slot ``i`` after the
        ring wraps
      - Software may write a new descriptor into a slot only after the head
