@@ -391,6 +391,11 @@ of a tag only after that tag's ``cap_begin`` and only once ``landed_samples``
 (or the capture end) covers it. ``dwd_chmem`` also has a ``capture_open``
 output (one bit per tag), which the top leaves open.
 
+With fewer than four active groups, some group's newest word may hold zero
+padding, so ``landed_samples`` leaves each group's newest word out until the
+capture ends. It then trails arrival by one word (four samples), and the
+first-block hold waits that much longer.
+
 Event hand-off (sequencer to focus, apod and DMA)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -61,11 +61,15 @@ make lint elab test formal
 
 This is what CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang
 on both builds, `make elab` has synthesis read the whole design and refuse
-latches, loops and undriven or multiply driven nets, and `make test` runs the
-unit testbenches and the top-level harness against the reference model on both
-builds. Further targets: `make formal`, `make mutants`, `make coverage`,
-`make synth` and `make pnr`. The tools behind each target, and their versions,
-are listed in `tools/README.rst`.
+latches, loops and undriven or multiply driven nets, `make test` runs the unit
+testbenches and the top-level harness against the reference model on both
+builds, and `make formal` runs the bounded proofs.
+
+Further targets run outside CI: `make test-rate` (rated points with the
+utilization monitor), `make phantom-top` (phantom data through the testbench,
+scored by `dv/scripts/das_reference.py` and `dv/scripts/delay_accuracy.py`),
+`make mutants`, `make coverage`, `make synth` and `make pnr`. The tools behind
+each target, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
