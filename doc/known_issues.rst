@@ -40,9 +40,12 @@ that shows it, where there is one.
        only. Detailed route, DRC, equivalence of routed netlists and
        gate-level simulation are not run.
    * - Coverage not measured (``make coverage``)
-     - The Verilator build of the full top with coverage did not finish in
-       the time available. The target and its report exist, but no figure
-       is claimed, and coverage is not in CI.
+     - The coverage build of the full top under Verilator compiles, but every
+       run stops in the first cycle on the AXI master checker's
+       ``quiet_in_reset`` assertion, whose ``$past`` sees the random start
+       value before the first clock edge under Verilator (the simulator's
+       runs pass it). The target and its report exist, but no figure is
+       claimed, and coverage is not in CI.
    * - Mutants not in CI (``make mutants``)
      - All 30 rows are drawn and each was killed or proved equivalent when
        run per unit. The table has not been run in one go, and its run time
