@@ -21,6 +21,18 @@ module dwd_sqrt_unit #(
 
   integer              k;
 
+  // After j root bits the remainder is at most twice the root, so it has
+  // j + 1 bits. Clearing the bits above lets synthesis narrow every stage.
+  function [REM_W-1:0] remainder_mask;
+    input integer bits;
+    integer b;
+    begin
+      for (b = 0; b < REM_W; b = b + 1) begin
+        remainder_mask[b] = (b <= bits);
+      end
+    end
+  endfunction
+
   // Trial subtraction of (4*root + 1) per stage
   always @* begin
     for (k = 0; k < ROOT_W; k = k + 1) begin
@@ -35,9 +47,11 @@ module dwd_sqrt_unit #(
     remainder_reg[0] <= {REM_W{1'b0}};
     root_reg[0]      <= {ROOT_W{1'b0}};
     for (k = 0; k < ROOT_W; k = k + 1) begin
-      rest_reg[k+1]      <= {rest_reg[k][IN_W-3:0], 2'b00};
-      remainder_reg[k+1] <= taken[k] ? (shifted[k] - trial[k]) : shifted[k];
-      root_reg[k+1]      <= {root_reg[k][ROOT_W-2:0], taken[k]};
+      rest_reg[k+1] <= {rest_reg[k][IN_W-3:0], 2'b00};
+      remainder_reg[k+1] <= (taken[k] ? (shifted[k] - trial[k]) : shifted[k]) & remainder_mask(
+          k + 1
+      );
+      root_reg[k+1] <= {root_reg[k][ROOT_W-2:0], taken[k]};
     end
   end
 
