@@ -51,7 +51,8 @@ are in ``known_issues.rst``.
      - An event table of four entries indexed by the event tag, each freed
        only after its status write.
      - ``seq_*`` (ring with fetch-ahead and wrap), ``top_back_to_back``,
-       ``top_rate_back_to_back``.
+       ``top_bank_swap_midtile`` (events that end mid-tile, back to back on
+       banks whose tables all differ), ``top_rate_back_to_back``.
    * - R4
      - Focused transmit at 30 mm with a beam 1.05 mm off axis. The
        virtual-source model jumps 82 samples at the focal depth, and a new
@@ -80,7 +81,9 @@ are in ``known_issues.rst``.
        delivered its last output to staging, and is held while a staged or
        outstanding write of an earlier event touches the same 2 KiB block.
      - ``dma_large``, ``dma_small``, ``dma_large_slow`` (accumulate events on
-       the lines of the events just before them, bus latency up to 480).
+       the lines of the events just before them, bus latency up to 480),
+       ``top_compound_inflight`` (sets of three 128-output events at a
+       constant latency of 480, reads seen waiting on write responses).
    * - R7
      - A fire arrives while no event is fetched. It is dropped, and from then
        on every descriptor is applied to the next transmit with clean status.
@@ -95,6 +98,8 @@ are in ``known_issues.rst``.
      - Later events of the set are flagged COMPOUND_BROKEN up to the next
        index 0. A failed event's lines are undefined.
      - ``seq_*`` (INVALID inside a compounding set),
+       ``top_compound_broken`` (INVALID index-0 event, COMPOUND_BROKEN on
+       the rest of the set, next set bit-exact),
        ``top_rate_compound_overrun`` (OVERRUN inside a set, next set
        bit-exact).
    * - R9

@@ -291,8 +291,8 @@ unless the row names one.
    * - plane, focused and diverging transmits
      - ``top_plane_rf``, ``top_focused_offaxis``, ``top_random_*``
    * - linear, phased and convex arrays
-     - ``phantom_*`` through the testbench (``make phantom-top``, outside CI).
-       The ``top_*`` cases build linear arrays only.
+     - ``top_linear_transmits``, ``top_phased_transmits``,
+       ``top_convex_transmits``, ``top_envelope_*``
    * - one to four beam passes
      - ``top_focused_offaxis``, ``top_wide_narrow``, ``top_random_*``
    * - invalid descriptor of every kind
@@ -324,12 +324,12 @@ unless the row names one.
    * - APB errors, partial strobes and busy banks
      - ``top_apb``
    * - compounding against in-flight writes
-     - ``top_iq_compound``
+     - ``top_compound_inflight``
    * - failed event inside a compounding set
-     - ``seq_*`` (INVALID inside a set), ``top_rate_compound_overrun``
-       (OVERRUN inside a set, outside CI)
+     - ``top_compound_broken`` (INVALID index-0 event), ``seq_*``,
+       ``top_rate_compound_overrun`` (OVERRUN inside a set, outside CI)
    * - zero-apodization tile
-     - ``top_zero_apod``
+     - ``top_zero_apod``, ``top_zero_apod_tile``
    * - spread overflow
      - ``top_spread``, ``phantom_linear_plane_steered_60``
    * - short last tile (count not a multiple of 64)
@@ -338,6 +338,138 @@ unless the row names one.
      - ``top_back_to_back``
    * - wide event followed by a narrow one
      - ``top_wide_narrow``
+
+Rated envelope
+--------------
+
+The top-level cases cover the envelope of ``envelope.rst`` at its edges and by
+random draws over the whole of it. Each runs in ``make test`` on the builds
+named, bit-exact against the model. They set ``rated = 1``, so the testbench
+rates every valid event from the model's delays before the run and refuses a
+case whose events have left the rating (``dv/README.rst``). They also set
+``min_active``, so a case whose lines come out all zero fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 38 12
+
+   * - edge of the envelope
+     - test
+     - builds
+   * - phased array steered to -45 and +45 degrees, lines up to 45 degrees
+     - ``top_phased_transmits``
+     - both
+   * - convex array with lines along the element normals
+     - ``top_convex_transmits``
+     - both
+   * - focused, plane and diverging transmits on each array type
+     - ``top_linear_transmits``, ``top_phased_transmits``,
+       ``top_convex_transmits``
+     - both
+   * - f-number 0.5 with a 30-degree acceptance angle, f-number 4 with 45
+     - ``top_fnumber_edges``
+     - both
+   * - 60 MSPS at 1,350 m/s, the largest scale (44.4 samples per mm)
+     - ``top_fs60_c1350``
+     - both
+   * - 10 MSPS at 1,700 m/s, the smallest scale (5.9 samples per mm)
+     - ``top_fs10_c1700``
+     - both
+   * - every channel: 256 x 8 beams (large), 64 x 8 beams in two passes
+       (small), both at the cost limit at 30 MSPS
+     - ``top_channels_max``
+     - both
+   * - every beam in four passes: 32 (large), 16 (small)
+     - ``top_beams_max``
+     - both
+   * - one line of 16,384 outputs
+     - ``top_line_16384``
+     - both
+   * - IQ decimation 5 to 8, four NCO frequencies
+     - ``top_iq_decimation``
+     - both
+   * - random rated points over the whole envelope
+     - ``top_envelope_1`` to ``top_envelope_4``
+     - both
+   * - random rated points on long lines (2,500 to 4,000 outputs)
+     - ``top_envelope_long``
+     - both
+
+The random cases draw every parameter the envelope names (``dv/README.rst``),
+about one event in twelve as an INVALID cost-rule break. Each case fixes the
+AFE rate and the two arrays of its banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - AFE rate
+     - bank 0, bank 1
+     - events
+     - bus
+   * - ``top_envelope_1``
+     - 60 MSPS
+     - linear, phased
+     - 5
+     - latency up to 480, 20 % back pressure
+   * - ``top_envelope_2``
+     - 30 MSPS
+     - convex, linear
+     - 6 in compounding pairs
+     - latency up to 300, 30 %
+   * - ``top_envelope_3``
+     - 10 MSPS
+     - phased, convex
+     - 4
+     - latency up to 480, 10 %
+   * - ``top_envelope_4``
+     - 40 MSPS
+     - convex, phased
+     - 5
+     - latency up to 200, 40 %
+   * - ``top_envelope_long``
+     - 60 MSPS
+     - linear, convex
+     - 2
+     - latency up to 480, 20 %
+
+The 16,384-output line uses one group and one beam at 60 MSPS and a capture
+only 56 samples longer than the line, because its run time is set by the
+capture. It is still the longest top-level case, at about 150,000 to
+160,000 cycles.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - corner case
+     - test
+   * - a pass whose delay spread exceeds the window is flagged, and its
+       outputs carry exactly the contributions the specification keeps
+     - ``top_spread`` (SPREAD required, lines bit-exact)
+   * - an event ends mid-tile with a table bank swap behind it, and the next
+       event uses the new bank from its first output
+     - ``top_bank_swap_midtile`` (every table of bank 1 differs)
+   * - a compounding read targets a line whose write is still in flight
+     - ``top_compound_inflight`` (at least four line reads must follow the
+       response of a write to the same bytes within 16 cycles)
+   * - a whole tile has zero apodization
+     - ``top_zero_apod_tile`` (zero tiles before and after active ones in
+       one line), ``top_zero_apod`` (every tile of an event)
+   * - channel memory overruns under output stall, and the next event is
+       exact
+     - ``top_overrun`` (OVERRUN required)
+   * - three INVALID or MISSED events in a row, then an event whose first
+       refill comes as early as the design allows
+     - ``top_stale_tracker_invalid``, ``top_stale_tracker_missed`` (the
+       event that reuses the first tag fires 4,000 cycles after it could,
+       with a line from the skin, no capture offset and one group)
+   * - the index-0 event of a compounding set is INVALID
+     - ``top_compound_broken`` (COMPOUND_BROKEN required on the rest of the
+       set, the next set exact)
 
 Design review cases
 -------------------
@@ -356,7 +488,7 @@ Design review cases
      - ``chmem_*``, ``window_utilization_*``. Planned: top-level utilization
        at 256 x 8 at 30 MSPS.
    * - R3
-     - ``top_back_to_back``, ``seq_*``
+     - ``top_back_to_back``, ``top_bank_swap_midtile``, ``seq_*``
    * - R4
      - ``focus-study``, ``focus-*``, ``delay_accuracy.py`` step rule on
        ``phantom_linear_focused_20`` (lines off the transmit axis),
@@ -365,11 +497,12 @@ Design review cases
      - Planned: small-build utilization at 16 x 16 at 60 MSPS in RF and in IQ
        with ``D = 2``.
    * - R6
-     - ``dma_*``, ``top_iq_compound``
+     - ``dma_*``, ``top_compound_inflight``, ``top_iq_compound``
    * - R7
      - ``top_fire_no_event``, ``seq_*``
    * - R8
-     - ``seq_*``. Planned: OVERRUN inside a compounding set at the top level.
+     - ``seq_*``, ``top_compound_broken``, ``top_rate_compound_overrun``
+       (outside CI)
    * - R9
      - ``top_early_fire``, ``chmem_*``, ``window_random_*``
    * - R10

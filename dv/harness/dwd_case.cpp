@@ -151,22 +151,76 @@ int PhantomStream::adc(int channel, uint64_t t) const {
 
 // Scenario
 
-static void build_tables(const CaseFile &file, const Build &build, Scenario &sc, int channels_used, std::mt19937_64 &rng) {
+namespace {
+
+struct Element {
+    double x = 0;
+    double z = 0;
+    double aperture = 0;
+    double normal = 0;  // angle of the element normal, radians
+};
+
+// Element at a fractional index, so that the middle of a group of channels can be found too
+Element element_at(const ArrayShape &array, double index) {
+    const double offset = index - (array.elements - 1) / 2.0;
+    Element element;
+    if (array.kind == "convex") {
+        const double angle = offset * array.pitch / array.radius;
+        element.x = array.radius * std::sin(angle) + array.shift;
+        element.z = array.radius * (std::cos(angle) - 1.0) + array.depth;
+        element.aperture = array.radius * angle + array.shift;
+        element.normal = angle;
+    } else {
+        element.x = offset * array.pitch + array.shift;
+        element.z = array.depth;
+        element.aperture = element.x;
+    }
+    return element;
+}
+
+const std::map<std::string, uint32_t> &flag_names() {
+    static const std::map<std::string, uint32_t> names = {
+        {"done", kDone},
+        {"invalid", kInvalid},
+        {"missed", kMissed},
+        {"overrun", kOverrun},
+        {"bus_error", kBusError},
+        {"aborted", kAborted},
+        {"fire_early", kFireEarly},
+        {"range", kRange},
+        {"spread", kSpread},
+        {"compound_broken", kCompoundBroken},
+        {"framing", kFraming},
+    };
+    return names;
+}
+
+}  // namespace
+
+static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc, std::mt19937_64 &rng,
+                         std::string *error) {
     const int channels = build.channels_max();
-    const double pitch = file.number("pitch", 0.3);
+    const bool distinct = file.text("tables1", "same") == "distinct";
 
     for (int bank = 0; bank < 2; ++bank) {
+        // Bank 1 of a distinct set differs in every table, so that an event on the wrong bank cannot pass
+        const bool other = distinct && bank == 1;
+
         auto &element = sc.table[kElement][bank];
         element.assign(4 * channels, 0);
         for (int e = 0; e < channels; ++e) {
-            const double x = (e - (channels_used - 1) / 2.0) * pitch;
-            element[4 * e + 0] = q12(x);
-            element[4 * e + 1] = q12(file.number("element_z", 0.0));
-            element[4 * e + 2] = q12(x);
-            element[4 * e + 3] = pack_direction(0.0);
+            const Element at = element_at(sc.array[bank], e);
+            element[4 * e + 0] = q12(at.x);
+            element[4 * e + 1] = q12(at.z);
+            element[4 * e + 2] = q12(at.aperture);
+            element[4 * e + 3] = pack_direction(at.normal);
         }
 
-        const std::string kind = file.text(bank ? "window1" : "window", file.text("window", "hann"));
+        const std::string kind = file.text(bank ? "window1" : "window", other ? "tukey" : file.text("window", "hann"));
+        if (kind != "hann" && kind != "rect" && kind != "tukey" && kind != "zero" && kind != "random") {
+            *error = "unknown window " + kind;
+            return false;
+        }
         auto &window = sc.table[kWindow][bank];
         window.assign(256, 0);
         for (int k = 0; k < 256; ++k) {
@@ -184,17 +238,19 @@ static void build_tables(const CaseFile &file, const Build &build, Scenario &sc,
 
         auto &fir = sc.table[kFir][bank];
         fir.assign(128, 0);
+        const double taper = other ? 3.5 : 4.5;
+        const double fir_gain = other ? 0.9 : 0.999;
         for (int phase = 0; phase < 16; ++phase) {
             double taps[8], sum = 0;
             for (int tap = 0; tap < 8; ++tap) {
                 const double x = (tap - 3) - phase / 16.0;
                 const double sinc = std::fabs(x) < 1e-9 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-                const double hann = 0.5 + 0.5 * std::cos(M_PI * x / 4.5);
+                const double hann = 0.5 + 0.5 * std::cos(M_PI * x / taper);
                 taps[tap] = sinc * hann;
                 sum += taps[tap];
             }
             for (int tap = 0; tap < 8; ++tap)
-                fir[8 * phase + tap] = uint32_t(q15(taps[tap] / sum * 0.999)) & 0xFFFF;
+                fir[8 * phase + tap] = uint32_t(q15(taps[tap] / sum * fir_gain)) & 0xFFFF;
         }
 
         auto &iq = sc.table[kIqFir][bank];
@@ -202,7 +258,7 @@ static void build_tables(const CaseFile &file, const Build &build, Scenario &sc,
         double taps[16], sum = 0;
         for (int k = 0; k < 16; ++k) {
             const double x = k - 7.5;
-            const double cutoff = 0.2;
+            const double cutoff = other ? 0.12 : 0.2;
             taps[k] = std::sin(2 * M_PI * cutoff * x) / (M_PI * x) * (0.54 - 0.46 * std::cos(2 * M_PI * k / 15));
             sum += taps[k];
         }
@@ -220,6 +276,9 @@ static void build_tables(const CaseFile &file, const Build &build, Scenario &sc,
             } else if (trims == "hot") {
                 offset = int(rng() % 401) - 200;
                 gain = 12000 + int(rng() % 20000);
+            } else if (other) {
+                offset = (c * 37) % 41 - 20;
+                gain = 4096 + (c * 53) % 257 - 128;
             }
             trim_table[c] = (uint32_t(offset) & 0xFFFF) | (uint32_t(gain) << 16);
         }
@@ -230,6 +289,73 @@ static void build_tables(const CaseFile &file, const Build &build, Scenario &sc,
             if (c >= 0 && c < channels)
                 mute[c / 32] |= 1u << (c % 32);
     }
+    return true;
+}
+
+// Lag bound and output bandwidth of one event, from the model's own delays and activity masks
+Rating rate_event(const Scenario &sc, const EventPlan &plan) {
+    Rating rating;
+    Memory scratch;
+    for (int w = 0; w < 32; ++w)
+        scratch.write32(4 * w, plan.header[w]);
+    for (size_t b = 0; b < plan.beams.size(); ++b)
+        for (int w = 0; w < 8; ++w)
+            scratch.write32(0x80 + 32 * b + 4 * w, plan.beams[b][w]);
+    const Descriptor d = decode_descriptor(scratch, 0, sc.build);
+    const int passes = (d.beams + sc.build.units - 1) / sc.build.units;
+    rating.bytes_per_cycle = double(d.beams) * (d.iq ? 8 : 4) / (d.iq ? d.decimation : 1) / sc.cycles;
+    std::string why;
+    if (!validate_descriptor(d, sc.build, &why) || d.beams < 1)
+        return rating;
+
+    TableBank tables;
+    for (int t = 0; t < kTables; ++t)
+        tables.word[t] = sc.table[t][d.bank];
+    const int channels = d.groups * sc.build.lanes;
+    const int count = d.count;
+    std::vector<int64_t> low(count, INT64_MAX), high(count, INT64_MIN);
+    int64_t first_tile_need = 0;
+    for (int b = 0; b < d.beams; ++b) {
+        std::vector<uint32_t> delay;
+        std::vector<uint16_t> weight;
+        std::vector<uint8_t> active;
+        focus_delays(d, b, tables, sc.build, delay);
+        apod_weights(d, b, tables, sc.build, weight, active);
+        for (int n = 0; n < count; ++n)
+            for (int c = 0; c < channels; ++c) {
+                const size_t k = size_t(n) * channels + c;
+                if (n < 64)
+                    first_tile_need = std::max<int64_t>(first_tile_need, (delay[k] >> 4) + 6);
+                if (!active[size_t(n / 64) * channels + c])
+                    continue;
+                low[n] = std::min<int64_t>(low[n], delay[k]);
+                high[n] = std::max<int64_t>(high[n], delay[k]);
+            }
+    }
+
+    // Spread at one output and the slowest advance of the oldest needed sample, tile by tile
+    double slowest = 1.0;
+    int covered = 0;
+    for (int n = 0; n < count; ++n)
+        if (low[n] != INT64_MAX) {
+            rating.spread = std::max(rating.spread, double((high[n] >> 4) - (low[n] >> 4)));
+            ++covered;
+        }
+    rating.covered = double(covered) / count;
+    for (int first = 0; first < count; first += 64) {
+        const int last = std::min(count, first + 64) - 1;
+        if (last - first < 8 || low[first] == INT64_MAX || low[last] == INT64_MAX)
+            continue;
+        slowest = std::min(slowest, double(low[last] - low[first]) / 16.0 / (last - first));
+    }
+    rating.slowest = slowest;
+
+    const double engine = double(d.groups * passes) / sc.cycles;
+    const double after_start = std::max(0.0, double(d.capture_length) - double(std::max<int64_t>(d.hold, first_tile_need)));
+    if (engine > slowest)
+        rating.growth = (1.0 - slowest / engine) * after_start;
+    rating.lag = d.hold + rating.spread + 64 + rating.growth;
+    return rating;
 }
 
 bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std::string *error) {
@@ -242,12 +368,14 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.extra_fires = int(file.integer("extra_fires", 0));
     const int late_events = sc.extra_fires > 0 ? sc.extra_fires + 1 : 0;
     const int total = events + late_events;
+    sc.cycles = int(file.integer("cycles", 16));
 
     // Randomized events draw their shape from the seed unless the case fixes it
     const bool randomize = file.integer("randomize", 0) != 0;
-    std::vector<std::map<std::string, long long>> drawn(total);
-    const int cycles_default = int(file.integer("cycles", 16));
-    for (int i = 0; i < total && randomize; ++i) {
+    const bool envelope = randomize && file.integer("envelope", 0) != 0;
+    std::vector<std::map<std::string, double>> drawn(total);
+    const int cycles_default = sc.cycles;
+    for (int i = 0; i < total && randomize && !envelope; ++i) {
         auto &e = drawn[i];
         const int groups_limit = std::min(build.groups_max(), int(file.integer("max_groups", 4)));
         e["groups"] = 1 + int(rng() % groups_limit);
@@ -263,30 +391,56 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         e["steer"] = int(rng() % 41) - 20;
         e["beam_spread"] = int(rng() % 11);
     }
+    auto event_key = [](int i, const std::string &key) { return "e" + std::to_string(i) + "." + key; };
     auto pick = [&](int i, const std::string &key, long long fallback) {
-        if (file.has("e" + std::to_string(i) + "." + key) || !drawn[i].count(key))
+        if (file.has(event_key(i, key)) || !drawn[i].count(key))
             return file.event_integer(i, key, fallback);
-        return file.has(key) ? file.integer(key, fallback) : drawn[i][key];
+        return file.has(key) ? file.integer(key, fallback) : (long long)std::llround(drawn[i][key]);
     };
     auto pick_number = [&](int i, const std::string &key, double fallback) {
-        if (file.has("e" + std::to_string(i) + "." + key) || !drawn[i].count(key))
+        if (file.has(event_key(i, key)) || !drawn[i].count(key))
             return file.event_number(i, key, fallback);
-        return file.has(key) ? file.number(key, fallback) : double(drawn[i][key]);
+        return file.has(key) ? file.number(key, fallback) : drawn[i][key];
+    };
+    // "max" stands for the build's limit
+    auto limit_or = [&](int i, const std::string &key, long long limit, long long fallback) {
+        if (file.event_text(i, key, "") == "max")
+            return limit;
+        return pick(i, key, fallback);
     };
     auto groups_of = [&](int i) {
-        if (file.has("e" + std::to_string(i) + ".channels") || (file.has("channels") && !file.has("e" + std::to_string(i) + ".groups")))
-            return int(std::max(1LL, file.event_integer(i, "channels", 16) / build.lanes));
-        return int(pick(i, "groups", 1));
+        if (file.has(event_key(i, "channels")) || (file.has("channels") && !file.has(event_key(i, "groups"))))
+            return int(std::max(1LL, limit_or(i, "channels", build.channels_max(), 16) / build.lanes));
+        return int(limit_or(i, "groups", build.groups_max(), 1));
     };
 
     int groups_used = 1;
-    for (int i = 0; i < total; ++i)
-        groups_used = std::max<int>(groups_used, groups_of(i));
-    groups_used = std::min(groups_used, build.groups_max());
-    build_tables(file, build, sc, groups_used * build.lanes, rng);
+    if (envelope) {
+        groups_used = build.groups_max();
+    } else {
+        for (int i = 0; i < total; ++i)
+            groups_used = std::max<int>(groups_used, groups_of(i));
+        groups_used = std::min(groups_used, build.groups_max());
+    }
 
-    sc.afe_groups = int(file.integer("afe_groups", groups_used));
-    sc.cycles = int(file.integer("cycles", 16));
+    // Element tables: an envelope case spans the whole probe, other cases the channels they use
+    for (int bank = 0; bank < 2; ++bank) {
+        ArrayShape &array = sc.array[bank];
+        array.kind = bank ? file.text("array1", file.text("array", "linear")) : file.text("array", "linear");
+        if (array.kind != "linear" && array.kind != "phased" && array.kind != "convex") {
+            *error = "unknown array " + array.kind;
+            return false;
+        }
+        array.pitch = file.number("pitch", array.kind == "phased" ? 0.2 : 0.3);
+        array.radius = file.number("radius", 60.0);
+        array.depth = file.number("element_z", 0.0);
+        array.shift = bank == 1 && file.text("tables1", "same") == "distinct" ? 0.07 : 0.0;
+        array.elements = groups_used * build.lanes;
+    }
+    if (!build_tables(file, build, sc, rng, error))
+        return false;
+
+    sc.afe_groups = int(file.integer("afe_groups", envelope ? std::min(groups_used, sc.cycles) : groups_used));
     sc.amplitude = int(file.integer("amplitude", 2000));
     sc.tone_period = int(file.integer("tone_period", 0));
     sc.axi_latency = int(file.integer("axi_latency", 64));
@@ -316,12 +470,20 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.watchdog = file.integer("watchdog", 2000000);
     sc.dump = file.integer("dump", 0) != 0;
     sc.min_utilization = int(file.integer("min_utilization", 0));
+    sc.min_held_reads = int(file.integer("min_held_reads", 0));
+    sc.min_active = int(file.integer("min_active", 0));
+    sc.max_active = int(file.integer("max_active", 100));
     {
         auto dup = file.list("dup_beat");
         if (dup.size() == 3) {
             sc.dup_event = int(dup[0]);
             sc.dup_sample = int(dup[1]);
             sc.dup_group = int(dup[2]);
+        }
+        auto hold = file.list("write_hold");
+        if (hold.size() == 2) {
+            sc.write_hold_event = int(hold[0]);
+            sc.write_hold_cycles = int(hold[1]);
         }
         auto drop = file.list("drop_beat");
         if (drop.size() == 3) {
@@ -350,6 +512,48 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     const int overrun_event = int(file.integer("overrun_event", -1));
     const int compound = int(file.integer("compound", 0));
     const std::string bank_mode = file.text("bank", "alternate");
+    const bool rated = file.integer("rated", envelope ? 1 : 0) != 0;
+    const bool centre_on_event = file.text("beam_centre", envelope ? "event" : "table") == "event";
+
+    // Envelope draws: every parameter over its whole range, the shape once per compounding set
+    const int max_groups = std::min({build.groups_max(), sc.cycles, int(file.integer("max_groups", build.groups_max()))});
+    const int max_passes = int(file.integer("max_passes", 4));
+    const int min_count = int(file.integer("min_count", 16));
+    const int max_count = std::max(min_count, int(file.integer("max_count", 400)));
+    const int max_start = int(file.integer("max_start", 400));
+    const int invalid_percent = int(file.integer("invalid_percent", 8));
+    auto uniform = [&](double low, double high) { return low + (high - low) * double(rng() % 1000001) / 1e6; };
+    auto draw_event = [&](int i, bool shape) {
+        auto &e = drawn[i];
+        if (shape) {
+            e["groups"] = 1 + int(rng() % max_groups);
+            const int passes_limit = std::max(1, std::min(max_passes, sc.cycles / int(e["groups"])));
+            const int passes = 1 + int(rng() % passes_limit);
+            e["beams"] = (passes - 1) * build.units + 1 + int(rng() % build.units);
+            e["count"] = min_count + int(rng() % (max_count - min_count + 1));
+            e["tx"] = int(rng() % 3);
+            e["iq"] = int(rng() % 2);
+            e["decimation"] = 1 + int(rng() % 8);
+        }
+        e["bank"] = int(rng() % 2);
+        e["start"] = rng() % 3 == 0 ? 0 : int(rng() % max_start);
+        e["capture_offset"] = rng() % 4 == 0 ? int(rng() % 48) : 0;
+        e["steer"] = uniform(-45, 45);
+        e["beam_steer"] = std::max(-45.0, std::min(45.0, e["steer"] + uniform(-10, 10)));
+        e["beam_spread"] = uniform(0, std::min(24.0, 2 * (45 - std::fabs(e["beam_steer"]))));
+        e["beam_pitch"] = uniform(0.1, 0.6);
+        e["f_number"] = std::exp(uniform(std::log(0.5), std::log(4.0)));
+        e["accept_deg"] = rng() % 2 ? 0.0 : uniform(20, 70);
+        e["aperture_min"] = uniform(0.5, 3.0);
+        e["sound_speed"] = uniform(1350, 1700);
+        e["nco"] = uniform(0, 1);
+        e["rf_gain"] = 64 + int(rng() % 961);
+        e["iq_gain"] = 64 + int(rng() % 961);
+        e["delay_adjust"] = int(rng() % 97) - 32;
+        e["source_depth"] = uniform(5, 40);
+        e["source_x"] = uniform(-5, 5);
+        e["cost_break"] = int(rng() % 100) < invalid_percent ? 1 : 0;
+    };
 
     uint64_t cursor = 0x200000000ull + 16 * (rng() % 128);
     std::vector<std::vector<uint64_t>> set_lines;
@@ -359,55 +563,221 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         EventPlan plan;
         const int set_index = compound > 1 ? i % compound : 0;
         const int leader = i - set_index;
+        int beams = 0;
+        uint32_t line_bytes = 0;
 
-        int beams = int(pick(leader, "beams", 8));
-        const int groups = groups_of(leader);
-        const std::string tx = file.event_text(leader, "tx", "");
-        const bool iq = randomize && !file.has("mode") ? drawn[leader]["iq"] != 0
-                                                      : file.event_text(leader, "mode", "rf") == "iq";
-        const int decimation = int(pick(leader, "decimation", 1));
-        const int count = int(pick(leader, "count", 256));
-        const int start = int(pick(i, "start", 0));
-        const int tx_model = tx == "focused" ? 1 : tx == "diverging" ? 2 : tx == "plane" ? 0
-                             : randomize ? int(drawn[leader]["tx"]) : 0;
-        int bank = bank_mode == "alternate" ? i % 2 : bank_mode == "1" ? 1 : 0;
-        if (file.has("e" + std::to_string(i) + ".bank"))
-            bank = int(file.event_integer(i, "bank", 0));
-        const int cycles = int(file.event_integer(i, "cycles", sc.cycles));
-        const double scale_mm = file.event_number(i, "scale_mm", 25.974);
-        const double steer = pick_number(i, "steer", 0.0) * M_PI / 180;
-        const double spread = pick_number(i, "beam_spread", tx_model == 0 ? 0.0 : 10.0) * M_PI / 180;
-        const double beam_pitch = file.event_number(i, "beam_pitch", 0.6);
-        const double f_number = file.event_number(i, "f_number", 1.5);
-        const double accept_deg = file.event_number(i, "accept_deg", 0.0);
-        const int offset = int(pick(i, "capture_offset", 0));
-        const int default_length = int(std::min(65535.0, std::ceil((start + count) * 1.15) + 96 - offset));
-        const int length = int(file.event_integer(i, "capture_length", std::max(1, default_length)));
+        for (int attempt = 0;; ++attempt) {
+            if (attempt == 2000) {
+                *error = "no rated point drawn for event " + std::to_string(i);
+                return false;
+            }
+            if (envelope)
+                draw_event(i, set_index == 0);
+            plan = EventPlan();
 
-        uint32_t *h = plan.header;
-        h[0] = uint32_t(beams & 0x3F) | uint32_t(groups & 0x1F) << 6 | uint32_t(tx_model) << 11 |
-               uint32_t(iq) << 13 | uint32_t(bank) << 14 | uint32_t(file.event_integer(i, "irq", 1) & 1) << 15 |
-               uint32_t((decimation - 1) & 7) << 16 | uint32_t(set_index & 0xFF) << 24;
-        h[1] = uint32_t(offset & 0xFFFF) | uint32_t(length & 0xFFFF) << 16;
-        h[2] = uint32_t((count - 1) & 0x3FFF) | uint32_t(start & 0xFFFF) << 16;
-        h[3] = uint32_t(cycles & 0x3F) | uint32_t(file.event_integer(i, "hold", 0) & 0xFFFF) << 16;
-        h[4] = uint32_t(std::lround(scale_mm * (1 << 20))) & 0x3FFFFFF;
-        h[5] = pack_direction(steer);
-        h[6] = q12(0.0);
-        h[7] = q12(0.0);
-        h[8] = q12(file.event_number(i, "source_x", 0.0));
-        h[9] = q12(-file.event_number(i, "source_depth", 10.0));
-        h[10] = uint32_t(file.event_integer(i, "delay_adjust", 0)) & 0xFFFF;
-        h[11] = (uint32_t(std::min(65535.0, std::round(32768 / (2 * f_number)))) & 0xFFFF) |
-                uint32_t(accept_deg > 0 ? std::min(32767.0, std::round(32768 * std::cos(accept_deg * M_PI / 180))) : 0)
-                    << 16;
-        h[12] = q12(file.event_number(i, "aperture_min", 1.0));
-        h[13] = uint32_t(std::llround(file.event_number(i, "nco", 0.125) * 4294967296.0) & 0xFFFFFFFFull);
-        h[14] = uint32_t(file.event_integer(i, "rf_gain", 256) & 0xFFFF) |
-                uint32_t(file.event_integer(i, "iq_gain", 256) & 0xFFFF) << 16;
+            beams = int(limit_or(leader, "beams", build.beams_max(), 8));
+            const int groups = groups_of(leader);
+            const std::string tx = file.event_text(leader, "tx", "");
+            const bool iq = randomize && !file.has("mode") ? drawn[leader]["iq"] != 0
+                                                          : file.event_text(leader, "mode", "rf") == "iq";
+            const int decimation = int(pick(leader, "decimation", 1));
+            const int count = int(pick(leader, "count", 256));
+            const int start = int(pick(i, "start", 0));
+            const int tx_model = tx == "focused" ? 1 : tx == "diverging" ? 2 : tx == "plane" ? 0
+                                 : randomize ? int(drawn[leader]["tx"]) : 0;
+            int bank = bank_mode == "alternate" ? i % 2 : bank_mode == "1" ? 1 : 0;
+            if (envelope && !file.has("bank"))
+                bank = int(drawn[i]["bank"]);
+            if (file.has(event_key(i, "bank")))
+                bank = int(file.event_integer(i, "bank", 0));
+            const ArrayShape &array = sc.array[bank];
+            const bool convex = array.kind == "convex";
+            const bool phased = array.kind == "phased";
+            const int cycles = int(file.event_integer(i, "cycles", sc.cycles));
+            const double speed = pick_number(i, "sound_speed", 0.0);
+            const double scale_mm = speed > 0 ? 480000.0 / (sc.cycles * speed) : file.event_number(i, "scale_mm", 25.974);
+            // Drawn angles on a convex array are scaled to the arc that the event's channels cover, so that
+            // its lines stay on normals of elements it uses
+            const double arc_deg = (groups * build.lanes - 1) / 2.0 * array.pitch / array.radius * 180 / M_PI;
+            const double angle_scale = convex && envelope ? std::min(1.0, arc_deg / 45) : 1.0;
+            const double steer_deg = pick_number(i, "steer", 0.0) * angle_scale;
+            const double steer = steer_deg * M_PI / 180;
+            const double beam_steer = pick_number(i, "beam_steer", steer_deg / angle_scale) * angle_scale * M_PI / 180;
+            const double spread = pick_number(i, "beam_spread", tx_model == 0 && !convex && !phased ? 0.0 : 10.0) *
+                                  angle_scale * M_PI / 180;
+            const double beam_pitch = pick_number(i, "beam_pitch", 0.6);
+            const double f_number = pick_number(i, "f_number", 1.5);
+            const double accept_deg = pick_number(i, "accept_deg", 0.0);
+            const int offset = int(pick(i, "capture_offset", 0));
+            const int default_length = int(std::min(65535.0, std::ceil((start + count) * 1.15) + 96 - offset));
+            const int length = int(file.event_integer(i, "capture_length", std::max(1, default_length)));
+            line_bytes = uint32_t(iq ? 8 * ((count + decimation - 1) / decimation) : 4 * count);
+
+            // The middle of the event's own channels, or of the table
+            const int event_channels = groups * build.lanes;
+            const double middle = centre_on_event ? (event_channels - 1) / 2.0 : (array.elements - 1) / 2.0;
+            const Element centre = element_at(array, middle);
+            const double half_width = (event_channels - 1) / 2.0 * array.pitch;
+
+            // Transmit origin and direction, and the virtual source of a diverging wave
+            double origin_x = centre.x + pick_number(i, "tx_origin_x", 0.0);
+            double origin_z = 0.0;
+            double tx_angle = steer;
+            if (convex) {
+                tx_angle = centre.normal + steer;
+                origin_x = array.radius * std::sin(tx_angle) + array.shift;
+                origin_z = array.radius * (std::cos(tx_angle) - 1.0) + array.depth;
+            } else if (file.event_text(i, "tx_origin", envelope ? "edge" : "centre") == "edge" && tx_model == 0) {
+                // A steered plane wave leaves from the element that fires first
+                origin_x -= std::copysign(half_width, steer_deg);
+            }
+            const double source_x = (convex ? array.shift : centre.x) + pick_number(i, "source_x", 0.0);
+            const double source_z =
+                convex ? array.depth - pick_number(i, "source_depth", array.radius) : -pick_number(i, "source_depth", 10.0);
+
+            uint32_t *h = plan.header;
+            h[0] = uint32_t(beams & 0x3F) | uint32_t(groups & 0x1F) << 6 | uint32_t(tx_model) << 11 |
+                   uint32_t(iq) << 13 | uint32_t(bank) << 14 | uint32_t(file.event_integer(i, "irq", 1) & 1) << 15 |
+                   uint32_t((decimation - 1) & 7) << 16 | uint32_t(set_index & 0xFF) << 24;
+            h[1] = uint32_t(offset & 0xFFFF) | uint32_t(length & 0xFFFF) << 16;
+            h[2] = uint32_t((count - 1) & 0x3FFF) | uint32_t(start & 0xFFFF) << 16;
+            h[3] = uint32_t(cycles & 0x3F) | uint32_t(file.event_integer(i, "hold", 0) & 0xFFFF) << 16;
+            h[4] = uint32_t(std::lround(scale_mm * (1 << 20))) & 0x3FFFFFF;
+            h[5] = pack_direction(tx_angle);
+            h[6] = q12(origin_x);
+            h[7] = q12(origin_z);
+            h[8] = q12(source_x);
+            h[9] = q12(source_z);
+            h[10] = uint32_t(pick(i, "delay_adjust", 0)) & 0xFFFF;
+            h[11] = (uint32_t(std::min(65535.0, std::round(32768 / (2 * f_number)))) & 0xFFFF) |
+                    uint32_t(accept_deg > 0 ? std::min(32767.0, std::round(32768 * std::cos(accept_deg * M_PI / 180)))
+                                            : 0)
+                        << 16;
+            h[12] = q12(pick_number(i, "aperture_min", 1.0));
+            h[13] = uint32_t(std::llround(pick_number(i, "nco", 0.125) * 4294967296.0) & 0xFFFFFFFFull);
+            h[14] = uint32_t(pick(i, "rf_gain", 256) & 0xFFFF) | uint32_t(pick(i, "iq_gain", 256) & 0xFFFF) << 16;
+
+            // Beams: parallel or fanned lines on a linear array, a sector from the middle of a phased
+            // array, lines along the normals of a convex array
+            const double ap_shift = pick_number(i, "ap_shift", 0.0);
+            for (int b = 0; b < beams; ++b) {
+                std::array<uint32_t, 8> w{};
+                const double place = b - (beams - 1) / 2.0;
+                const double fan = beams > 1 ? spread * place / (beams - 1) : 0.0;
+                double angle = beam_steer + fan;
+                double x = centre.x;
+                double z = 0.0;
+                double aperture = centre.x;
+                double drift = 0.0;
+                if (convex) {
+                    angle = centre.normal + beam_steer + fan;
+                    x = array.radius * std::sin(angle) + array.shift;
+                    z = array.radius * (std::cos(angle) - 1.0) + array.depth;
+                    aperture = array.radius * angle + array.shift;
+                } else if (!phased) {
+                    if (tx_model == 0)
+                        x += place * beam_pitch;
+                    aperture = x;
+                    drift = std::sin(angle);
+                }
+                if (file.has("ap_drift") || file.has(event_key(i, "ap_drift")))
+                    drift = file.event_number(i, "ap_drift", 0.0);
+                w[0] = q12(x);
+                w[1] = q12(z);
+                w[2] = pack_direction(angle);
+                w[3] = q12(aperture + ap_shift);
+                w[4] = uint32_t(q15(drift)) & 0xFFFF;
+                plan.beams.push_back(w);
+            }
+
+            // Broken fields of invalid descriptors, one kind per event in turn
+            if (invalid_set.count(i)) {
+                plan.invalid = true;
+                switch (int(std::distance(invalid_set.begin(), invalid_set.find(i))) % 5) {
+                case 0:
+                    h[3] = (h[3] & ~0x3Fu) | 5;
+                    break;
+                case 1:
+                    h[0] &= ~0x3Fu;
+                    break;
+                case 2:
+                    h[0] = (h[0] & ~(0x1Fu << 6)) | uint32_t(build.groups_max()) << 6 | 0x3Fu;
+                    h[0] = (h[0] & ~0x3Fu) | uint32_t(build.beams_max());
+                    h[3] = (h[3] & ~0x3Fu) | 8;
+                    break;
+                case 3:
+                    h[4] = 0;
+                    break;
+                default:
+                    if (!plan.beams.empty())
+                        plan.beams[0][5] |= 8;
+                    break;
+                }
+            }
+
+            // A drawn cost-rule break claims fewer core cycles per sample than the groups and passes need
+            const int passes = (beams + build.units - 1) / build.units;
+            if (envelope && drawn[i]["cost_break"] != 0) {
+                plan.invalid = true;
+                const int claimed = groups * passes > 8 ? 8 + int(rng() % (groups * passes - 8)) : 7;
+                h[3] = (h[3] & ~0x3Fu) | uint32_t(claimed);
+            }
+
+            plan.capture_offset = offset;
+            plan.capture_length = length;
+            plan.late = i >= events;
+            plan.early_at = early_set.count(i) ? int(file.event_integer(i, "early_at", length / 2)) : -1;
+            plan.overrun = i == overrun_event;
+            plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
+            plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
+            {
+                std::stringstream names(file.event_text(i, "expect", ""));
+                std::string item;
+                while (std::getline(names, item, ',')) {
+                    item = trim(item);
+                    if (item.empty())
+                        continue;
+                    if (!flag_names().count(item)) {
+                        *error = "unknown status flag " + item;
+                        return false;
+                    }
+                    plan.expect |= flag_names().at(item);
+                }
+            }
+
+            // A rated case keeps every valid event inside the envelope. Random draws leave a margin for
+            // the bus time that back pressure takes.
+            if (!rated || plan.invalid || plan.overrun || plan.overrun_expected)
+                break;
+            plan.rating = rate_event(sc, plan);
+            const double bus_limit = envelope ? 16.0 * (100 - sc.backpressure) / 100 * 0.8 : 16.0;
+            Memory scratch;
+            for (int w = 0; w < 32; ++w)
+                scratch.write32(4 * w, plan.header[w]);
+            for (size_t b = 0; b < plan.beams.size(); ++b)
+                for (int w = 0; w < 8; ++w)
+                    scratch.write32(0x80 + 32 * b + 4 * w, plan.beams[b][w]);
+            std::string why;
+            const bool valid = validate_descriptor(decode_descriptor(scratch, 0, build), build, &why);
+            // A random event with hardly any active pair would test little, so it is drawn again too
+            const bool inside = valid && plan.rating.lag <= 1984 && plan.rating.bytes_per_cycle <= bus_limit &&
+                                (!envelope || plan.rating.covered >= 0.5);
+            if (inside)
+                break;
+            if (!envelope) {
+                char text[200];
+                std::snprintf(text, sizeof text,
+                              "event %d is outside the rated envelope: %s lag %.0f samples, %.2f bytes per cycle", i,
+                              valid ? "" : why.c_str(), plan.rating.lag, plan.rating.bytes_per_cycle);
+                *error = text;
+                return false;
+            }
+        }
+
+        if (!plan.invalid && plan.rating.lag == 0)
+            plan.rating = rate_event(sc, plan);
 
         // Lines, shared across a compounding set
-        const uint32_t line_bytes = uint32_t(iq ? 8 * ((count + decimation - 1) / decimation) : 4 * count);
         std::vector<uint64_t> lines;
         if (set_index == 0) {
             for (int b = 0; b < std::max(beams, 1); ++b) {
@@ -423,56 +793,10 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             if (initialised.insert(line).second)
                 for (uint32_t k = 0; k < line_bytes; k += 4)
                     sc.line_init.push_back({line + k, uint32_t(rng())});
-
-        for (int b = 0; b < beams; ++b) {
-            std::array<uint32_t, 8> w{};
-            const double centre = b - (beams - 1) / 2.0;
-            double angle = steer;
-            double origin_x = 0;
-            if (tx_model == 0)
-                origin_x = centre * beam_pitch;
-            if (beams > 1)
-                angle += spread * centre / (beams - 1);
-            w[0] = q12(origin_x);
-            w[1] = q12(0.0);
-            w[2] = pack_direction(angle);
-            w[3] = q12(origin_x);
-            w[4] = uint32_t(q15(std::sin(angle))) & 0xFFFF;
-            w[5] = uint32_t(lines[b % lines.size()]);
-            w[6] = uint32_t(lines[b % lines.size()] >> 32);
-            plan.beams.push_back(w);
+        for (int b = 0; b < int(plan.beams.size()); ++b) {
+            plan.beams[b][5] |= uint32_t(lines[b % lines.size()]);
+            plan.beams[b][6] = uint32_t(lines[b % lines.size()] >> 32);
         }
-
-        // Broken fields of invalid descriptors, one kind per event in turn
-        if (invalid_set.count(i)) {
-            plan.invalid = true;
-            switch (int(std::distance(invalid_set.begin(), invalid_set.find(i))) % 5) {
-            case 0:
-                h[3] = (h[3] & ~0x3Fu) | 5;
-                break;
-            case 1:
-                h[0] &= ~0x3Fu;
-                break;
-            case 2:
-                h[0] = (h[0] & ~(0x1Fu << 6)) | uint32_t(build.groups_max()) << 6 | 0x3Fu;
-                h[0] = (h[0] & ~0x3Fu) | uint32_t(build.beams_max());
-                h[3] = (h[3] & ~0x3Fu) | 8;
-                break;
-            case 3:
-                h[4] = 0;
-                break;
-            default:
-                if (!plan.beams.empty())
-                    plan.beams[0][5] |= 8;
-                break;
-            }
-        }
-        plan.capture_offset = offset;
-        plan.capture_length = length;
-        plan.late = i >= events;
-        plan.early_at = early_set.count(i) ? int(file.event_integer(i, "early_at", length / 2)) : -1;
-        plan.overrun = i == overrun_event;
-        plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
         sc.events.push_back(plan);
     }
 

@@ -60,6 +60,26 @@ public:
 // Bits 15:14 of every lane carry junk that the block must ignore
 uint32_t lane_junk(uint64_t seed, int channel, uint64_t t);
 
+// Element table of one bank
+struct ArrayShape {
+    std::string kind = "linear";  // linear, phased or convex
+    double pitch = 0.3;           // mm between elements, along the arc for convex
+    double radius = 60;           // convex only, mm
+    double shift = 0;             // lateral shift of the whole array, mm
+    double depth = 0;             // z of a linear or phased array, apex of a convex one, mm
+    int elements = 16;            // elements the array is centred on
+};
+
+// Where a point of the rated envelope lies, from the lag rule of the envelope chapter
+struct Rating {
+    double lag = 0;              // samples, against the 1,984-sample bound
+    double spread = 0;           // largest delay spread across active pairs at one output
+    double slowest = 1;          // slowest advance of the oldest needed sample per output
+    double growth = 0;
+    double bytes_per_cycle = 0;  // output bandwidth
+    double covered = 0;          // share of outputs with at least one active pair
+};
+
 struct EventPlan {
     uint32_t header[32] = {};
     std::vector<std::array<uint32_t, 8>> beams;
@@ -70,6 +90,9 @@ struct EventPlan {
     int early_at = -1;          // next fire comes this many samples into the capture
     bool overrun = false;
     bool overrun_expected = false;  // from the channel memory lag, no write stall
+    uint32_t expect = 0;            // status flags the model must report for this event
+    int fire_delay = 0;             // cycles between the event being ready and its fire
+    Rating rating;
 };
 
 struct Scenario {
@@ -79,6 +102,7 @@ struct Scenario {
 
     // Tables, both banks
     std::vector<uint32_t> table[kTables][2];
+    ArrayShape array[2];
 
     // Ring and events
     uint64_t ring_base = 0;
@@ -119,6 +143,10 @@ struct Scenario {
     long long watchdog = 2000000;
     bool dump = false;
     int min_utilization = 0;
+    int min_held_reads = 0;
+    int write_hold_event = -1, write_hold_cycles = 0;
+    int min_active = 0;
+    int max_active = 100;
 
     // Phantom folder: fixed fire sample times and the data behind them
     std::string phantom_dir;
@@ -127,6 +155,7 @@ struct Scenario {
 };
 
 bool build_scenario(const CaseFile &file, const Build &build, Scenario &scenario, std::string *error);
+Rating rate_event(const Scenario &scenario, const EventPlan &plan);
 bool load_phantom(const std::string &folder, const Build &build, Scenario &scenario, std::string *error);
 
 // Slot address and the words software writes for event i

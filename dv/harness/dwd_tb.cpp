@@ -183,11 +183,14 @@ private:
     bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
     bool b_valid_ = false, r_valid_ = false;
     bool ar_stall_ = false, w_stall_ = false;
+    uint64_t write_hold_until_ = 0;
     uint64_t read_error_at_ = UINT64_MAX;
     uint64_t write_error_from_ = UINT64_MAX, write_error_to_ = 0;
     std::vector<int> desc_beats_;             // descriptor beats read per slot since it was written or the ring started
     std::vector<uint64_t> desc_done_cycle_;
     std::vector<Observed> statuses_;
+    std::deque<std::pair<WriteBurst, uint64_t>> responded_;  // recent write bursts and their response cycles
+    int held_reads_ = 0;
     uint64_t statuses_seen_ = 0;
     uint64_t last_status_cycle_ = 0;
 
@@ -338,8 +341,9 @@ void Bench::drive() {
     bool data_wanted = false;
     for (const WriteBurst &burst : writes_)
         data_wanted |= !burst.complete;
-    aw_ready_ = !rst_ && !w_stall_ && chance();
-    w_ready_ = !rst_ && !w_stall_ && data_wanted && chance();
+    const bool write_held = w_stall_ || cycle_ < write_hold_until_;
+    aw_ready_ = !rst_ && !write_held && chance();
+    w_ready_ = !rst_ && !write_held && data_wanted && chance();
     ar_ready_ = !rst_ && !ar_stall_ && chance();
     t.m_axi_awready = aw_ready_;
     t.m_axi_wready = w_ready_;
@@ -576,6 +580,9 @@ void Bench::tick() {
             last_status_cycle_ = cycle_;
             log(Op::StatusSeen, burst.address);
         }
+        responded_.push_back({burst, cycle_});
+        if (responded_.size() > 64)
+            responded_.pop_front();
         writes_.pop_front();
         --writes_outstanding_;
         b_valid_ = false;
@@ -598,6 +605,14 @@ void Bench::tick() {
                               "read at 0x%010" PRIx64 " overlaps a write at 0x%010" PRIx64 " that has no response",
                               burst.address, w.address);
                 error(text);
+                break;
+            }
+        // A line read issued right after the response of a write to the same bytes was held behind it
+        const bool ring_read = burst.address >= sc_.ring_base && burst.address < sc_.ring_base + 2048ull * sc_.ring_size;
+        for (const auto &done : responded_)
+            if (!ring_read && done.first.address < end && burst.address < done.first.address + 16ull * done.first.beats &&
+                cycle_ <= done.second + 16) {
+                ++held_reads_;
                 break;
             }
         for (int beat = 0; beat < burst.beats; ++beat) {
@@ -727,8 +742,10 @@ void Bench::do_reset(int cycles) {
     writes_.clear();
     reads_.clear();
     writes_outstanding_ = 0;
+    responded_.clear();
     b_valid_ = r_valid_ = false;
     ar_stall_ = w_stall_ = false;
+    write_hold_until_ = 0;
     for (int i = 0; i < cycles; ++i)
         tick();
     rst_ = false;
@@ -898,6 +915,7 @@ void Bench::program(bool with_reset_fault) {
         });
         wait_until("sample time for event " + std::to_string(event),
                    [&] { return sc_.phantom || g0_beats_ >= next_earliest; });
+        wait_cycles(uint64_t(plan.fire_delay));
 
         // A phantom event fires so that its sample time 0 is the phantom's own fire time
         if (sc_.phantom) {
@@ -914,6 +932,8 @@ void Bench::program(bool with_reset_fault) {
         }
         fire();
         const uint64_t fired = last_fire_sample_;
+        if (sc_.write_hold_event == event)
+            write_hold_until_ = cycle_ + uint64_t(sc_.write_hold_cycles);
         if (plan.overrun || plan.overrun_expected)
             log(Op::ExpectOverrun);
         if (sc_.line_error_event == event && sc_.line_error_beam < int(plan.beams.size())) {
@@ -1010,6 +1030,7 @@ void Bench::program(bool with_reset_fault) {
         refill(total);
         wait_until("missed statuses", [&] { return int(statuses_seen_) >= total - 1; });
         wait_until("last descriptor fetch", [&] { return fetched(total - 1); });
+        wait_cycles(uint64_t(sc_.events[total - 1].fire_delay));
         fire();
     }
 
@@ -1053,6 +1074,13 @@ void Bench::compare(const Results &results, bool complete) {
                           txn.op == Op::ApbWrite ? "write" : "read", txn.address, txn.cycle, int(txn.seen_error),
                           int(expect.error));
             error(text);
+        } else if (expect.data_checked && txn.op == Op::ApbRead && expect.ranged) {
+            if (txn.seen_rdata < expect.rdata || txn.seen_rdata > expect.rdata_max) {
+                std::snprintf(text, sizeof text,
+                              "APB read 0x%05" PRIx64 " at cycle %" PRIu64 ": 0x%08x, expected 0x%08x to 0x%08x",
+                              txn.address, txn.cycle, txn.seen_rdata, expect.rdata, expect.rdata_max);
+                error(text);
+            }
         } else if (expect.data_checked && txn.op == Op::ApbRead && txn.seen_rdata != expect.rdata) {
             std::snprintf(text, sizeof text, "APB read 0x%05" PRIx64 " at cycle %" PRIu64 ": 0x%08x, expected 0x%08x",
                           txn.address, txn.cycle, txn.seen_rdata, expect.rdata);
@@ -1116,6 +1144,57 @@ void Bench::compare(const Results &results, bool complete) {
     for (const std::string &note : results.notes)
         if (note.rfind("reset at", 0) != 0)
             error("model: " + note);
+
+    // Flags the case requires, so that a corner case cannot pass without happening
+    for (size_t i = 0; i < sc_.events.size(); ++i) {
+        const uint32_t expect = sc_.events[i].expect;
+        if (!expect)
+            continue;
+        if (results.events.size() != sc_.events.size()) {
+            error("expected flags of event " + std::to_string(i) + " cannot be matched: " +
+                  std::to_string(results.events.size()) + " events completed");
+            continue;
+        }
+        if ((results.events[i].flags & expect) != expect) {
+            std::snprintf(text, sizeof text, "event %zu completed with flags 0x%03x, the case expects 0x%03x", i,
+                          results.events[i].flags, expect);
+            error(text);
+        }
+    }
+    // Share of non-zero words in each event's expected lines, so that a case cannot pass on silence
+    for (size_t i = 0; i < sc_.events.size(); ++i) {
+        const EventPlan &plan = sc_.events[i];
+        if (plan.invalid || plan.beams.empty())
+            continue;
+        const bool iq = (plan.header[0] >> 13) & 1;
+        const int count = int(plan.header[2] & 0x3FFF) + 1;
+        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
+        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        uint64_t words = 0, nonzero = 0;
+        bool defined = true;
+        for (const auto &beam : plan.beams) {
+            const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+            auto region = results.lines.find(line);
+            defined &= region != results.lines.end() && region->second.defined;
+            for (uint64_t k = 0; k < bytes; k += 4, ++words)
+                nonzero += results.memory.read32(line + k) != 0;
+        }
+        if (!defined)
+            continue;
+        const double share = 100.0 * double(nonzero) / double(std::max<uint64_t>(words, 1));
+        std::printf("event %zu: %.1f %% of %" PRIu64 " expected line words are not zero\n", i, share, words);
+        if (share < sc_.min_active || share > sc_.max_active) {
+            std::snprintf(text, sizeof text,
+                          "event %zu: %.1f %% of its line words are not zero, the case expects %d to %d %%", i, share,
+                          sc_.min_active, sc_.max_active);
+            error(text);
+        }
+    }
+    if (held_reads_ < sc_.min_held_reads) {
+        std::snprintf(text, sizeof text, "%d line reads followed an overlapping write response, the case expects %d",
+                      held_reads_, sc_.min_held_reads);
+        error(text);
+    }
 }
 
 // Frame memory words of every line, as the design left them
@@ -1142,6 +1221,15 @@ void Bench::write_lines() {
 
 int Bench::run() {
     std::printf("case %s, build %dx%d, seed %" PRIu64 "\n", sc_.name.c_str(), DWD_LANES, DWD_UNITS, sc_.seed);
+    for (size_t i = 0; i < sc_.events.size(); ++i) {
+        const EventPlan &plan = sc_.events[i];
+        if (plan.invalid)
+            continue;
+        std::printf("event %zu: lag bound %.0f samples (spread %.0f, slowest advance %.3f, growth %.0f), %.2f bytes "
+                    "per cycle\n",
+                    i, plan.rating.lag, plan.rating.spread, plan.rating.slowest, plan.rating.growth,
+                    plan.rating.bytes_per_cycle);
+    }
     bool hung = false;
     try {
         try {
@@ -1177,8 +1265,9 @@ int Bench::run() {
     for (const Observed &status : statuses_)
         std::printf("status seen at cycle %" PRIu64 ": 0x%010" PRIx64 " %08x %08x %08x %08x\n", status.cycle,
                     status.address, status.word[0], status.word[1], status.word[2], status.word[3]);
-    std::printf("%" PRIu64 " cycles, %zu transactions, %zu status records seen\n", cycle_, log_.size(),
-                statuses_.size());
+    std::printf("%" PRIu64 " cycles, %zu transactions, %zu status records seen, %d line reads right behind a "
+                "write response\n",
+                cycle_, log_.size(), statuses_.size(), held_reads_);
     if (error_count_) {
         std::printf("FAIL %s: %zu mismatches\n", sc_.name.c_str(), error_count_);
         return 1;

@@ -186,6 +186,7 @@ void Model::reset_state() {
         c = 0;
     saturation_.assign(build_.channels_max(), 0);
     compound_broken_ = false;
+    std::fill(std::begin(partial_events_), std::end(partial_events_), 0u);
     events_.clear();
     pending_.clear();
     capturing_ = -1;
@@ -468,6 +469,11 @@ void Model::complete(Event &event) {
     if (failed)
         compound_broken_ = true;
 
+    const bool partial = event.overrun || (event.aborted && event.fire_seq != 0 && event.valid && !event.missed);
+    if (partial) {
+        ++partial_events_[kSpreadOverflows];
+        ++partial_events_[kRangeEvents];
+    }
     if (event.flags & kInvalid)
         count(kInvalidEvents);
     if (event.flags & kOverrun)
@@ -828,6 +834,7 @@ void Model::apb_write(const Txn &txn, size_t index) {
     }
     if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters) {
         counter_[(address - reg::kCounterBase) / 4] = 0;
+        partial_events_[(address - reg::kCounterBase) / 4] = 0;
         return done(false);
     }
 
@@ -943,8 +950,18 @@ void Model::apb_read(const Txn &txn, size_t index) {
             return error();
         return answer(quiet_ && !sat_uncertain_, saturation_[(address - reg::kSatBase) / 4]);
     }
-    if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters)
-        return answer(quiet_, counter_[(address - reg::kCounterBase) / 4]);
+    if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters) {
+        const int counter = int(address - reg::kCounterBase) / 4;
+        const uint32_t partial = partial_events_[counter];
+        if (partial && (counter == kSpreadOverflows || counter == kRangeEvents)) {
+            // At least what the completed events counted, and for RANGE_EVENTS at most one per partial event more
+            expect.ranged = true;
+            expect.rdata_max = counter == kRangeEvents
+                                   ? uint32_t(std::min<uint64_t>(uint64_t(counter_[counter]) + partial, 0xFFFFFFFFu))
+                                   : 0xFFFFFFFFu;
+        }
+        return answer(quiet_, counter_[counter]);
+    }
 
     const bool idle = quiet_ && live() == 0;
     switch (address) {

@@ -192,6 +192,9 @@ struct ApbExpect {
     bool error = false;
     bool data_checked = false;
     uint32_t rdata = 0;
+    // A counter that an overrun or aborted event may have added to is checked between rdata and rdata_max
+    bool ranged = false;
+    uint32_t rdata_max = 0;
 };
 
 struct StatusRecord {
@@ -326,6 +329,9 @@ private:
     std::vector<uint32_t> saturation_;
     uint64_t now_sample_ = 0;
     bool compound_broken_ = false;
+    // Events that stopped part way (OVERRUN, or ABORTED after their fire) since each counter was cleared.
+    // Their spread and range counts depend on how far they got.
+    uint32_t partial_events_[reg::kCounters] = {};
 
     std::vector<Event> events_;        // every fetched event since reset, ring order
     std::deque<size_t> pending_;       // fetched, not yet fired
