@@ -3,7 +3,9 @@
 // once the capture has ended, its sample count. A refill request is looked up
 // in the cycle after it appears and accepted only when the answer is final:
 // arrived, outside the capture or overwritten. A request is never accepted in
-// a cycle with a write, so its bank read in the next cycle has the port.
+// a cycle with a write, so its bank read in the next cycle has the port. The
+// fire that starts a tag's capture retires that tag's previous capture, so
+// from then on the tag's requests wait for the new words.
 
 `include "dwd_defs.vh"
 
@@ -13,6 +15,11 @@ module dwd_arrival_tracker #(
 ) (
     input wire clk,
     input wire rst_n,
+
+    // capture starts from the sequencer
+    input wire                  cap_valid,
+    input wire                  cap_start,
+    input wire [`DWD_TAG_W-1:0] cap_tag,
 
     // writes and capture reports from the ingest
     input wire                                 wr_valid,
@@ -89,6 +96,11 @@ module dwd_arrival_tracker #(
   wire handover = wr_valid && !known_reg[write_entry] && writer_valid_reg[wr_group] &&
       (previous_writer != wr_tag) && known_reg[previous_entry];
 
+  // A tag comes back after three other events, and when those captured
+  // nothing its old capture would still answer until the new cap_begin. The
+  // fire that starts the new capture therefore clears the old state.
+  wire arm = cap_valid && cap_start;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       issued_reg         <= {SEQ_W * GROUPS_MAX{1'b0}};
@@ -112,6 +124,14 @@ module dwd_arrival_tracker #(
         if (handover) begin
           closed_reg[previous_entry] <= 1'b1;
         end
+      end
+
+      if (arm) begin
+        for (g = 0; g < GROUPS_MAX; g = g + 1) begin
+          known_reg[cap_tag*GROUPS_MAX+g]  <= 1'b0;
+          closed_reg[cap_tag*GROUPS_MAX+g] <= 1'b0;
+        end
+        ended_reg[cap_tag] <= 1'b0;
       end
 
       // The begin clears come after the write on purpose. A handover in the
@@ -173,6 +193,7 @@ module dwd_arrival_tracker #(
       reg s1_outside_reg;
 
       wire accept = rq_valid[lane] && rq_ready[lane];
+      wire retired = arm && (cap_tag == tag);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -185,9 +206,10 @@ module dwd_arrival_tracker #(
       always @(posedge clk) begin
         s1_sequence_reg <= base_reg[SEQ_W*entry+:SEQ_W] + word;
         s1_group_reg <= group;
-        s1_known_reg <= known_reg[entry];
-        s1_outside_reg  <= word[15] || (ended_reg[tag] && (!known_reg[entry] || beyond)) ||
-            (closed_reg[entry] && (word >= closed_words_reg[SEQ_W*entry+:SEQ_W]));
+        s1_known_reg <= known_reg[entry] && !retired;
+        s1_outside_reg <= word[15] || (!retired &&
+            ((ended_reg[tag] && (!known_reg[entry] || beyond)) ||
+             (closed_reg[entry] && (word >= closed_words_reg[SEQ_W*entry+:SEQ_W]))));
       end
 
       wire [SEQ_W-1:0] distance = issued_reg[SEQ_W*s1_group_reg+:SEQ_W] - s1_sequence_reg;
@@ -245,7 +267,27 @@ module dwd_arrival_tracker #(
     hold_tag_reg     <= current_tag_reg;
   end
 
-  reg [15:0] landed_minimum;
+  reg [     15:0] landed_minimum;
+
+  // The landed count follows the state two cycles late, so it reads zero for
+  // those two cycles after the tag's fire.
+  reg             arm_last_reg;
+  reg [TAG_W-1:0] arm_last_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_last_reg <= 1'b0;
+    end else begin
+      arm_last_reg <= arm;
+    end
+  end
+
+  always @(posedge clk) begin
+    arm_last_tag_reg <= cap_tag;
+  end
+
+  wire landed_retired = (arm && (cap_tag == hold_tag_reg)) ||
+      (arm_last_reg && (arm_last_tag_reg == hold_tag_reg));
 
   always @* begin
     // zero while no group is active, as after reset
@@ -262,8 +304,12 @@ module dwd_arrival_tracker #(
       landed_samples <= 16'd0;
       landed_tag     <= {TAG_W{1'b0}};
     end else begin
-      landed_samples <= hold_ended_reg ? hold_samples_reg : landed_minimum;
-      landed_tag     <= hold_tag_reg;
+      if (landed_retired) begin
+        landed_samples <= 16'd0;
+      end else begin
+        landed_samples <= hold_ended_reg ? hold_samples_reg : landed_minimum;
+      end
+      landed_tag <= hold_tag_reg;
     end
   end
 

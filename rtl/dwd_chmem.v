@@ -18,7 +18,10 @@ module dwd_chmem #(
     input wire [               `DWD_TAG_W-1:0] wr_tag,
     input wire [                 64*LANES-1:0] wr_data,
 
-    // capture reports
+    // capture starts and reports
+    input wire                  cap_valid,
+    input wire                  cap_start,
+    input wire [`DWD_TAG_W-1:0] cap_tag,
     input wire                  cap_begin,
     input wire                  cap_end,
     input wire [`DWD_TAG_W-1:0] cap_report_tag,
@@ -72,6 +75,9 @@ module dwd_chmem #(
   ) u_tracker (
       .clk              (clk),
       .rst_n            (rst_n),
+      .cap_valid        (cap_valid),
+      .cap_start        (cap_start),
+      .cap_tag          (cap_tag),
       .wr_valid         (wr_valid),
       .wr_group         (wr_group),
       .wr_tag           (wr_tag),

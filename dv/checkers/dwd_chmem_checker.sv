@@ -11,6 +11,9 @@ module dwd_chmem_checker #(
     input wire [((LANES == 16) ? 4 : 3) - 1:0] wr_group,
     input wire [                          8:0] wr_slot,
     input wire [               `DWD_TAG_W-1:0] wr_tag,
+    input wire                                 cap_valid,
+    input wire                                 cap_start,
+    input wire [               `DWD_TAG_W-1:0] cap_tag,
     input wire                                 cap_begin,
     input wire                                 cap_end,
     input wire [               `DWD_TAG_W-1:0] cap_report_tag,
@@ -33,6 +36,9 @@ module dwd_chmem_checker #(
 
   localparam integer TAG_W = `DWD_TAG_W;
 
+  // A fire that starts a capture retires the tag's previous capture
+  wire arm = cap_valid && cap_start;
+
   // writes land in the next cycle, at the addressed slot
   assert property (@(posedge clk) disable iff (!rst_n)
                    wr_valid |=> write_valid_reg && (write_address_reg == $past({wr_group, wr_slot})))
@@ -53,11 +59,12 @@ module dwd_chmem_checker #(
   endgenerate
 
   // The landed count of a capture never falls. It reaches the output three
-  // cycles after the begin, so the check waits that long.
+  // cycles after the begin, so the check waits that long. A fire of the
+  // landed tag restarts the count at zero.
   logic [1:0] since_begin;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cap_begin) begin
+    if (!rst_n || cap_begin || arm) begin
       since_begin <= 2'd0;
     end else if (since_begin != 2'd3) begin
       since_begin <= since_begin + 2'd1;
@@ -69,6 +76,24 @@ module dwd_chmem_checker #(
                    since_begin == 2'd3 && !cap_begin && $stable(landed_tag) |->
                    landed_samples >= $past(landed_samples))
   else $error("landed samples of tag %0d fell from %0d to %0d", landed_tag, $past(landed_samples),
+              landed_samples);
+
+  // From the cycle after a tag's fire until its new capture writes a word,
+  // the landed count of that tag is zero, whatever the old capture had.
+  logic [3:0] fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh <= 4'd0;
+    end else begin
+      if (wr_valid) fresh[wr_tag] <= 1'b0;
+      if (arm) fresh[cap_tag] <= 1'b1;
+    end
+  end
+
+  landed_after_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh[landed_tag] |-> landed_samples == 16'd0)
+  else $error("landed samples of tag %0d are %0d before its new capture wrote", landed_tag,
               landed_samples);
 
   // per lane: one port use per cycle, answers three cycles after acceptance
@@ -88,11 +113,26 @@ module dwd_chmem_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##3 rs_valid[lane])
       else $error("lane %0d request not answered", lane);
 
-      assert property (@(posedge clk) disable iff (!rst_n) rs_valid[lane] |-> $past(accept, 3))
+      // Accepts and their statuses of the last three cycles are kept here
+      // rather than taken with $past of the generate-local wire, which the
+      // two simulators do not evaluate alike
+      logic [2:0] accepted;
+      logic [5:0] accepted_status;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          accepted <= 3'd0;
+        end else begin
+          accepted <= {accepted[1:0], accept};
+        end
+        accepted_status <= {accepted_status[3:0], read_status[2*lane+:2]};
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) rs_valid[lane] |-> accepted[2])
       else $error("lane %0d answer without a request", lane);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-                       rs_valid[lane] |-> rs_status[2*lane+:2] == $past(read_status[2*lane+:2], 3))
+                       rs_valid[lane] |-> rs_status[2*lane+:2] == accepted_status[5:4])
       else $error("lane %0d answer status changed in flight", lane);
     end
   endgenerate
@@ -141,6 +181,9 @@ module dwd_chmem_checker #(
       if (cap_begin) begin
         for (int g = 0; g < GROUPS_MAX; g++) known[cap_report_tag][g] = 0;
       end
+      if (arm) begin
+        for (int g = 0; g < GROUPS_MAX; g++) known[cap_tag][g] = 0;
+      end
       if (wr_valid) begin
         if (!known[wr_tag][wr_group]) begin
           known[wr_tag][wr_group] = 1;
@@ -174,6 +217,14 @@ module dwd_chmem_checker #(
       end
     end else begin
       if (cap_end) ended_of[cap_report_tag] <= 1'b1;
+      if (arm) begin
+        ended_of[cap_tag] <= 1'b0;
+        for (int g = 0; g < GROUPS_MAX; g++) begin
+          words_of[cap_tag][g]  <= 0;
+          closed_of[cap_tag][g] <= 1'b0;
+          wrote_of[cap_tag][g]  <= 1'b0;
+        end
+      end
       if (cap_begin) begin
         ended_of[cap_report_tag] <= 1'b0;
         for (int g = 0; g < GROUPS_MAX; g++) begin
@@ -224,7 +275,7 @@ module dwd_chmem_checker #(
       ended_never_waits :
       assert property (@(posedge clk) disable iff (!rst_n)
                        rq_valid[lane] && $past(rq_valid[lane] && !rq_ready[lane]) &&
-                       $stable({tag, group, word}) && $past(ended) && !wr_valid &&
+                       $stable({tag, group, word}) && $past(ended) && ended && !wr_valid &&
                        !$past(wr_valid) |-> rq_ready[lane])
       else $error("lane %0d request of an ended capture waits", lane);
     end
@@ -242,6 +293,9 @@ bind dwd_chmem dwd_chmem_checker #(
     .wr_group         (wr_group),
     .wr_slot          (wr_slot),
     .wr_tag           (wr_tag),
+    .cap_valid        (cap_valid),
+    .cap_start        (cap_start),
+    .cap_tag          (cap_tag),
     .cap_begin        (cap_begin),
     .cap_end          (cap_end),
     .cap_report_tag   (cap_report_tag),

@@ -15,6 +15,7 @@ module tb_chmem #(
   localparam integer WAIT_LIMIT = 200000;
   localparam integer EDGE_EVENTS = 24;
   localparam integer COLLISION_ROUNDS = 40;
+  localparam integer REUSE_ROUNDS = 12;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -27,6 +28,7 @@ module tb_chmem #(
   reg                         tx_fire = 1'b0;
   reg                         cap_valid = 1'b0;
   reg                         cap_start = 1'b0;
+  reg                         cap_drop = 1'b0;
   reg  [           TAG_W-1:0] cap_tag = '0;
   reg  [                15:0] cap_offset = '0;
   reg  [                15:0] cap_length = '0;
@@ -79,6 +81,7 @@ module tb_chmem #(
       .tx_fire          (tx_fire),
       .cap_valid        (cap_valid),
       .cap_start        (cap_start),
+      .cap_drop         (cap_drop),
       .cap_tag          (cap_tag),
       .cap_offset       (cap_offset),
       .cap_length       (cap_length),
@@ -118,6 +121,9 @@ module tb_chmem #(
       .wr_slot          (wr_slot),
       .wr_tag           (wr_tag),
       .wr_data          (wr_data),
+      .cap_valid        (cap_valid),
+      .cap_start        (cap_start),
+      .cap_tag          (cap_tag),
       .cap_begin        (cap_begin),
       .cap_end          (cap_end),
       .cap_report_tag   (cap_report_tag),
@@ -196,6 +202,15 @@ module tb_chmem #(
   int collided[GROUPS_MAX];
   int collision_asked[LANES];
 
+  // reuse phase: a tag comes back after three captureless events, and every
+  // lane asks for a word of its new capture in the cycle of its fire
+  bit reuse_phase = 0;
+  int reuse_started = 0;
+  int reuse_target = -1;
+  int reuse_asked[LANES];
+  int reuse_requests = 0;
+  int reuse_stale = 0;
+
   // refill requests
   bit lane_busy[LANES];
   int lane_capture[LANES];
@@ -211,6 +226,7 @@ module tb_chmem #(
   bit tag_free[4] = '{1, 1, 1, 1};
   int tag_capture[4] = '{-1, -1, -1, -1};
   int tag_begun[4] = '{-1, -1, -1, -1};
+  int tag_armed[4] = '{-1, -1, -1, -1};
 
   function automatic longint key(int capture, int group, int lane, int sample);
     return ((longint'(capture) * 64 + group) * 64 + lane) * 131072 + sample;
@@ -408,10 +424,11 @@ module tb_chmem #(
   endtask
 
   // The landed count never runs ahead of the samples the model has captured.
-  // The model takes a beat when it is driven, so it is never behind.
+  // The model takes a beat when it is driven, so it is never behind. From the
+  // cycle after a fire the count belongs to the capture that fire started.
   task automatic check_landed();
     int c, captured;
-    c = tag_begun[landed_tag];
+    c = tag_armed[landed_tag];
     if (c < 0) return;
     captured = (c == running) ? frame_started : cap_samples_of[c];
     if (int'(landed_samples) > captured)
@@ -585,10 +602,37 @@ module tb_chmem #(
     if (collided[g] == c) collision_checked++;
   endtask
 
+  // Each lane asks for one word of the new capture: word 0, word 1, the old
+  // capture's last word of the group or the word just past it. The old
+  // capture would answer the first three as arrived and the last as outside,
+  // but every one must wait for the new capture's word.
+  task automatic new_reuse_request(int lane);
+    int c, g, previous, old_words;
+    c = reuse_target;
+    if (c < 0 || reuse_asked[lane] == c) return;
+    g = lane % cap_groups_of[c];
+    previous = cap_previous_of[c];
+    old_words = (previous >= 0 && g < cap_groups_of[previous]) ? word_count(previous, g) : 3;
+    reuse_asked[lane] = c;
+    lane_busy[lane] = 1;
+    lane_capture[lane] = c;
+    lane_group[lane] = g;
+    case (lane % 4)
+      0: lane_word[lane] = 0;
+      1: lane_word[lane] = 1;
+      2: lane_word[lane] = (old_words > 0) ? old_words - 1 : 0;
+      default: lane_word[lane] = old_words;
+    endcase
+    lane_since[lane] = cycle;
+    reuse_requests++;
+    if (previous >= 0 && cap_reported_of[previous]) reuse_stale++;
+  endtask
+
   task automatic drive_requests();
     for (int lane = 0; lane < LANES; lane++) begin
       if (!lane_busy[lane] && requests_on) begin
         if (collision_phase) new_collision_request(lane);
+        else if (reuse_phase) new_reuse_request(lane);
         else if (edge_phase) new_edge_request(lane);
         else if ($urandom_range(0, 3) == 0) new_request(lane);
       end
@@ -671,6 +715,9 @@ module tb_chmem #(
   // fires
 
   bit fire_pending = 0;
+  bit drop_pending = 0;
+  int drops = 0;
+  logic [TAG_W-1:0] drop_tag;
   bit fire_start;
   int fire_tag_next = 0;
   int fire_offset, fire_length, fire_groups, fire_bank;
@@ -704,6 +751,16 @@ module tb_chmem #(
       fire_length = 64;
       plan_groups = GROUPS_MAX;
       plan_period = GROUPS_MAX;
+      plan_errors = 0;
+    end
+    if (reuse_phase) begin
+      // roles: 0 capture, 1 to 3 captureless, 4 the first tag again
+      fire_start = (reuse_started % 5 == 0) || (reuse_started % 5 == 4);
+      fire_groups = $urandom_range(1, GROUPS_MAX);
+      fire_offset = (reuse_started % 5 == 4) ? $urandom_range(2, 24) : 0;
+      fire_length = $urandom_range(16, 80);
+      plan_groups = fire_groups;
+      plan_period = (fire_groups < 2) ? 2 : fire_groups;
       plan_errors = 0;
     end
     if (collision_phase) begin
@@ -743,7 +800,11 @@ module tb_chmem #(
       cap_groups = fire_groups[4:0];
       cap_bank = fire_bank[0];
       fire_pending = 0;
-      if (fire_start) fire_tag_next = (fire_tag_next + 1) % 4;
+      // In the reuse phase a captureless fire takes a tag, as an INVALID or
+      // MISSED event does in the sequencer.
+      if (fire_start || reuse_phase) fire_tag_next = (fire_tag_next + 1) % 4;
+      if (reuse_phase && fire_start && reuse_started % 5 == 4) reuse_target = cap_count - 1;
+      if (reuse_phase) reuse_started++;
       plan_event();
       fire_at = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(3, 400) : 1000000000);
       if (edge_phase) fire_at = cycle + GROUPS_MAX * $urandom_range(4, 12);
@@ -752,10 +813,32 @@ module tb_chmem #(
       // later every round.
       if (collision_phase && cap_role_of[cap_count-1] == 3)
         fire_at = cycle + 1 + (collision_started / 4) % COLLISION_ROUNDS;
-      else if (collision_phase) fire_at = cycle + 1000000000;
+      else if (collision_phase || reuse_phase) fire_at = cycle + 1000000000;
       return;
     end
+    if (drop_pending) begin
+      cap_valid = 1;
+      cap_start = 0;
+      cap_drop = 1;
+      cap_tag = drop_tag;
+      drop_pending = 0;
+      return;
+    end
+    cap_drop = 0;
     if (event_index >= event_limit) return;
+
+    // A drop ends the running capture like a fire, one cycle earlier since
+    // no fire cycle comes first, and the capture is not early. Long captures
+    // are left alone, as they are the ones that overwrite.
+    if (running >= 0 && !edge_phase && !collision_phase && !reuse_phase &&
+        cap_length_of[running] < 1000 && $urandom_range(0, 1999) == 0) begin
+      fire_now = 1;
+      drop_pending = 1;
+      drop_tag = cap_tag_of[running][TAG_W-1:0];
+      drops++;
+      model_end(0);
+      return;
+    end
     if (running < 0 && fire_at > cycle + 40) fire_at = cycle + $urandom_range(2, 40);
     if (cycle < fire_at) return;
     if (fire_start && !tag_free[fire_tag_next]) return;
@@ -846,6 +929,7 @@ module tb_chmem #(
         if (rs_valid[lane]) check_answer(lane);
       end
       check_landed();
+      if (cap_valid && cap_start) tag_armed[cap_tag] = tag_capture[cap_tag];
       if (wr_valid) check_write();
       else last_write_first = 0;
       check_report();
@@ -879,6 +963,7 @@ module tb_chmem #(
     for (int lane = 0; lane < LANES; lane++) begin
       lane_busy[lane] = 0;
       collision_asked[lane] = -1;
+      reuse_asked[lane] = -1;
     end
     repeat (5) @(negedge clk);
     rst_n = 1;
@@ -905,11 +990,21 @@ module tb_chmem #(
     plan_event();
     event_limit += 4 * COLLISION_ROUNDS;
     wait (event_index >= event_limit && !fire_pending);
+    // let the last capture finish
+    wait (running < 0);
+    repeat (200) @(negedge clk);
+    collision_phase = 0;
+
+    // reuse phase
+    reuse_phase = 1;
+    plan_event();
+    event_limit += 5 * REUSE_ROUNDS;
+    wait (event_index >= event_limit && !fire_pending);
     // let the last capture finish, then drain the requests
     fire_at = cycle + 100000000;
     wait (running < 0);
     repeat (200) @(negedge clk);
-    collision_phase = 0;
+    reuse_phase = 0;
     requests_on = 0;
     idle_since = cycle;
     while (cycle - idle_since < 4000) begin
@@ -943,6 +1038,12 @@ module tb_chmem #(
     $display("begins on a first write to a group the tag wrote last: %0d, refills asked: %0d",
              collision_hits, collision_checked);
     if (collision_checked == 0) fail("no refill asked after a begin on such a write");
+    $display("captures ended by a drop: %0d", drops);
+    if (drops == 0) fail("no capture was ended by a drop");
+    $display("refills asked in the fire cycle of a tag reused after three captureless events: %0d",
+             reuse_requests);
+    if (reuse_requests == 0 || reuse_stale == 0)
+      fail("no refill asked of a reused tag whose old capture had ended");
     if (errors == 0) $display("tb_chmem LANES=%0d: 1 passed, 0 failed", LANES);
     else $error("tb_chmem LANES=%0d: 0 passed, 1 failed (%0d errors)", LANES, errors);
     $finish;
