@@ -27,6 +27,7 @@ module dwd_ingest #(
     // capture control
     input wire                  cap_valid,
     input wire                  cap_start,
+    input wire                  cap_drop,
     input wire [`DWD_TAG_W-1:0] cap_tag,
     input wire [          15:0] cap_offset,
     input wire [          15:0] cap_length,
@@ -105,6 +106,7 @@ module dwd_ingest #(
   // capture control, one cycle late to line up with the fire-cycle beat
   reg             cut_reg;
   reg             cut_start_reg;
+  reg             cut_drop_reg;
   reg [TAG_W-1:0] cut_tag_reg;
   reg [     15:0] cut_offset_reg;
   reg [     15:0] cut_length_reg;
@@ -115,6 +117,7 @@ module dwd_ingest #(
     if (!rst_n) begin
       cut_reg        <= 1'b0;
       cut_start_reg  <= 1'b0;
+      cut_drop_reg   <= 1'b0;
       cut_tag_reg    <= {TAG_W{1'b0}};
       cut_offset_reg <= 16'd0;
       cut_length_reg <= 16'd0;
@@ -123,6 +126,7 @@ module dwd_ingest #(
     end else begin
       cut_reg        <= cap_valid;
       cut_start_reg  <= cap_start;
+      cut_drop_reg   <= cap_drop;
       cut_tag_reg    <= cap_tag;
       cut_offset_reg <= cap_offset;
       cut_length_reg <= cap_length;
@@ -244,7 +248,7 @@ module dwd_ingest #(
       end_count_reg   <= 3'd0;
     end else begin
       if (close) begin
-        end_early_reg[end_write_reg]   <= close_fire;
+        end_early_reg[end_write_reg]   <= close_fire && !cut_drop_reg;
         end_framing_reg[end_write_reg] <= framing_reg || zero_missing || out_of_order;
         end_write_reg                  <= end_write_reg + 2'd1;
       end

@@ -42,6 +42,7 @@ module dwd_seq #(
     input  wire                  tx_fire,
     output reg                   cap_valid,
     output reg                   cap_start,
+    output reg                   cap_drop,
     output reg  [`DWD_TAG_W-1:0] cap_tag,
     output reg  [          15:0] cap_offset,
     output reg  [          15:0] cap_length,
@@ -60,17 +61,10 @@ module dwd_seq #(
     input  wire                  evt_ready_apod,
     output wire [`DWD_TAG_W-1:0] evt_tag,
 
-    // header ports
+    // header port of focus, and every header for the other readers
     input  wire [`DWD_TAG_W-1:0] focus_hdr_tag,
     output wire [     16*32-1:0] focus_hdr,
-    input  wire [`DWD_TAG_W-1:0] apod_hdr_tag,
-    output wire [     16*32-1:0] apod_hdr,
-    input  wire [`DWD_TAG_W-1:0] window_hdr_tag,
-    output wire [     16*32-1:0] window_hdr,
-    input  wire [`DWD_TAG_W-1:0] iq_hdr_tag,
-    output wire [     16*32-1:0] iq_hdr,
-    input  wire [`DWD_TAG_W-1:0] dma_hdr_tag,
-    output wire [     16*32-1:0] dma_hdr,
+    output wire [   4*16*32-1:0] event_headers,
 
     // beam entry and line address ports
     input  wire                            focus_beam_rd,
@@ -193,7 +187,6 @@ module dwd_seq #(
   reg [EVENTS-1:0] aborted_reg;
   reg [EVENTS-1:0] drop_pending_reg;
   reg [EVENTS-1:0] dropped_reg;
-  reg [EVENTS-1:0] drop_ended_reg;
   reg [FLAGS_W-1:0] flags_reg[0:EVENTS-1];
   reg [31:0] spread_reg[0:EVENTS-1];
   reg [15:0] samples_reg[0:EVENTS-1];
@@ -264,11 +257,8 @@ module dwd_seq #(
       .dma_line_addr   (dma_line_addr)
   );
 
-  assign focus_hdr  = hdr_table[focus_hdr_tag*HDR_W+:HDR_W];
-  assign apod_hdr   = hdr_table[apod_hdr_tag*HDR_W+:HDR_W];
-  assign window_hdr = hdr_table[window_hdr_tag*HDR_W+:HDR_W];
-  assign iq_hdr     = hdr_table[iq_hdr_tag*HDR_W+:HDR_W];
-  assign dma_hdr    = hdr_table[dma_hdr_tag*HDR_W+:HDR_W];
+  assign focus_hdr     = hdr_table[focus_hdr_tag*HDR_W+:HDR_W];
+  assign event_headers = hdr_table;
 
   // header fields per entry
   reg [EVENTS-1:0] entry_bank;
@@ -412,6 +402,7 @@ module dwd_seq #(
     if (!rst_n) begin
       cap_valid <= 1'b0;
       cap_start <= 1'b0;
+      cap_drop <= 1'b0;
       cap_tag <= {TAG_W{1'b0}};
       cap_offset <= 16'd0;
       cap_length <= 16'd0;
@@ -420,6 +411,7 @@ module dwd_seq #(
     end else begin
       cap_valid <= fire_counted || drop_end;
       cap_start <= fire_bind && bound_ok;
+      cap_drop <= drop_end;
       cap_tag <= fire_counted ? fire_tag : drop_pick;
       cap_offset <= fire_capture[`DWD_CAP_OFFSET];
       cap_length <= fire_capture[`DWD_CAP_LENGTH];
@@ -593,11 +585,7 @@ module dwd_seq #(
       wire is_alloc = commit && (alloc_tag == entry);
       wire is_fire = fire_bind && unfired && (fire_tag == entry);
       wire is_abort = ctrl_abort && live_mask[entry];
-      wire [FLAGS_W-1:0] reported_flags = tag_flags[entry*FLAGS_W+:FLAGS_W];
-      // The ingest reports every capture ended by a cap_* beat as FIRE_EARLY,
-      // which is wrong for one that a drop ended.
-      wire [FLAGS_W-1:0] new_flags = reported_flags &
-          ~({{(FLAGS_W - 1) {1'b0}}, drop_ended_reg[entry]} << `DWD_ST_FIRE_EARLY);
+      wire [FLAGS_W-1:0] new_flags = tag_flags[entry*FLAGS_W+:FLAGS_W];
       assign spread_sum[entry] = {2'b00, spread_reg[entry]} +
           {14'd0, tag_spread[entry*SPREAD_W+:SPREAD_W]};
 
@@ -612,7 +600,6 @@ module dwd_seq #(
           aborted_reg[entry] <= 1'b0;
           drop_pending_reg[entry] <= 1'b0;
           dropped_reg[entry] <= 1'b0;
-          drop_ended_reg[entry] <= 1'b0;
           flags_reg[entry] <= {FLAGS_W{1'b0}};
           spread_reg[entry] <= 32'd0;
           samples_reg[entry] <= 16'd0;
@@ -629,7 +616,6 @@ module dwd_seq #(
           aborted_reg[entry] <= 1'b0;
           drop_pending_reg[entry] <= 1'b0;
           dropped_reg[entry] <= 1'b0;
-          drop_ended_reg[entry] <= 1'b0;
           flags_reg[entry] <= {FLAGS_W{1'b0}};
           spread_reg[entry] <= 32'd0;
           samples_reg[entry] <= 16'd0;
@@ -662,9 +648,6 @@ module dwd_seq #(
           spread_reg[entry] <= spread_sum[entry][32] ? 32'hFFFFFFFF : spread_sum[entry][31:0];
 
           // drops for overruns and aborts, each tag once
-          if (drop_end && (drop_pick == entry)) begin
-            drop_ended_reg[entry] <= 1'b1;
-          end
           if (drop_valid && (drop_tag == entry)) begin
             drop_pending_reg[entry] <= 1'b0;
             dropped_reg[entry] <= 1'b1;

@@ -12,6 +12,7 @@ module dwd_seq_checker (
     input logic         tx_fire,
     input logic         cap_valid,
     input logic         cap_start,
+    input logic         cap_drop,
     input logic [  1:0] cap_tag,
     input logic         cap_end,
     input logic [  1:0] cap_report_tag,
@@ -102,6 +103,17 @@ module dwd_seq_checker (
   ) && ($past(
       started_tag
   ) == drop_tag) |-> cap_valid && !cap_start && (cap_tag == drop_tag));
+
+  // The drop mark tells the ingest that no fire ended the capture
+  drop_marks_beats_without_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> (cap_drop == !$past(
+      fire_bind || fire_owe
+  )))
+  else $error("capture beat with a wrong drop mark");
+
+  drop_mark_only_on_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_drop |-> cap_valid)
+  else $error("drop mark without a capture beat");
 
   start_needs_binding :
   assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> cap_valid && $past(fire_bind));
@@ -204,6 +216,7 @@ bind dwd_seq dwd_seq_checker u_seq_checker (
     .tx_fire        (tx_fire),
     .cap_valid      (cap_valid),
     .cap_start      (cap_start),
+    .cap_drop       (cap_drop),
     .cap_tag        (cap_tag),
     .cap_end        (cap_end),
     .cap_report_tag (cap_report_tag),

@@ -118,6 +118,7 @@ module tb_seq;
   logic                tx_fire = 0;
   logic                cap_valid;
   logic                cap_start;
+  logic                cap_drop;
   logic [         1:0] cap_tag;
   logic [        15:0] cap_offset;
   logic [        15:0] cap_length;
@@ -137,11 +138,9 @@ module tb_seq;
 
   logic [         1:0] focus_hdr_tag = 0;
   logic [       511:0] focus_hdr;
-  logic [       511:0] apod_hdr;
-  logic [       511:0] window_hdr;
-  logic [       511:0] iq_hdr;
   logic [         1:0] dma_hdr_tag = 0;
-  logic [       511:0] dma_hdr;
+  logic [      2047:0] event_headers;
+  wire  [       511:0] dma_hdr = event_headers[dma_hdr_tag*512+:512];
   logic                focus_beam_rd = 0;
   logic [         1:0] focus_beam_tag = 0;
   logic [  BEAM_W-1:0] focus_beam_index = 0;
@@ -348,6 +347,7 @@ module tb_seq;
       .tx_fire          (tx_fire),
       .cap_valid        (cap_valid),
       .cap_start        (cap_start),
+      .cap_drop         (cap_drop),
       .cap_tag          (cap_tag),
       .cap_offset       (cap_offset),
       .cap_length       (cap_length),
@@ -365,14 +365,7 @@ module tb_seq;
       .evt_tag          (evt_tag),
       .focus_hdr_tag    (focus_hdr_tag),
       .focus_hdr        (focus_hdr),
-      .apod_hdr_tag     (focus_hdr_tag),
-      .apod_hdr         (apod_hdr),
-      .window_hdr_tag   (focus_hdr_tag),
-      .window_hdr       (window_hdr),
-      .iq_hdr_tag       (focus_hdr_tag),
-      .iq_hdr           (iq_hdr),
-      .dma_hdr_tag      (dma_hdr_tag),
-      .dma_hdr          (dma_hdr),
+      .event_headers    (event_headers),
       .focus_beam_rd    (focus_beam_rd),
       .focus_beam_tag   (focus_beam_tag),
       .focus_beam_index (focus_beam_index),
@@ -636,6 +629,7 @@ module tb_seq;
     fire_before <= tx_fire;
     if (rst_n) begin
       // A beat that answers no fire ends the running capture of a dropped event
+      if (cap_valid) check(cap_drop == !fire_before, "drop mark on a capture beat");
       if (cap_valid && !fire_before) begin
         drop_ends++;
         check(!cap_start && drop_valid && drop_tag == cap_tag,
@@ -653,7 +647,7 @@ module tb_seq;
           cap_end <= 1;
           cap_report_tag <= cap_active_tag;
           cap_end_samples <= 16'(cap_count);
-          cap_end_early <= cap_valid && cap_count != cap_length_now;
+          cap_end_early <= cap_valid && !cap_drop && cap_count != cap_length_now;
           cap_samples[cap_active_tag] = cap_count;
           cap_active = 0;
         end
