@@ -207,19 +207,30 @@ module dwd_window_bank #(
       landed_tag_reg     <= {TAG_W{1'b0}};
       acc_free_reg       <= {UNITS{1'b0}};
     end else begin
-      landed_samples_reg <= landed_samples;
-      landed_tag_reg     <= landed_tag;
-      acc_free_reg       <= acc_free;
+      // The tracker zeroes the count of a tag one cycle after its fire, and
+      // this register covers that cycle.
+      if (cap_valid && cap_start && (cap_tag == landed_tag)) begin
+        landed_samples_reg <= 16'd0;
+      end else begin
+        landed_samples_reg <= landed_samples;
+      end
+      landed_tag_reg <= landed_tag;
+      acc_free_reg   <= acc_free;
     end
   end
 
   // Slot fields
   wire [CTX_W-1:0] c_context = slot_context_reg[c_id_reg[0]*CTX_W+:CTX_W];
+
+  // The front stage's tag is kept in a register of its own, because the late
+  // test of every lane starts from it and has no time for the slot select
+  reg [TAG_W-1:0] c_tag_reg;
+  wire [TAG_W-1:0] c_tag = c_tag_reg;
+
   wire [LANES-1:0] p_lanes = slot_lanes_reg[p_id_reg[0]*LANES+:LANES];
   wire [LANES-1:0] w_lanes = slot_lanes_reg[w_id_reg[0]*LANES+:LANES];
   wire [TAG_W-1:0] p_tag = slot_context_reg[p_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
   wire [TAG_W-1:0] w_tag = slot_context_reg[w_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
-  wire [TAG_W-1:0] c_tag = c_context[CTX_TAG+:TAG_W];
   wire [GROUP_W-1:0] p_group = slot_context_reg[p_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
   wire [GROUP_W-1:0] w_group = slot_context_reg[w_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
 
@@ -450,6 +461,17 @@ module dwd_window_bank #(
     end
   end
 
+  // Front stage tag, written as the slot context it mirrors
+  wire c_slot_next = r3_move ? r3_id_reg[0] : c_id_reg[0];
+
+  always @(posedge clk) begin
+    if (hdr_take && (next_id_reg[0] == c_slot_next)) begin
+      c_tag_reg <= hdr_context[CTX_TAG+:TAG_W];
+    end else begin
+      c_tag_reg <= slot_context_reg[c_slot_next*CTX_W+CTX_TAG+:TAG_W];
+    end
+  end
+
   // Advance decision for the output that stands at the last front stage in
   // the next cycle
   wire             x_from_r3 = c_take;
@@ -530,12 +552,16 @@ module dwd_window_bank #(
     end
   end
 
-  // Beat control
+  // Beat control. The dropped mark of a tag is registered, so a beat that
+  // goes in the cycle of its drop is stopped here too. The beam units clear
+  // their stages only in that cycle and would take it afterwards.
+  wire c_drop_now = drop_valid && (drop_tag == c_tag);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ln_valid_reg <= 1'b0;
     end else begin
-      ln_valid_reg <= go_reg && !dropped_reg[c_tag];
+      ln_valid_reg <= go_reg && !dropped_reg[c_tag] && !c_drop_now;
     end
   end
 

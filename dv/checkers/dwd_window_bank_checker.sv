@@ -62,6 +62,7 @@ module dwd_window_bank_checker #(
     input logic                hdr_take,
     input logic                c_first,
     input logic [         1:0] c_id_reg,
+    input logic [         1:0] c_tag,
     input logic [   LANES-1:0] c_step,
     input logic [16*LANES-1:0] c_min,
     input logic [         1:0] next_id_reg,
@@ -80,14 +81,11 @@ module dwd_window_bank_checker #(
 
   // Tags named on drop_valid, from the next cycle until their next fire
   logic [3:0] dropped;
-  logic [3:0] dropped_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dropped <= 4'd0;
-      dropped_before <= 4'd0;
     end else begin
-      dropped_before <= dropped;
       if (drop_valid) dropped[drop_tag] <= 1'b1;
       if (cap_valid && cap_start) dropped[cap_tag] <= 1'b0;
     end
@@ -156,9 +154,16 @@ module dwd_window_bank_checker #(
   ac_tag_of_block :
   assert property (@(posedge clk) disable iff (!rst_n) r3_move |-> ac_tag == r3_context[1:0]);
 
-  // Nothing of a dropped event goes out once the drop has been seen
+  // The front stage's tag register mirrors its slot context
+  c_tag_mirrors_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_tag == slot_context_reg[c_id_reg[0]*34+:2])
+  else $error("front stage tag %0d differs from its slot context", c_tag);
+
+  // Nothing of a dropped event goes out after the drop cycle, since the beam
+  // units clear their stages of its tag only in that cycle
   no_beat_after_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) ln_valid |-> !dropped_before[ln_context[1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) ln_valid |-> !dropped[ln_context[1:0]]);
 
   ln_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -397,6 +402,7 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .hdr_take        (hdr_take),
     .c_first         (c_first),
     .c_id_reg        (c_id_reg),
+    .c_tag           (c_tag),
     .c_step          (c_step),
     .c_min           (c_min),
     .next_id_reg     (next_id_reg),
