@@ -284,11 +284,33 @@ minimum and a maximum of two running sums.
 
 The pairs of a block take ``P/2`` cycles (64 large, 16 small), and the beam
 items of the next block (``3U`` cycles and a pipeline of about 16) run
-alongside, so a block is planned in at most 64 cycles in both builds. Without
-back pressure the generator delivers one output per cycle from the first
-output on, which comes about 80 cycles (small) or 140 cycles (large) after the
-event is taken. A short last tile still costs the planner the full time, so
-the engine can wait at the end of each pass of the last tile.
+alongside, so a block is planned in at most 64 cycles in both builds. In the
+large build that is exactly one engine block of 64 outputs. The acceptance
+sine of an event is found bit by bit during the beam phase of its first
+block, which it never delays. Without back pressure the generator delivers
+one output per cycle from the first output on, which comes 65 cycles (small)
+or 125 cycles (large) after the event is taken. The apodization testbench
+(``make run-apod_large run-apod_small``) reports both figures for its events
+without back pressure, and fails if a block of 64 outputs has a cycle without
+a weight.
+
+A block shorter than 64 outputs (the last tile of a line whose length is not
+a multiple of 64) still costs the planner the full time. Once the two planned
+blocks are used up, the engine can therefore wait for weights at the end of
+each pass of the last tile, up to ``64 - count`` cycles per block in the
+large build.
+
+The generator takes the next event while it is still planning the current
+one and holds it, so the focusing generator, which takes events in the same
+transfer, never waits for it. A held event that is dropped is discarded. The
+held event starts once the last block of the current one has left the pair
+pipelines. In the large build the planner has no time in hand at 64 outputs
+per block, so a gap opens between events: with no back pressure, the first
+weight of the next event comes 60 cycles after the last weight of the current
+one (``steady_next`` in the apodization testbench). The small build shows no
+gap. Both limits are of the same kind as
+the focusing generator's, whose planner also spends its full time on a short
+block and starts each event afresh.
 
 Table reads of element words 2 and 3 and of the window return the stored bits
 (``[19:0]``, ``[31:0]`` and ``[15:0]``) with the other bits zero. Reads of

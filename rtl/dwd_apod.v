@@ -59,6 +59,8 @@ module dwd_apod #(
   localparam [31:0] HALF_LAST = HALF_UNITS - 1;
   localparam [31:0] LANE_LAST = LANES - 1;
   localparam [4:0] FLUSH_CYCLES = 5'd31;
+  localparam [4:0] ROOT_BITS = 5'd16;
+  localparam [4:0] ROOT_WALK_BIT = 5'd15;
   localparam integer INDEX_W_P = 8;
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -94,12 +96,33 @@ module dwd_apod #(
   wire [15:0] cos_field = hdr_aperture[`DWD_AP_ACCEPT_COS];
   wire [14:0] cos_clamped = cos_field[15] ? 15'h7FFF : cos_field[14:0];
 
-  assign evt_ready_apod = (state_reg == STATE_IDLE);
+  // The next event is taken while the current one is planned and held here,
+  // because the focusing generator takes events in the same transfer and must
+  // not wait for this one to finish planning
+  reg next_valid_reg;
+  reg [1:0] next_tag_reg;
+
+  assign evt_ready_apod = !next_valid_reg;
   assign hdr_tag = tag_reg;
 
   wire event_taken = evt_valid && evt_ready_apod && evt_ready_focus;
   wire drop_here = drop_valid && (drop_tag == tag_reg) && (state_reg != STATE_IDLE)
       && (state_reg != STATE_FLUSH);
+  wire next_dropped = drop_valid && next_valid_reg && (drop_tag == next_tag_reg);
+  wire start_next = (state_reg == STATE_IDLE) && next_valid_reg && !next_dropped;
+  wire start_taken = (state_reg == STATE_IDLE) && !next_valid_reg && event_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid_reg <= 1'b0;
+      next_tag_reg   <= 2'd0;
+    end else if (event_taken && !start_taken) begin
+      next_valid_reg <= 1'b1;
+      next_tag_reg   <= evt_tag;
+    end else if (start_next || next_dropped) begin
+      next_valid_reg <= 1'b0;
+    end
+  end
 
   // Minimum half-width in 2^-16 sample units
   wire signed [26:0] min_half12;
@@ -159,22 +182,29 @@ module dwd_apod #(
       root_bit_reg <= 5'd0;
       flush_reg <= 5'd0;
     end else begin
+      if (root_bit_reg != 5'd0) begin
+        root_bit_reg <= root_bit_reg - 5'd1;
+      end
       case (state_reg)
         STATE_IDLE: begin
-          if (event_taken) begin
+          if (start_next) begin
+            tag_reg   <= next_tag_reg;
+            state_reg <= STATE_HEADER;
+          end else if (start_taken) begin
             tag_reg   <= evt_tag;
             state_reg <= STATE_HEADER;
           end
         end
         STATE_HEADER: begin
-          root_bit_reg <= 5'd16;
+          root_bit_reg <= ROOT_BITS;
           state_reg <= STATE_ROOT;
         end
+        // The beam walk needs only the minimum half-width, which leaves its
+        // converter two cycles after the header, so the walk starts then and
+        // the root of the acceptance sine finishes during the beam phase
         STATE_ROOT: begin
-          if (root_bit_reg == 5'd0) begin
+          if (root_bit_reg == ROOT_WALK_BIT) begin
             state_reg <= STATE_WALK;
-          end else begin
-            root_bit_reg <= root_bit_reg - 5'd1;
           end
         end
         STATE_WALK: begin
@@ -219,12 +249,12 @@ module dwd_apod #(
       accept_cos_reg <= cos_clamped;
       accept_sin_reg <= 16'd0;
       root_input_reg <= 31'h40000000 - cos_clamped * cos_clamped;
-    end else if (state_reg == STATE_ROOT && root_bit_reg != 5'd0) begin
+    end else if (root_bit_reg != 5'd0) begin
       if ({1'b0, root_square} <= {2'b0, root_input_reg}) begin
         accept_sin_reg <= root_trial;
       end
     end
-    if (state_reg == STATE_ROOT && root_bit_reg == 5'd0) begin
+    if (state_reg == STATE_ROOT && root_bit_reg == ROOT_WALK_BIT) begin
       min_half16_reg <= {min_half12[25:0], 4'd0};
     end
   end
@@ -351,7 +381,8 @@ module dwd_apod #(
 
   // The next block starts in the cycle after the last item of this one
   wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
-      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN);
+      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN)
+      && (root_bit_reg == 5'd0);
 
   // A slot opened in the cycle of a drop would miss the stepper's own drop
   // and never close, which stalls every later block, so none is opened then

@@ -237,6 +237,20 @@ module tb_apod;
   integer block_beats[0:EVENTS_MAX-1];
   integer beat_block[0:EVENTS_MAX-1];
 
+  // Pace of events planned without back pressure: the cycle the event was
+  // taken, its first weight, and the cycles in which a weight was wanted but
+  // none was offered, in full and in short blocks. Only cycles without back
+  // pressure on either stream are counted, since header back pressure alone
+  // can hold the planner.
+  longint cycle = 0;
+  bit unpressed[0:EVENTS_MAX-1];
+  longint taken_cycle[0:EVENTS_MAX-1];
+  longint first_cycle[0:EVENTS_MAX-1];
+  integer full_idle[0:EVENTS_MAX-1];
+  integer short_idle[0:EVENTS_MAX-1];
+  longint last_weight_cycle = 0;
+  longint previous_last[0:EVENTS_MAX-1];
+
   function automatic integer header_owner();
     header_owner = -1;
     foreach (pending[entry]) begin
@@ -274,6 +288,8 @@ module tb_apod;
     logic [33:0] expected_context;
     logic [15:0] expected_weight;
 
+    cycle++;
+
     // Headers
     owner = header_owner();
     if (rst_n && ab_valid && owner < 0) fail("header offered with no block owed");
@@ -298,6 +314,11 @@ module tb_apod;
     // Weights
     owner = beat_owner();
     if (rst_n && ac_valid && owner < 0) fail("weights offered with no output owed");
+    if (rst_n && !ac_valid && ac_ready && owner >= 0 && outputs_seen[owner] > 0 &&
+        header_ready_percent == 100 && weight_ready_percent == 100) begin
+      if (contexts[owner%2][beat_block[owner]][22:16] == 7'd64) full_idle[owner]++;
+      else short_idle[owner]++;
+    end
     if (rst_n && ac_valid && ac_ready && owner >= 0) begin
       slot  = owner % 2;
       index = outputs_seen[owner];
@@ -326,6 +347,11 @@ module tb_apod;
              block
              ));
       end
+      if (index == 0) begin
+        first_cycle[owner]   = cycle;
+        previous_last[owner] = last_weight_cycle;
+      end
+      last_weight_cycle = cycle;
       outputs_seen[owner]++;
       if (block_beats[owner] == contexts[slot][block][22:16] - 1) begin
         block_beats[owner] = 0;
@@ -341,6 +367,22 @@ module tb_apod;
           && outputs_seen[pending[entry]] == outputs_expected[pending[entry]%2]) begin
         $display("event %0d: %0d blocks, %0d outputs checked", pending[entry],
                  blocks_seen[pending[entry]], outputs_seen[pending[entry]]);
+        if (unpressed[pending[entry]]) begin
+          $display(
+              "event %0d pace: first weight %0d cycles after the event was taken, %0d idle cycles in full blocks, %0d in short blocks",
+              pending[entry], first_cycle[pending[entry]] - taken_cycle[pending[entry]],
+              full_idle[pending[entry]], short_idle[pending[entry]]);
+          // An event taken while the previous one still streamed shows the
+          // generator's own gap between events
+          if (taken_cycle[pending[entry]] < previous_last[pending[entry]])
+            $display("event %0d pace: taken %0d cycles before the previous event's last weight, first weight %0d cycles after it",
+                     pending[entry], previous_last[pending[entry]] - taken_cycle[pending[entry]],
+                     first_cycle[pending[entry]] - previous_last[pending[entry]]);
+          if (full_idle[pending[entry]] != 0)
+            fail($sformatf(
+                 "event %0d: weights of full blocks came slower than one per cycle", pending[entry]
+                 ));
+        end
         retire(pending[entry]);
         break;
       end
@@ -394,6 +436,10 @@ module tb_apod;
       waited++;
     end while (!(evt_ready_apod && evt_ready_focus) && waited < EVENT_CYCLES_MAX);
     if (!(evt_ready_apod && evt_ready_focus)) $fatal(1, "event %0d never taken", number);
+    taken_cycle[number] = cycle;
+    full_idle[number]   = 0;
+    short_idle[number]  = 0;
+    unpressed[number]   = (header_ready_percent == 100) && (weight_ready_percent == 100);
     @(negedge clk);
     evt_valid = 1'b0;
 
