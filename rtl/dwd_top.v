@@ -138,6 +138,7 @@ module dwd_top #(
   // Capture control and reports
   wire                            cap_valid;
   wire                            cap_start;
+  wire                            cap_drop;
   wire [               TAG_W-1:0] cap_tag;
   wire [                    15:0] cap_offset;
   wire [                    15:0] cap_length;
@@ -394,6 +395,7 @@ module dwd_top #(
       .tx_fire          (tx_fire),
       .cap_valid        (cap_valid),
       .cap_start        (cap_start),
+      .cap_drop         (cap_drop),
       .cap_tag          (cap_tag),
       .cap_offset       (cap_offset),
       .cap_length       (cap_length),
@@ -411,14 +413,7 @@ module dwd_top #(
       .evt_tag          (evt_tag),
       .focus_hdr_tag    (focus_hdr_tag),
       .focus_hdr        (focus_hdr),
-      .apod_hdr_tag     (2'd0),
-      .apod_hdr         (header_table[0*HDR_W+:HDR_W]),
-      .window_hdr_tag   (2'd1),
-      .window_hdr       (header_table[1*HDR_W+:HDR_W]),
-      .iq_hdr_tag       (2'd2),
-      .iq_hdr           (header_table[2*HDR_W+:HDR_W]),
-      .dma_hdr_tag      (2'd3),
-      .dma_hdr          (header_table[3*HDR_W+:HDR_W]),
+      .event_headers    (header_table),
       .focus_beam_rd    (focus_beam_rd),
       .focus_beam_tag   (focus_beam_tag),
       .focus_beam_index (focus_beam_index),
@@ -486,6 +481,7 @@ module dwd_top #(
       .tx_fire          (tx_fire),
       .cap_valid        (cap_valid),
       .cap_start        (cap_start),
+      .cap_drop         (cap_drop),
       .cap_tag          (cap_tag),
       .cap_offset       (cap_offset),
       .cap_length       (cap_length),
@@ -525,6 +521,9 @@ module dwd_top #(
       .wr_slot          (wr_slot),
       .wr_tag           (wr_tag),
       .wr_data          (wr_data),
+      .cap_valid        (cap_valid),
+      .cap_start        (cap_start),
+      .cap_tag          (cap_tag),
       .cap_begin        (cap_begin),
       .cap_end          (cap_end),
       .cap_report_tag   (cap_report_tag),

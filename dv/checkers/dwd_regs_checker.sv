@@ -43,9 +43,14 @@ module dwd_regs_checker (
       {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb}
   ));
 
-  // slave side
+  // slave side. At the first edge $past returns the start value, which can
+  // look like a reset cycle, so the check waits for one edge.
+  bit past_valid = 1'b0;
+
+  always @(posedge clk) past_valid <= 1'b1;
+
   no_ready_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !s_apb_pready);
+  assert property (@(posedge clk) past_valid && $past(!rst_n) |-> !s_apb_pready);
 
   ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
