@@ -68,6 +68,7 @@ module dwd_perf_monitor #(
   longint       busy;
   longint       waits      [CAUSES];
   integer       event_seen;
+  integer       events_below;
 
   function automatic string percent(longint part, longint whole);
     longint hundredths;
@@ -95,6 +96,7 @@ module dwd_perf_monitor #(
     if (!rst_n) begin
       open <= 1'b0;
       event_seen <= 0;
+      events_below <= 0;
     end else begin
       logic   now_open;
       longint now_span;
@@ -136,15 +138,11 @@ module dwd_perf_monitor #(
       if (now_open && beat_ends) begin
         $display("utilization tag %0d: %0d of %0d cycles, %s (%s)", beat_tag, now_busy, now_span,
                  percent(now_busy, now_span), wait_list());
-        if (now_busy * 100 < longint'(minimum) * now_span)
-          $error(
-              "utilization tag %0d: %s is below %0d%%",
-              beat_tag,
-              percent(
-                  now_busy, now_span
-              ),
-              minimum
-          );
+        if (now_busy * 100 < longint'(minimum) * now_span) begin
+          $display("utilization tag %0d: %s is below %0d%%", beat_tag, percent(now_busy, now_span),
+                   minimum);
+          events_below <= events_below + 1;
+        end
         now_open = 1'b0;
       end
 
@@ -152,6 +150,11 @@ module dwd_perf_monitor #(
       span <= now_span;
       busy <= now_busy;
     end
+  end
+
+  // Fail at the end rather than at the first slow event, so every event is measured
+  final begin
+    if (events_below > 0) $error("utilization: %0d events below %0d%%", events_below, minimum);
   end
 
 endmodule

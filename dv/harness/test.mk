@@ -9,6 +9,7 @@ DV_TOP_HEADERS := $(wildcard dv/harness/*.h dv/model/*.h)
 DV_TOP_LIST    := $(RTL_DIR)/$(notdir $(RTL_LIST))
 DV_TOP_RTL     := $(addprefix $(RTL_DIR)/,$(filter %.v %.sv,$(shell sed -e "s/\#.*//" $(DV_TOP_LIST) 2>/dev/null)))
 DV_TOP_CHECKS  := $(addprefix dv/,$(filter %.sv,$(shell sed -e "s/\#.*//" dv/sim.f 2>/dev/null)))
+DV_RATE_CHECKS := $(addprefix dv/,$(filter %.sv,$(shell sed -e "s/\#.*//" dv/sim_rate.f 2>/dev/null)))
 
 # Cases name their builds with "builds = large" or "builds = small", both by default
 DV_TOP_large := $(shell grep -L '^builds *= *small' $(DV_TOP_CASES) /dev/null 2>/dev/null | grep -v /dev/null)
@@ -17,9 +18,13 @@ DV_TOP_TESTS := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(
 
 # Bound checkers make the simulator fall back to a far slower program (about
 # 25 times on the large build), so the large build runs most cases without
-# them and the small build runs every case with them.
+# them and the small build runs every case with them. The large build's rated
+# cases bind the utilization monitor alone.
+DV_TOP_BOUND_     = $(DV_TOP_CHECKS)
+DV_TOP_BOUND_bare =
+DV_TOP_BOUND_rate = $(DV_RATE_CHECKS)
 DV_TOP_FLAGS = --cc --exe --build -j 0 --top-module $(TOP) -I$(RTL_DIR)/include -F $(DV_TOP_LIST) \
-  $(if $(2),,$(DV_TOP_CHECKS)) \
+  $(DV_TOP_BOUND_$(2)) \
   -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) --assert --x-assign unique --x-initial unique -Wno-fatal \
   -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness) -DDWD_LANES=$(LANES_$(1)) -DDWD_UNITS=$(UNITS_$(1))"
 
@@ -36,6 +41,10 @@ $(DV_TOP_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV
 $(DV_TOP_DIR)/%-bare/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST)
 	@mkdir -p $(DV_TOP_DIR)/$*-bare
 	$(SIM_VERILATE) $(call DV_TOP_FLAGS,$*,bare) --Mdir $(DV_TOP_DIR)/$*-bare -o Vdwd_top $(DV_TOP_SOURCES)
+
+$(DV_TOP_DIR)/%-rate/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) dv/sim_rate.f $(DV_RATE_CHECKS)
+	@mkdir -p $(DV_TOP_DIR)/$*-rate
+	$(SIM_VERILATE) $(call DV_TOP_FLAGS,$*,rate) --Mdir $(DV_TOP_DIR)/$*-rate -o Vdwd_top $(DV_TOP_SOURCES)
 
 $(DV_TOP_DIR)/model_selftest: $(wildcard dv/model/*.cpp) $(wildcard dv/model/*.h)
 	@mkdir -p $(DV_TOP_DIR)
@@ -57,14 +66,30 @@ define DV_TOP_RUN
 run-$(1)_$(2): $(call DV_TOP_BINARY,$(1),$(2))/Vdwd_top
 	$$(call run_test,$(1)_$(2),cd $(call DV_TOP_BINARY,$(1),$(2)) && ./Vdwd_top --case $(abspath dv/tests/cases/$(1).case))
 endef
-$(foreach b,$(BUILDS),$(foreach c,$(DV_TOP_$(b)) $(DV_RATE_$(b)),$(eval $(call DV_TOP_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b)))))
+$(foreach b,$(BUILDS),$(foreach c,$(DV_TOP_$(b)),$(eval $(call DV_TOP_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b)))))
 
-# Rated-point cases measure utilization and run long, so they have their own target
+# Rated cases always run with the utilization monitor: every checker on the
+# small build, the monitor alone on the large build. A case that sets
+# min_utilization fails unless every event that formed lines has a verdict.
+DV_RATE_BINARY = $(DV_TOP_DIR)/$(2)$(if $(filter small,$(2)),,-rate)
+
+define DV_RATE_RUN
+run-$(1)_$(2): $(call DV_RATE_BINARY,$(1),$(2))/Vdwd_top
+	$$(call run_test,$(1)_$(2),cd $(call DV_RATE_BINARY,$(1),$(2)) && python3 $(abspath dv/scripts/utilization.py) run \
+	  --case $(abspath dv/tests/cases/$(1).case) -- ./Vdwd_top --case $(abspath dv/tests/cases/$(1).case))
+endef
+$(foreach b,$(BUILDS),$(foreach c,$(DV_RATE_$(b)),$(eval $(call DV_RATE_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b)))))
+
+# Rated-point cases run long, so they have their own target. One short rated
+# case per build also runs in make test.
 RATE_TESTS    := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(DV_RATE_$(b))))
+RATE_CI_TESTS := top_rate_128x8_60_large top_rate_short_64x4_60_small_small
+TOP_TESTS     += $(filter $(RATE_CI_TESTS),$(RATE_TESTS))
 
 .PHONY: test-rate
 test-rate:
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(RATE_TESTS))
+	python3 dv/scripts/utilization.py report $(addprefix $(BUILD_DIR)/logs/,$(addsuffix .log,$(RATE_TESTS)))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(RATE_TESTS)
 
 # Line, branch and cover-point coverage under Verilator
@@ -73,9 +98,20 @@ include dv/coverage/coverage.mk
 # Phantom folders through the testbench: each run leaves lines.txt and delays.txt in its folder
 DV_PHANTOM_CASES := $(sort $(wildcard dv/tests/cases/phantom_*.case))
 
-phantom-top: dv-top-large dv-top-small
+# The large build runs its phantoms without bound checkers, like its other
+# cases, because with them a folder takes about 25 times as long.
+DV_PHANTOM_BINARY_large := $(DV_TOP_DIR)/large-bare
+DV_PHANTOM_BINARY_small := $(DV_TOP_DIR)/small
+
+phantom-top: $(DV_PHANTOM_BINARY_large)/Vdwd_top $(DV_PHANTOM_BINARY_small)/Vdwd_top
+	rm -rf $(BUILD_DIR)/phantom
 	python3 dv/scripts/phantom.py $(DV_PHANTOM_CASES) --out $(BUILD_DIR)/phantom
 	status=0; for d in $(BUILD_DIR)/phantom/phantom_*; do \
 	  b=$$(sed -n 's/^build = //p' $$d/setup.txt); folder=$$(cd $$d && pwd); \
-	  ( cd $(DV_TOP_DIR)/$$b && ./Vdwd_top --phantom $$folder ) || status=1; \
-	done; exit $$status
+	  case $$b in large) bin=$(DV_PHANTOM_BINARY_large) ;; *) bin=$(DV_PHANTOM_BINARY_small) ;; esac; \
+	  ( cd $$bin && ./Vdwd_top --phantom $$folder ) > $$d/run.log 2>&1 || status=1; \
+	  tail -n 1 $$d/run.log; \
+	done; \
+	python3 dv/scripts/das_reference.py --split $(BUILD_DIR)/phantom/phantom_* || status=1; \
+	python3 dv/scripts/delay_accuracy.py $(BUILD_DIR)/phantom/phantom_* || status=1; \
+	exit $$status

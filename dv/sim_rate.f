@@ -1,0 +1,1 @@
+checkers/dwd_perf_monitor.sv
