@@ -20,6 +20,7 @@ SINC_BETA = 10.0
 KERNEL_STEPS = 4096
 PEAK_WINDOW = 12
 LINE_MARGIN = 10 ** (-1 / 20)
+ROUNDING_SEED = 1
 
 
 def signed(values, bits):
@@ -137,6 +138,10 @@ class Score:
         self.points = []
         self.removed = 0
         self.quantized = []
+        self.independent = []
+        self.pair_product = 0.0
+        self.pair_power = 0.0
+        self.above_quarter = math.nan
 
     def add(self, design, same, exact, scored):
         self.design.append(design[scored])
@@ -152,6 +157,14 @@ class Score:
             return math.nan, math.nan
         cat = np.concatenate
         return (error_db(cat(self.same), cat(self.quantized)), error_db(cat(self.quantized), cat(self.exact)))
+
+    def rounding(self):
+        """Error of independent random rounding of the same size, and the neighbour correlation of the real one."""
+        if not self.independent:
+            return math.nan, math.nan
+        cat = np.concatenate
+        correlation = self.pair_product / self.pair_power if self.pair_power else math.nan
+        return error_db(cat(self.independent), cat(self.exact)), correlation
 
     def lsb(self):
         cat = np.concatenate
@@ -182,6 +195,11 @@ def score_folder(folder, lines_name, delays_name, split=False):
         raise ValueError(f"{folder}: dump holds {len(rings)} events, descriptors {len(events)}")
 
     kernel = sinc_kernel()
+    rng = np.random.default_rng(ROUNDING_SEED)
+    if split:
+        power = np.abs(np.fft.rfft(afe.astype(np.float64), axis=0)) ** 2
+        frequency = np.fft.rfftfreq(afe.shape[0])
+        score.above_quarter = 100.0 * power[frequency > 0.25].sum() / power[1:].sum()
     design_lines = {}
     lines_exact = {}
     for e, ev in enumerate(events):
@@ -240,6 +258,17 @@ def score_folder(folder, lines_name, delays_name, split=False):
                 quantized = ideal_interpolate(samples, delay[b] / 16.0, kernel)
                 quantized = gain * np.sum(np.where(contributing[b], quantized * weight[b], 0.0), axis=0)
                 score.quantized.append(quantized[scored])
+
+                # The same rounding error drawn independently for every pair, and how alike
+                # the real error is between neighbouring channels
+                independent = exact_delay + rng.uniform(-1 / 32, 1 / 32, exact_delay.shape)
+                independent = ideal_interpolate(samples, independent, kernel)
+                independent = gain * np.sum(np.where(contributing[b], independent * weight[b], 0.0), axis=0)
+                score.independent.append(independent[scored])
+                error = np.where(contributing[b], delay[b] / 16.0 - exact_delay, 0.0)
+                pair = weight[b][1:] * weight[b][:-1]
+                score.pair_product += float(np.sum(pair * error[1:] * error[:-1]))
+                score.pair_power += float(np.sum(pair * (error[1:] ** 2 + error[:-1] ** 2) / 2))
             lines_exact[(e, b)] = exact
             design_lines[(e, b)] = design.astype(np.float64)
 
@@ -265,12 +294,14 @@ def main():
     parser.add_argument("--lines", default="lines.txt", help="memory dump of the lines in each folder")
     parser.add_argument("--delays", default="delays.txt", help="delay and weight dump in each folder")
     parser.add_argument("--split", action="store_true",
-                        help="also split the exact-reference error into FIR and delay rounding")
+                        help="also split the exact-reference error into FIR and delay rounding, and "
+                        "give the share of energy above fs/4 and the rounding error's neighbour correlation")
     args = parser.parse_args()
 
     failed = False
     print(f"{'case':32} {'scored':>7} {'same dB':>8} {'LSB':>5} {'exact dB':>9} {'all same':>9} {'all exact':>10} "
-          f"{'removed':>8} {'points':>7}" + (f" {'FIR dB':>7} {'delay dB':>9}" if args.split else ""))
+          f"{'removed':>8} {'points':>7}" +
+          (f" {'FIR dB':>7} {'delay dB':>9} {'indep dB':>9} {'corr':>6} {'>fs/4 %':>8}" if args.split else ""))
     for folder in args.folders:
         try:
             score = score_folder(folder, args.lines, args.delays, args.split)
@@ -283,7 +314,8 @@ def main():
         points_ok = sum(1 for *_, found in score.points if found["design"][1])
         phantom_ok = all(found["exact"][1] for *_, found in score.points)
         in_band = float(setup["centre"]) <= float(setup["fs"]) / 4
-        parts = " {:7.1f} {:9.1f}".format(*score.split()) if args.split else ""
+        parts = (" {:7.1f} {:9.1f} {:9.1f} {:6.3f} {:8.1f}".format(*score.split(), *score.rounding(), score.above_quarter)
+                 if args.split else "")
         print(f"{score.name:32} {scored:7d} {same:8.1f} {score.lsb():5.2f} {exact:9.1f} {same_all:9.1f} "
               f"{exact_all:10.1f} {score.removed:8d} {points_ok:3d}/{len(score.points):<3d}{parts}")
         for e, b, n, found in score.points:

@@ -52,7 +52,7 @@ DEFAULTS = {
     "accept": 0.0,
     "aperture_min": 1.0,
     "window": "hann",
-    "fir_band": 0.32,
+    "fir_band": 0.0,
     "rf_gain": 256,
     "points": 6,
     "point_amplitude": 5000.0,
@@ -192,6 +192,18 @@ def geometry_event(case, event):
 # Tables and descriptors
 
 
+def fir_band(case):
+    """Upper edge of the FIR's band: the echo's -20 dB edge, held to 0.2 to 0.35 cycles per sample.
+
+    Past 0.35 the eight taps lose more inside the band than they gain at its edge.
+    """
+    if case["fir_band"] > 0:
+        return case["fir_band"]
+    f0 = case["centre"] / case["fs"]
+    sigma_f = case["bandwidth"] * f0 / (2.0 * math.sqrt(2.0 * math.log(2.0)))
+    return min(0.35, max(0.2, f0 + sigma_f * math.sqrt(2.0 * math.log(10.0))))
+
+
 def fir_table(band):
     """Least-squares 8-tap fractional-delay filters over 0..band cycles per sample, Q1.15."""
     omega = np.linspace(0.0, 2.0 * math.pi * band, 400)
@@ -235,7 +247,7 @@ def tables(case, ev, channels_max):
     return {
         TABLE_ELEMENT: element,
         TABLE_WINDOW: window_table(case["window"]),
-        TABLE_FIR: fir_table(case["fir_band"]).reshape(-1) & 0xFFFF,
+        TABLE_FIR: fir_table(fir_band(case)).reshape(-1) & 0xFFFF,
         TABLE_IQ_FIR: iq_fir_table() & 0xFFFF,
         TABLE_TRIM: np.full(channels_max, 4096 << 16, dtype=np.int64),
         TABLE_MUTE: np.zeros(channels_max // 32, dtype=np.int64),
