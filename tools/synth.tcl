@@ -2,7 +2,9 @@
 #
 # Words are name=value: top, out (report folder), sdc, list (file list),
 # libs (cell libraries, macros last), lef, dont_use, params, defines,
-# flop_bits (largest array built from registers), threads.
+# flop_bits (largest array built from registers), threads, stages (folder of
+# inner stages and reference for the equivalence checker, none if empty),
+# keep (modules built once each and kept with their ports, none if empty).
 
 array set setting {
   top dwd_top
@@ -16,6 +18,8 @@ array set setting {
   defines {}
   flop_bits 4096
   threads 4
+  stages {}
+  keep {}
 }
 foreach word $argv {
   set split [string first = $word]
@@ -64,6 +68,10 @@ set_memory_limit $setting(flop_bits)
 # Port delays count from the clock at the registers, as at ideal clocks
 set_layout_estimate -figures {latency 0}
 
+if {[llength $setting(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$setting(keep)
+}
+
 # Sources
 lassign [read_file_list $setting(list)] sources includes
 set rtl_options [list -top $setting(top)]
@@ -79,7 +87,17 @@ foreach param $setting(params) {
 read_rtl {*}$rtl_options -ignore_assertions $sources
 
 read_sdc $setting(sdc)
-synthesize
+if {$setting(stages) ne ""} {
+  synthesize -stages $setting(stages)
+} else {
+  synthesize
+}
+
+# Reference for the equivalence proof, from the same sources as the netlist
+if {$setting(stages) ne ""} {
+  file mkdir $setting(out)
+  write_reference -findings $setting(out)/reference_findings.txt $setting(out)/reference.v
+}
 
 # Netlist and reports
 set out $setting(out)
@@ -102,13 +120,20 @@ proc read_text {path} {
 
 set results [read_text $out/results.txt]
 if {![regexp -line {^cells (\d+)} $results -> cells] ||
-    ![regexp -line {^registers (\d+)} $results -> registers]} {
-  puts stderr "synth.tcl: no cell or register count in $out/results.txt"
+    ![regexp -line {^registers (\d+)} $results -> registers] ||
+    ![regexp -line {^area ([0-9.]+)} $results -> area]} {
+  puts stderr "synth.tcl: no cell, register or area figure in $out/results.txt"
   exit 2
 }
 
+# With kept modules the cell report lists each module, then the totals
+set cell_text [read_text $out/cells.txt]
+set hierarchy [string first "=== design hierarchy ===" $cell_text]
+if {$hierarchy >= 0} {
+  set cell_text [string range $cell_text $hierarchy end]
+}
 set macros 0
-foreach {-> count} [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+fake\S+$} [read_text $out/cells.txt]] {
+foreach {-> count} [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+fake\S+$} $cell_text] {
   incr macros $count
 }
 
@@ -133,6 +158,19 @@ if {$slack eq "none"} {
   puts stderr "synth.tcl: no path in $out/estimate.txt"
   exit 2
 }
+
+# Figures for the summary table
+set summary [open $out/summary.txt w]
+puts $summary "top $setting(top)"
+puts $summary "params $setting(params)"
+puts $summary "cells $cells"
+puts $summary "registers $registers"
+puts $summary "macros $macros"
+puts $summary "area_um2 $area"
+puts $summary "setup_slack_ps $slack"
+puts $summary "ideal_slack_ps $ideal_slack"
+puts $summary "worst_path $worst_path"
+close $summary
 
 puts [format "synth %s: %d cells, %d registers, %d macros" $setting(top) $cells $registers $macros]
 puts [format "synth %s: worst setup slack %.1f ps (%.1f ps at ideal clocks before repair)" \
