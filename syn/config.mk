@@ -7,7 +7,9 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES     = $(PNR_NETLIST)
 export SDC_FILE          = $(PNR_SDC)
 
-export CORE_UTILIZATION  = 40
+# 40 % unless the unit's pins need a longer edge (syn/utilization.py)
+PNR_UTIL ?= 40
+export CORE_UTILIZATION  = $(PNR_UTIL)
 export PLACE_DENSITY     = 0.55
 
 # Both corners, with the memory macros
@@ -19,3 +21,6 @@ export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# Figures for syn/layout_report.py
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_summary.tcl

@@ -2,11 +2,14 @@
 
 SYN_BUILD ?= large
 SYN_TOP   ?= $(TOP)
-SYN_DIR   ?= $(BUILD_DIR)/synth/$(SYN_BUILD)/$(SYN_TOP)
+SYN_DIR   ?= $(BUILD_DIR)/synth/$(SYN_BUILD)/$(SYN_TOP)$(if $(SYN_HIER),_hier)
 SYN_SDC   ?= syn/dwd_top.sdc
-SYN_PARAMS ?= $(if $(filter dwd_axi_master,$(SYN_TOP)),,LANES=$(LANES_$(SYN_BUILD)) UNITS=$(UNITS_$(SYN_BUILD)))
-SYN_UNITS := dwd_seq dwd_regs dwd_ingest dwd_chmem dwd_focus dwd_apod dwd_window_bank \
-             dwd_beam_unit dwd_iq_demod dwd_dma dwd_axi_master
+# The build's LANES and UNITS, for a top that has these parameters
+SYN_HAS    = $(shell grep -l -E 'parameter +integer +$(1) *=' $(RTL_DIR)/$(SYN_TOP).v 2>/dev/null)
+SYN_PARAMS ?= $(if $(call SYN_HAS,LANES),LANES=$(LANES_$(SYN_BUILD))) $(if $(call SYN_HAS,UNITS),UNITS=$(UNITS_$(SYN_BUILD)))
+SYN_UNITS := dwd_seq dwd_regs dwd_ingest dwd_chmem dwd_apod dwd_window_bank \
+             dwd_coef_table dwd_beam_unit dwd_iq_fir_table dwd_iq_demod dwd_dma dwd_axi_master \
+             dwd_focus
 
 # ASAP7 RVT cells at the slow corner, as the layout uses them
 PLATFORM_DIR   ?= $(FLOW_HOME)/platforms/asap7
@@ -28,12 +31,19 @@ SYN_DEFINES    := DWD_RAM_MACROS
 # every RAM goes to macros through its wrapper. Larger flop arrays are listed.
 SYN_FLOP_BITS  := 16384
 
-.PHONY: synth synth-units
+# Units kept whole in a hierarchical run of the top (SYN_HIER=1), each
+# built once however many times it is placed
+SYN_KEEP        = $(if $(SYN_HIER),$(filter-out $(SYN_TOP),$(SYN_UNITS)))
+
+# Inner stages guide the equivalence proof (SYN_STAGES=1 keeps them)
+SYN_STAGES_DIR  = $(if $(SYN_STAGES),$(SYN_DIR)/stages)
+
+.PHONY: synth synth-units synth-table
 synth:
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)'"; exit 1; }
 	@mkdir -p $(SYN_DIR)
 	@echo "synth $(SYN_TOP) $(SYN_BUILD), log in $(SYN_DIR)/synth.log"
-	@$(call SYNTH_RUN,$(SYN_TOP),$(SYN_DIR),$(RTL_LIST),$(SYN_SDC),$(SYN_PARAMS),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_TECH_LEF),$(SYN_DONT_USE),$(SYN_FLOP_BITS)) \
+	@$(call SYNTH_RUN,$(SYN_TOP),$(SYN_DIR),$(RTL_LIST),$(SYN_SDC),$(SYN_PARAMS),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_TECH_LEF),$(SYN_DONT_USE),$(SYN_FLOP_BITS),$(SYN_STAGES_DIR),$(SYN_KEEP)) \
 	  2> $(SYN_DIR)/synth.log || { grep -E '^(ERROR|Error)' $(SYN_DIR)/synth.log | head -20; exit 1; }
 
 # Every unit top alone, keeping on past a failure
@@ -43,20 +53,84 @@ synth-units:
 	done; \
 	if [ -n "$$failed" ]; then echo "synth-units $(SYN_BUILD) failed:$$failed"; exit 1; fi
 
-# Layout of one synthesized top, to global route by default
+# Figures of every unit and the top, both builds
+synth-table:
+	python3 syn/synth_table.py $(BUILD_DIR)/synth --tops $(SYN_UNITS) $(TOP) $(TOP)_hier
+
+# Layout of one synthesized unit to the final report, then its figures
 PNR_BUILD  ?= small
 PNR_TOP    ?= dwd_seq
-PNR_STAGE  ?= grt
+PNR_LOGS    = $(PNR_DIR)/logs/asap7/$(PNR_NICK)/base
+# The final report and routed netlist; the GDS merge is left out, because
+# nothing here checks the GDS (PNR_STAGE=finish makes it)
+PNR_STAGE  ?= $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.v
+PNR_CORES  ?= 4
+# Core utilization where pins do not ask for a larger die. Units that are
+# mostly macros are packed tighter: at 40 % the channel memory's die is
+# 529 um wide, and hold buffers for its clock tree's latency then cost the
+# input paths 130 ps of setup at the slow corner.
+PNR_MACRO_UNITS := dwd_chmem
+PNR_UTIL_MAX ?= $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),60,40)
 PNR_SYN    := $(abspath $(BUILD_DIR)/synth/$(PNR_BUILD)/$(PNR_TOP))
 PNR_DIR    := $(abspath $(BUILD_DIR)/pnr/$(PNR_BUILD)/$(PNR_TOP))
+PNR_NICK   := $(PNR_TOP)_$(PNR_BUILD)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NICK)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NICK)/base
 
-.PHONY: pnr
+.PHONY: pnr pnr-only pnr-report equiv
 pnr:
-	$(MAKE) --no-print-directory synth SYN_TOP=$(PNR_TOP) SYN_BUILD=$(PNR_BUILD)
+	$(MAKE) --no-print-directory synth SYN_TOP=$(PNR_TOP) SYN_BUILD=$(PNR_BUILD) SYN_STAGES=1
+	rm -rf $(PNR_DIR)
+	$(MAKE) --no-print-directory pnr-only
+	@status=0; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; \
+	  $(MAKE) --no-print-directory equiv || status=1; \
+	  exit $$status
+
+# The synthesized netlist stands in for the flow's own synthesis. On a
+# second run in the same folder its copies are named as done, to keep the
+# flow from redoing every stage.
+pnr-only:
 	@mkdir -p $(PNR_DIR)
 	cd $(PNR_DIR) && $(PNR_RUN) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
-	  NUM_CORES=$$(nproc) PNR_TOP=$(PNR_TOP) PNR_BUILD=$(PNR_BUILD) \
+	  NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) PNR_BUILD=$(PNR_BUILD) \
+	  PNR_UTIL=$$(python3 $(abspath syn/utilization.py) $(PNR_SYN)/netlist.v $(PNR_SYN)/summary.txt --top $(PNR_TOP) --usual $(PNR_UTIL_MAX)) \
 	  PNR_NETLIST=$(PNR_SYN)/netlist.v PNR_SDC=$(abspath $(SYN_SDC)) \
-	  'PNR_MACROS=$(SYN_MACROS)' $(PNR_STAGE) > $(PNR_DIR)/pnr.log 2>&1 \
+	  'PNR_MACROS=$(SYN_MACROS)' $(addprefix -o ,$(wildcard $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_2_yosys.sdc)) \
+	  $(PNR_STAGE) > $(PNR_DIR)/pnr.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/pnr.log; exit 1; }
-	@grep -h -i -E "overflow|violat|slack" $(PNR_DIR)/logs/asap7/$(PNR_TOP)_$(PNR_BUILD)/base/5_1_grt.log | tail -n 10
+
+pnr-report:
+	python3 syn/layout_report.py --name $(PNR_NICK) $(PNR_REPORTS)
+
+# The routed netlist against the RTL that was synthesized
+equiv:
+	@$(call EQUIV_RUN,$(PNR_TOP),$(PNR_DIR)/equiv,$(PNR_RESULTS)/6_final.v,$(PNR_SYN),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+
+# Gate-level tests
+-include dv/gate/gate.mk
+
+# Every unit of one build through layout and proof, keeping on past a
+# failure, then the figures of each. Units past 40,000 cells are taken as
+# their submodules (syn/README.rst).
+PNR_UNITS ?= dwd_regs dwd_axi_master dwd_seq dwd_chmem dwd_coef_table dwd_iq_fir_table \
+             dwd_iq_demod dwd_dma dwd_ingest_trim dwd_ingest_pack dwd_lane dwd_lane_sum \
+             dwd_tile_acc dwd_window_lane dwd_window_prep dwd_apod_beam dwd_apod_beam_sets \
+             dwd_apod_pair dwd_block_planner dwd_focus_convert dwd_focus_eval
+
+.PHONY: pnr-units pnr-table
+pnr-units:
+	@mkdir -p $(BUILD_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=$(PNR_BUILD) > $(BUILD_DIR)/pnr-$(PNR_BUILD)-$$unit.log 2>&1 \
+	    || failed="$$failed $$unit"; \
+	  tail -n 8 $(BUILD_DIR)/pnr-$(PNR_BUILD)-$$unit.log; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-units $(PNR_BUILD) failed:$$failed"; exit 1; fi
+
+pnr-table:
+	@for unit in $(PNR_UNITS); do \
+	  python3 syn/layout_report.py --name $${unit}_$(PNR_BUILD) \
+	    $(abspath $(BUILD_DIR))/pnr/$(PNR_BUILD)/$$unit/reports/asap7/$${unit}_$(PNR_BUILD)/base || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-table $(PNR_BUILD) failed:$$failed"; exit 1; fi
