@@ -256,6 +256,7 @@ signal              width   meaning
                             0 on other blocks
 ``fc_delay``        20 P    ``y`` of every pair, pair ``j*U + u`` lowest first
 ``fc_last``         1       last output of the block
+``fc_tag``          2       event tag of the beat
 ==================  ======  =================================================
 
 The steppers run ahead of the consumer into a delay buffer of two blocks, and
@@ -263,12 +264,15 @@ a block header is sent as soon as output 0 of its block has been stepped. In
 steady state the header of a block is therefore out while the block two ahead
 of it is still being consumed, which is what the window bank needs to
 prefetch. Headers and outputs are in the same order, and ``fb_first_delay``
-equals the first ``fc_delay`` of the block.
+equals the first ``fc_delay`` of the block. The walk runs on across events.
+The first block of the next event follows the last block of the previous one
+in both streams, so a header of event N+1 can be out while outputs of event N
+are still in the buffer.
 
 First-tile hold
 ~~~~~~~~~~~~~~~
 
-Before the first block of an event is released, the planner evaluates the pair
+Before the first block of an event is released, the generator evaluates the pair
 anchors of every pass and group at the first and the last output of tile 0
 (``m = n0`` and ``m = n0 + min(N, 64) - 1``), for every lane of the event's
 groups and every beam. The delay is convex in ``t`` (both the receive distance
@@ -289,16 +293,19 @@ Hardware organization
 ========================  =====================================================
 module                    job
 ========================  =====================================================
-``dwd_focus``             element table, event intake, delay buffer, headers
+``dwd_focus``             element table, event intake, dropped tags, delay
+                          buffer, headers
 ``dwd_block_planner``     block walk, beam and element loads, anchor rounds,
-                          first-tile hold pass, store credits
+                          first-tile hold pass, hold per tag, store credits
 ``dwd_sqrt_pool``         one evaluation pipeline per beam unit, beam terms,
-                          anchor store, converters
+                          hold maximum, anchor store, converters
 ``dwd_focus_eval``        one evaluation: scaling, squares, square root,
-                          both divisions
+                          both divisions, side data in three RAM lines
 ``dwd_sqrt_unit``         restoring square root, one result bit per stage
-``dwd_focus_divider``     restoring division for ``R1`` and ``R2``
-``dwd_focus_mult``        signed multiplier in 16-bit chunks, 6 cycles
+``dwd_focus_divider``     SRT division for ``R1`` and ``R2``, normalized
+                          divisor, carry-save remainder, two digits per cycle
+``dwd_focus_mult``        signed multiplier, carry-save tree over the bit
+                          products, 6 cycles (squares fold the array)
 ``dwd_focus_convert``     anchor pair to forward differences
 ``dwd_delay_stepper``     span control, ``P`` steppers, rounding, step clamp,
                           last-delay RAM
@@ -311,12 +318,21 @@ a latency of ``IN_W/2 + 1`` cycles and one new radicand every cycle.
 Pool unit ``u`` serves the pairs of beam unit ``u``. An anchor round takes
 ``L + 1`` cycles: the beam term of the unit's beam, then lanes ``0..L-1``. The
 beam term is kept in the unit and added to the lanes of the same round. An
-evaluation takes about 115 cycles. Its anchor data go into a store of 16
+evaluation takes 93 cycles. Its anchor data go into a store of 16
 rounds (two RAMs per unit, even and odd rounds), which hides that latency, and
 the planner issues a round only while the store has a free round. A converter
 per unit turns consecutive anchors into the forward differences of the next
-span. These land in a shadow copy per pair, which the steppers load at the
-span boundary without losing a cycle.
+span, one lane per cycle. These land in one of two shadow copies per pair,
+which the steppers load at the span boundary without losing a cycle. With two
+shadows the span controller starts the next conversion while the previous one
+is still in the converter pipeline, so a span costs ``L + 2`` cycles of the
+controller rather than that plus the converter latency. This matters near the
+skin, where the first eight spans of a block are one to four outputs long.
+
+Every evaluation carries its event tag through the pool, and the event
+constant ``C`` is kept per tag, so the last rounds of one event and the first
+of the next can be in the pipelines together. The scale ``S`` is registered
+with each issue, because the evaluation takes it in the cycle of its operands.
 
 =====================================  ===========  ===========
 per block                              large        small
@@ -325,29 +341,67 @@ pairs ``L x U``                        128          64
 pool capacity, 64 cycles x units       512          256
 normal block, 3 rounds x (L+1)         51 cycles    27 cycles
 near-skin block, 13 rounds x (L+1)     221 cycles   117 cycles
+near-skin block in the span            216 cycles   120 cycles
+controller, 12 spans x (L+2)
 first-tile hold pass, per (pass,       34 cycles    18 cycles
 group)
 =====================================  ===========  ===========
 
 Only the first tile of a line that starts within 32 samples of the beam
-origin needs the near-skin anchors. Those blocks take the planner about 3.5
-times the engine's 64 cycles, once per (pass, group) per event.
+origin needs the near-skin anchors. Those blocks take the pool and the span
+controller about 3.4 times the engine's 64 cycles (1.9 times in the small
+build), once per (pass, group) per event. The generator works ahead of the
+engine by the delay buffer and the anchor store while an event waits for its
+first samples, and what that does not cover shows up as engine cycles waiting
+for delays (see ``known_issues.rst``).
 
-The unit works on one event at a time. It takes the next event only when
-every output of the previous one has left. On ``drop_valid`` with the tag of
-the event in the unit, all its queued blocks and delays are discarded and the
-unit waits 160 cycles for the pool to drain before it takes another event.
-The event counts as in the unit until its last delay has left, so a drop that
-comes after the planner has finished still clears the delay buffer. A drop of
-any other tag is ignored. The unit also waits 160 cycles after reset, which
-clears the pool pipelines that have no reset.
+Events
+~~~~~~
 
-Because of this, the engine waits between events while the next event's hold
-pass and first anchors are computed. The first block header of an event
-follows about 390 cycles after the event is taken, plus the hold pass (34
-cycles per pass and group in the large build, 18 in the small). For a large
-event with 4 passes and 16 groups that is about 2,570 cycles, or 4 % of the
-engine time of a line of 1,024 outputs.
+The planner takes the next event as soon as it has issued the last round of
+the previous one, so event N+1 is planned while the steppers and the engine
+finish event N. The first thing the planner does for an event is the hold
+pass. It then goes straight on to the first block, without waiting for the
+hold results. The pool keeps the largest pair value of the hold pass per unit,
+and the first evaluation of an event (its first beam or source term) restarts
+that maximum, in order with the results of the event before. When the first
+result without the hold mark leaves the pool, the pool reduces the units to
+one maximum and the planner stores the hold of that tag. That result is the
+first block's first beam term, so the hold is known at least one round before
+the block's first output can be stepped and its header sent.
+
+For example, with 64 channels and 4 beams in the small build (8 groups, one
+pass), the hold pass takes 8 x 18 = 144 cycles and the first two rounds 18
+more, and the first anchors leave the pool one evaluation latency later. In the
+unit testbench (``make run-focus-small``) the first header of an event that
+finds the unit idle follows 200 to 280 cycles after the take, or about 380
+right after a drop, whose remaining blocks still pass the steppers. Most other
+events are taken while 200 to 300 outputs of the one before are still to come.
+
+A tag is taken again only when none of its earlier work is left in the unit.
+The unit counts, per tag, the blocks between the planner and the exit of
+their last output, and the headers in the header queue.
+
+Drops
+~~~~~
+
+``drop_valid`` marks its tag as dropped until the tag is taken again as a new
+event. Nothing is flushed. Every stage discards the dropped tag's work as it
+passes, so the events before and after it go on untouched:
+
+* The planner, when the dropped event is its own, stops at once in the hold
+  pass or before the next block. A block already handed to the steppers still
+  gets all its rounds, because the span controller counts rounds and would
+  wait for missing ones.
+* The steppers step the blocks of a dropped tag as usual but write no delay
+  and no header.
+* The delay buffer and the header queue drop entries of that tag at their
+  output, one per cycle, without a transfer. A beat or header of that tag can
+  therefore fall from the cycle after the drop.
+
+A drop of a tag that has no work in the unit changes nothing. After reset the
+unit waits 160 cycles before it takes an event, which clears the pool
+pipelines that have no reset.
 
 Ports
 ~~~~~
@@ -388,20 +442,25 @@ fails on any mismatch. The testbench (``dv/tb/focus``) runs the events of
 ``dv/tests/cases/focus_cases.json`` (linear plane wave, focused with lines off
 the transmit axis, diverging, convex and phased geometries, lines from
 ``n0 = 0``, multi-tile lines with a short last tile, one group and one pass)
-with random backpressure on both block streams, from a random start state. It
-compares every header and delay with the stream that ``gen_focus.py`` derives
-from the NumPy model, and ``dv/checkers/dwd_focus_checker.sv`` asserts the
-handshakes, the step invariant within blocks and across tiles, and
-``fb_first_delay``.
+with random backpressure on both block streams, from a random start state.
+Each event is offered as soon as the unit can take it, so consecutive events
+overlap in the unit. The testbench holds an event back only while an earlier
+event that is still streaming uses the same element table bank or tag. It
+compares every header, delay and beat tag with the stream that
+``gen_focus.py`` derives from the NumPy model, and
+``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the tags, the
+step invariant within blocks and across tiles, and ``fb_first_delay``.
 
 Two special cases are covered as well. One event has two lines whose direction
 words are longer than 1 (gains 1.3 and 1.08 on the Q1.15 values), so their
 delays would advance by more than 16 sixteenths per output and the upper clamp
 engages. Other events are dropped, once after 570 outputs and once in the
-first-tile hold pass, and the event after each drop must come out exact. A
-drop of another tag is sent in the middle of two events and must change
-nothing. The points are given per event in the case file
-(``drop_after_outputs``, ``drop_after_cycles``, ``stray_drop_after_cycles``).
+first-tile hold pass. The second drop comes while the event before it still
+streams, which must come out whole, and the event after each drop must come
+out exact. A drop of a tag that no event in the unit holds is sent in the
+middle of two events and must change nothing. The points are given per event
+in the case file (``drop_after_outputs``, ``drop_after_cycles``,
+``stray_drop_after_cycles``).
 
 Accuracy study
 --------------

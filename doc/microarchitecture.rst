@@ -274,8 +274,8 @@ its element reads wait while its planner streams pairs. Code 6 has no
 ``c`` to ``tbl_table = 6``, bank 0, ``tbl_addr = c``, and a write clears the
 counter.
 
-Capture control (sequencer to ingest and window bank)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Capture control (sequencer to ingest, channel memory and window bank)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Valid-only. The sequencer sends one beat in the cycle after every counted fire
 (bound or owed). Ignored fires send nothing.
@@ -286,6 +286,7 @@ signal             width   dir   meaning
 ``cap_valid``      1       out   a counted fire happened in the previous cycle
 ``cap_start``      1       out   start a capture with the fields below, else end
                                  the running capture only
+``cap_drop``       1       out   the beat answers a drop, not a fire (see below)
 ``cap_tag``        2       out   event of the new capture
 ``cap_offset``     16      out   samples from fire to capture sample 0
 ``cap_length``     16      out   samples to capture, 1 to 65,535
@@ -296,15 +297,16 @@ signal             width   dir   meaning
 A counted fire always ends a running capture first. The ingest applies the
 context from the beat in the cycle after the fire, and beats in the fire cycle
 belong to no capture. The window bank uses ``cap_valid`` with ``cap_start`` to
-clear the dropped and ended state of ``cap_tag``. The ingest also has a
-``tx_fire`` input, which only its checker watches.
+clear the dropped and ended state of ``cap_tag``, and the arrival tracker uses
+it to retire the previous capture of that tag (see the refill ports below). The
+ingest also has a ``tx_fire`` input, which only its checker watches.
 
 A drop also ends a capture. When the sequencer drops the event whose capture
 is running (software abort or OVERRUN), it sends ``cap_valid`` with
-``cap_start`` low and that event's tag in the same cycle as ``drop_valid``. A
-fire in that cycle takes the bus instead, since it ends the capture anyway. The
-ingest reports such an end as early, and the sequencer masks FIRE_EARLY for an
-event that a drop ended.
+``cap_start`` low, ``cap_drop`` high and that event's tag in the same cycle as
+``drop_valid``. A fire in that cycle takes the bus instead, since it ends the
+capture anyway. The ingest sets ``cap_end_early`` only for a capture that a
+beat without ``cap_drop`` ended, so FIRE_EARLY always means a fire.
 
 Ingest to channel memory
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,9 +389,20 @@ signal               width   dir   meaning
 The tracker looks a request up in the cycle after it appears and accepts it
 only when the answer is final (arrived, outside the capture, or overwritten),
 so a word that has not arrived simply waits. The window bank requests a word
-of a tag only after that tag's ``cap_begin`` and only once ``landed_samples``
-(or the capture end) covers it. ``dwd_chmem`` also has a ``capture_open``
-output (one bit per tag), which the top leaves open.
+of a tag only once ``landed_samples`` (or the capture end) covers it.
+
+A tag is reused four events later. When the three events in between captured
+nothing (INVALID or MISSED), no ``cap_begin`` of another tag comes in between,
+and the old capture would still answer for the tag. The tracker therefore
+retires a tag's old capture at the capture beat (``cap_valid`` with
+``cap_start``) of its new one, not at ``cap_begin``. From the cycle after that
+beat, ``landed_samples`` is zero while
+``landed_tag`` names the tag, and a refill of the tag waits for the new
+capture's word (or is answered outside for a negative word index). The window
+bank zeroes its registered copy of ``landed_samples`` in that cycle as well, so
+a block of the new event can ask as soon as the sequencer offers it.
+``dwd_chmem`` also has a ``capture_open`` output (one bit per tag), which the
+top leaves open.
 
 With fewer than four active groups, some group's newest word may hold zero
 padding, so ``landed_samples`` leaves each group's newest word out until the
@@ -410,10 +423,12 @@ signal                 width  dir   meaning
 
 Events are offered in order. The transfer happens when ``evt_valid`` and both
 readies are high, and both generators take the event in that cycle. The apod
-generator sees ``evt_ready_focus``. The focus generator has a single
-``evt_ready``, so the top gives it ``evt_valid && evt_ready_apod`` as its
-valid. The DMA gets ``evt_accept`` (the three-way AND) with
-``evt_accept_tag``. After an abort ``evt_valid`` can fall without a transfer.
+generator sees ``evt_ready_focus``. It holds one taken event while it plans the
+previous one, so ``evt_ready_apod`` is low only while an event is held. The
+focus generator has a single ``evt_ready``, so the top gives it ``evt_valid &&
+evt_ready_apod`` as its valid. The DMA gets ``evt_accept`` (the three-way AND)
+with ``evt_accept_tag``. After an abort ``evt_valid`` can fall without a
+transfer.
 
 Event table reads
 ~~~~~~~~~~~~~~~~~
@@ -421,20 +436,22 @@ Event table reads
 The sequencer holds the descriptors of the four tags and serves three kinds of
 read port.
 
-Header ports are combinational. A reader drives a tag and gets the 16 header
-words of that tag, 512 bits with word 0 lowest. The sequencer has five ports
-(``focus``, ``apod``, ``window``, ``iq``, ``dma``). The top uses the focus port
-directly, ties the other four to tags 0 to 3 to get the whole table, and
-selects from it for the apod generator, the DMA, the FIR coefficient table
-(tag of ``ln_context``), each beam unit (event of the draining buffer) and
-each IQ demodulator (event of the accepted beat). The window bank reads no
-header.
+A header is 16 words, 512 bits with word 0 lowest. The focus port is
+combinational: focus drives a tag and gets the header of that tag. The
+sequencer also brings out the whole table (``event_headers``, tag ``t`` at
+``[512 t +: 512]``), and the top selects from it for the apod generator, the
+DMA, the FIR coefficient table (tag of ``ln_context``), each beam unit (event
+of the draining buffer) and each IQ demodulator (event of the accepted beat).
+The table is not read through tagged ports inside the sequencer, because a
+unit synthesized on its own would then time those reads from its tag inputs.
+The window bank reads no header.
 
 ===================  =====  ====  ============================================
 signal (sequencer)   width  dir   meaning
 ===================  =====  ====  ============================================
-``<r>_hdr_tag``      2      in    tag to read
-``<r>_hdr``          512    out   header words 0 to 15
+``focus_hdr_tag``    2      in    tag to read
+``focus_hdr``        512    out   header words 0 to 15
+``event_headers``    2048   out   headers of tags 0 to 3
 ``<r>_beam_rd``      1      in    beam entry read (focus, apod)
 ``<r>_beam_tag``     2      in    tag
 ``<r>_beam_index``   B      in    beam
@@ -642,8 +659,11 @@ When an event is aborted (software abort or OVERRUN), the sequencer sends
 window bank, every beam unit, every IQ demodulator and the DMA take it. Each
 discards the remaining work of that tag, and from the next cycle the valid of
 any stream beat of that tag can fall without a transfer. The window bank marks
-the tag dropped until its next fire, sends no more ``ln_*`` beats for it and
-consumes its remaining per-output beats without advancing. The DMA still
+the tag dropped until its next fire, sends no ``ln_*`` beat of it after the
+drop cycle and consumes its remaining per-output beats without advancing.
+Note that a beam unit clears its stages of the tag only in the drop cycle, so
+a beat sent one cycle later would reach the tile accumulator after its buffer
+was freed. The DMA still
 reports ``lines_done`` once the writes it has issued have their responses,
 and the sequencer then writes the status.
 
@@ -703,8 +723,8 @@ ingest              mute map, two banks, flops                 2 x 256          
 ingest              saturation counters, flops                 256 x 16              64 x 16
 focus               element words 0 and 1 per lane,            16 x (20 x 64)        8 x (20 x 32)
                     ``dwd_ram_sp``
-focus               delay buffer, two blocks,                  2,561 x 128           641 x 128
-                    ``dwd_ram_1r1w``
+focus               delay buffer, two blocks, with last and    2,563 x 128           643 x 128
+                    tag, ``dwd_ram_1r1w``
 focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 128)   4 x 2 x (104 x 64)
                     rounds, ``dwd_ram_1r1w``
@@ -752,8 +772,13 @@ evaluation per cycle. An anchor round takes ``L + 1`` cycles (the beam term,
 then one per lane). A normal block needs 3 rounds, 51 cycles large and 27
 small, which fits in the 64 cycles of a block. The first tile of a line that
 starts within 32 samples of the beam origin needs 13 rounds (221 and 117
-cycles) once per (pass, group), and the engine waits for it. An anchor store
-of 16 rounds per unit hides the evaluation latency of about 115 cycles.
+cycles) once per (pass, group), and the engine waits for what the steppers
+could not do ahead. An anchor store of 16 rounds per unit hides the evaluation
+latency of about 115 cycles. The span controller converts one lane per cycle
+into two shadow copies per pair, so a near-skin block costs it 12 x (L + 2)
+cycles, about as much as the pool. The planner starts on the next event as
+soon as the last round of the previous one is issued, and every evaluation
+carries its event tag, so the pool runs on across events.
 
 DMA staging
 ~~~~~~~~~~~

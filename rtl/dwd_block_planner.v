@@ -3,13 +3,18 @@
 // and group), then walks the blocks tile, then pass, then group. For every
 // block it loads the beams and elements it needs and issues one anchor round
 // per anchor to the square-root pool, as long as the anchor store has room.
+// The first block follows the hold pass without waiting for its results,
+// which leave the pool ahead of that block's anchors. The planner takes the
+// next event as soon as the last round is issued, so the next event is
+// planned while the steppers finish this one.
 module dwd_block_planner #(
-    parameter integer LANES = 16,
-    parameter integer UNITS = 8
+    parameter integer LANES  = 16,
+    parameter integer UNITS  = 8,
+    parameter integer SLOT_W = 4
 ) (
     input wire clk,
     input wire rst_n,
-    input wire flush,
+    input wire abandon,
 
     // Event intake
     input  wire                evt_valid,
@@ -26,18 +31,17 @@ module dwd_block_planner #(
     output wire [         3:0] elem_group,
     output wire                elem_bank,
     input  wire [20*LANES-1:0] elem_data,
-    output wire                event_active,
     output wire [         1:0] event_tag,
 
     // Pool
-    output wire        [        25:0] scale,
-    output wire signed [        47:0] event_constant,
+    output reg         [        25:0] scale,
+    output wire        [       191:0] event_constants,
     output wire                       results_enable,
-    output reg                        hold_clear,
     output reg                        issue_valid,
     output reg         [         1:0] issue_kind,
+    output reg         [         1:0] issue_tag,
     output reg         [         3:0] issue_lane,
-    output reg         [         3:0] issue_slot,
+    output reg         [  SLOT_W-1:0] issue_slot,
     output reg                        issue_hold,
     output reg         [        16:0] issue_m,
     output reg         [   UNITS-1:0] issue_present,
@@ -47,8 +51,9 @@ module dwd_block_planner #(
     output reg         [16*UNITS-1:0] issue_dc,
     output reg         [16*UNITS-1:0] issue_ks,
     output reg         [16*UNITS-1:0] issue_kc,
-    input  wire        [48*UNITS-1:0] hold_max,
-    input  wire        [   UNITS-1:0] hold_seen,
+    input  wire                       hold_done,
+    input  wire        [         1:0] hold_done_tag,
+    input  wire signed [        20:0] hold_done_samples,
     input  wire        [         1:0] slot_release,
 
     // Blocks to the steppers
@@ -56,8 +61,7 @@ module dwd_block_planner #(
     input  wire        blk_ready,
     output wire [33:0] blk_context,
     output wire        blk_skin,
-    output reg  [15:0] hold_value,
-    input  wire        event_done
+    output wire [63:0] hold_values
 );
 
   `include "dwd_defs.vh"
@@ -69,17 +73,14 @@ module dwd_block_planner #(
   localparam [3:0] S_BEAMS = 4'd3;
   localparam [3:0] S_ELEMS = 4'd4;
   localparam [3:0] S_ROUND = 4'd5;
-  localparam [3:0] S_HOLD_WAIT = 4'd6;
-  localparam [3:0] S_HOLD_MAX = 4'd7;
-  localparam [3:0] S_DRAIN = 4'd8;
-  localparam [3:0] S_FLUSH = 4'd9;
+  localparam [3:0] S_RESET_DRAIN = 4'd6;
 
   localparam [1:0] KIND_PAIR = 2'd0;
   localparam [1:0] KIND_PLANE = 2'd1;
   localparam [1:0] KIND_DIVERGE = 2'd2;
   localparam [1:0] KIND_SOURCE = 2'd3;
 
-  localparam integer STORE_ROUNDS = 16;
+  localparam integer STORE_ROUNDS = 1 << SLOT_W;
   localparam integer DRAIN_CYCLES = 160;
   localparam [4:0] LAST_STEP = LANES[4:0];
   localparam [3:0] BEAMS_DONE = UNITS[3:0] + 4'd2;
@@ -94,7 +95,7 @@ module dwd_block_planner #(
   reg bank_reg;
   reg [15:0] n0_reg;
   reg [13:0] count_m1_reg;
-  reg [15:0] hold_field_reg;
+  reg [15:0] hold_field_reg[0:3];
   reg [25:0] scale_reg;
   reg signed [15:0] tx_sin_reg;
   reg signed [15:0] tx_cos_reg;
@@ -102,7 +103,7 @@ module dwd_block_planner #(
   reg signed [19:0] tx_z_reg;
   reg signed [19:0] src_x_reg;
   reg signed [19:0] src_z_reg;
-  reg signed [47:0] constant_reg;
+  reg signed [47:0] constant_reg[0:3];
 
   wire [31:0] hdr_control = hdr_words[32*`DWD_HDR_CONTROL+:32];
   wire [31:0] hdr_capture = hdr_words[32*`DWD_HDR_CAPTURE+:32];
@@ -132,11 +133,11 @@ module dwd_block_planner #(
   reg [1:0] loaded_pass_reg;
   reg elems_loaded_reg;
   reg [3:0] loaded_group_reg;
-  reg [3:0] slot_reg;
-  reg [4:0] outstanding_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [SLOT_W:0] outstanding_reg;
   reg [7:0] wait_reg;
-  reg signed [47:0] best_reg;
-  reg best_seen_reg;
+  reg abandon_reg;
+  reg start_pending_reg;
 
   wire [5:0] beams_m1 = beams_reg - 6'd1;
   wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
@@ -200,7 +201,7 @@ module dwd_block_planner #(
       skin, round_reg
   )});
 
-  wire round_credit = hold_pass_reg || (outstanding_reg != STORE_ROUNDS[4:0]);
+  wire round_credit = hold_pass_reg || (outstanding_reg != STORE_ROUNDS[SLOT_W:0]);
   wire round_issue = (state_reg == S_ROUND) && ((step_reg != 5'd0) || round_credit);
   wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit && !hold_pass_reg;
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
@@ -211,13 +212,17 @@ module dwd_block_planner #(
   assign beam_tag = tag_reg;
   assign elem_group = group_reg;
   assign elem_bank = bank_reg;
-  assign event_active = (state_reg != S_IDLE) && (state_reg != S_FLUSH);
+  wire event_active = (state_reg != S_IDLE) && (state_reg != S_RESET_DRAIN);
   assign event_tag = tag_reg;
-  assign scale = scale_reg;
-  assign event_constant = constant_reg;
-  assign results_enable = (state_reg != S_FLUSH);
+  assign event_constants = {constant_reg[3], constant_reg[2], constant_reg[1], constant_reg[0]};
+  assign results_enable = (state_reg != S_RESET_DRAIN);
 
-  assign blk_valid = (state_reg == S_BLOCK);
+  // A dropped event stops at the next block boundary. The block already
+  // handed to the steppers gets all its rounds, because the steppers count
+  // rounds and would wait for the missing ones.
+  wire stop = abandon || abandon_reg;
+
+  assign blk_valid = (state_reg == S_BLOCK) && !stop;
   assign blk_skin = skin;
   assign blk_context = {
     present,
@@ -236,35 +241,31 @@ module dwd_block_planner #(
     if (!rst_n) begin
       // Start with the drain wait, which clears the pool pipelines that
       // have no reset
-      state_reg        <= S_FLUSH;
-      hold_clear       <= 1'b0;
+      state_reg        <= S_RESET_DRAIN;
       beam_req         <= 1'b0;
       elem_read        <= 1'b0;
       beams_loaded_reg <= 1'b0;
       elems_loaded_reg <= 1'b0;
-      slot_reg         <= 4'd0;
-      outstanding_reg  <= 5'd0;
+      slot_reg         <= {SLOT_W{1'b0}};
+      outstanding_reg  <= {(SLOT_W + 1) {1'b0}};
       wait_reg         <= 8'd0;
       hold_pass_reg    <= 1'b0;
-    end else if (flush) begin
-      state_reg       <= S_FLUSH;
-      wait_reg        <= 8'd0;
-      beam_req        <= 1'b0;
-      elem_read       <= 1'b0;
-      slot_reg        <= 4'd0;
-      outstanding_reg <= 5'd0;
+      abandon_reg      <= 1'b0;
     end else begin
-      hold_clear <= 1'b0;
       beam_req <= 1'b0;
       elem_read <= 1'b0;
-      outstanding_reg <= outstanding_reg + {4'd0, round_open} - {3'd0, slot_release};
+      outstanding_reg <= outstanding_reg + {{SLOT_W{1'b0}}, round_open} -
+          {{(SLOT_W - 1) {1'b0}}, slot_release};
       if (round_open) begin
-        slot_reg <= slot_reg + 4'd1;
+        slot_reg <= slot_reg + 1'b1;
+      end
+      if (abandon && event_active) begin
+        abandon_reg <= 1'b1;
       end
       case (state_reg)
         S_IDLE: begin
+          abandon_reg <= 1'b0;
           if (evt_valid) begin
-            hold_clear <= 1'b1;
             hold_pass_reg <= 1'b1;
             tile_reg <= 8'd0;
             pass_reg <= 2'd0;
@@ -279,7 +280,9 @@ module dwd_block_planner #(
           state_reg <= S_BEAMS;
         end
         S_BLOCK: begin
-          if (blk_ready) begin
+          if (stop) begin
+            state_reg <= S_IDLE;
+          end else if (blk_ready) begin
             load_reg  <= 4'd0;
             round_reg <= 4'd0;
             step_reg  <= 5'd0;
@@ -342,40 +345,20 @@ module dwd_block_planner #(
               end
               if (hold_pass_reg) begin
                 if (last_group && last_pass) begin
-                  wait_reg  <= 8'd0;
-                  state_reg <= S_HOLD_WAIT;
+                  hold_pass_reg    <= 1'b0;
+                  beams_loaded_reg <= 1'b0;
+                  elems_loaded_reg <= 1'b0;
+                  state_reg        <= S_BLOCK;
                 end else begin
                   state_reg <= (last_group && !last_pass) ? S_BEAMS : S_ELEMS;
                 end
               end else begin
-                state_reg <= (last_group && last_pass && last_tile) ? S_DRAIN : S_BLOCK;
+                state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
               end
             end
           end
         end
-        S_HOLD_WAIT: begin
-          wait_reg <= wait_reg + 8'd1;
-          if (wait_reg == DRAIN_CYCLES[7:0]) begin
-            load_reg  <= 4'd0;
-            state_reg <= S_HOLD_MAX;
-          end
-        end
-        S_HOLD_MAX: begin
-          if (load_reg == UNITS[3:0]) begin
-            hold_pass_reg    <= 1'b0;
-            beams_loaded_reg <= 1'b0;
-            elems_loaded_reg <= 1'b0;
-            state_reg        <= S_BLOCK;
-          end else begin
-            load_reg <= load_reg + 4'd1;
-          end
-        end
-        S_DRAIN: begin
-          if (event_done) begin
-            state_reg <= S_IDLE;
-          end
-        end
-        S_FLUSH: begin
+        S_RESET_DRAIN: begin
           wait_reg <= wait_reg + 8'd1;
           if (wait_reg == DRAIN_CYCLES[7:0]) begin
             state_reg <= S_IDLE;
@@ -383,28 +366,43 @@ module dwd_block_planner #(
         end
         default: state_reg <= S_IDLE;
       endcase
+
+      // A drop in the hold pass leaves at once. Its hold results still in
+      // the pool are cleared by the next event's first evaluation.
+      if (stop && hold_pass_reg && event_active) begin
+        beam_req      <= 1'b0;
+        elem_read     <= 1'b0;
+        hold_pass_reg <= 1'b0;
+        state_reg     <= S_IDLE;
+      end
     end
   end
 
   // Event fields at intake
   always @(posedge clk) begin
     if (state_reg == S_IDLE && evt_valid) begin
-      tag_reg        <= evt_tag;
-      model_reg      <= hdr_control[`DWD_CTL_TX_MODEL];
-      beams_reg      <= hdr_control[`DWD_CTL_BEAMS];
-      groups_reg     <= hdr_control[`DWD_CTL_GROUPS];
-      bank_reg       <= hdr_control[`DWD_CTL_BANK];
-      n0_reg         <= hdr_output[`DWD_OUT_START];
-      count_m1_reg   <= hdr_output[`DWD_OUT_COUNT];
-      hold_field_reg <= hdr_timing[`DWD_TIM_HOLD];
-      scale_reg      <= hdr_scale[25:0];
-      tx_sin_reg     <= hdr_direction[15:0];
-      tx_cos_reg     <= hdr_direction[31:16];
-      tx_x_reg       <= hdr_origin_x[19:0];
-      tx_z_reg       <= hdr_origin_z[19:0];
-      src_x_reg      <= hdr_source_x[19:0];
-      src_z_reg      <= hdr_source_z[19:0];
-      constant_reg   <= adjust_term - offset_term;
+      tag_reg      <= evt_tag;
+      model_reg    <= hdr_control[`DWD_CTL_TX_MODEL];
+      beams_reg    <= hdr_control[`DWD_CTL_BEAMS];
+      groups_reg   <= hdr_control[`DWD_CTL_GROUPS];
+      bank_reg     <= hdr_control[`DWD_CTL_BANK];
+      n0_reg       <= hdr_output[`DWD_OUT_START];
+      count_m1_reg <= hdr_output[`DWD_OUT_COUNT];
+      scale_reg    <= hdr_scale[25:0];
+      tx_sin_reg   <= hdr_direction[15:0];
+      tx_cos_reg   <= hdr_direction[31:16];
+      tx_x_reg     <= hdr_origin_x[19:0];
+      tx_z_reg     <= hdr_origin_z[19:0];
+      src_x_reg    <= hdr_source_x[19:0];
+      src_z_reg    <= hdr_source_z[19:0];
+    end
+  end
+
+  // Event constants by tag, because rounds of two events can be in the pool
+  always @(posedge clk) begin
+    if (state_reg == S_IDLE && evt_valid) begin
+      constant_reg[evt_tag]   <= adjust_term - offset_term;
+      hold_field_reg[evt_tag] <= hdr_timing[`DWD_TIM_HOLD];
     end
   end
 
@@ -442,13 +440,17 @@ module dwd_block_planner #(
   wire [3:0] lane = step_reg[3:0] - 4'd1;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       issue_valid <= 1'b0;
     end else begin
       issue_valid <= round_issue || (state_reg == S_SOURCE);
     end
     issue_lane <= lane;
-    if (step_reg == 5'd0) begin
+    issue_tag  <= tag_reg;
+    scale      <= scale_reg;
+    if (hold_pass_reg) begin
+      issue_slot <= {{(SLOT_W - 1) {1'b0}}, start_pending_reg};
+    end else if (step_reg == 5'd0) begin
       issue_slot <= slot_reg;
     end
     issue_hold    <= hold_pass_reg;
@@ -491,25 +493,29 @@ module dwd_block_planner #(
     end
   end
 
-  // First-tile hold from the largest pair delay of the hold pass
-  wire signed [47:0] unit_best = hold_max[48*load_reg[UNIT_W-1:0]+:48];
-  wire signed [20:0] best_samples = best_reg[47:27];
-  wire [20:0] need = (best_samples[20] ? 21'd0 : best_samples) + 21'd6;
-  wire [20:0] hold_wide = (need > {5'd0, hold_field_reg}) ? need : {5'd0, hold_field_reg};
-
+  // The first evaluation of an event restarts the hold maximum in the pool
   always @(posedge clk) begin
-    if (state_reg == S_HOLD_WAIT) begin
-      best_seen_reg <= 1'b0;
-    end
-    if (state_reg == S_HOLD_MAX && load_reg != UNITS[3:0] && hold_seen[load_reg[UNIT_W-1:0]]) begin
-      if (!best_seen_reg || unit_best > best_reg) begin
-        best_reg <= unit_best;
-      end
-      best_seen_reg <= 1'b1;
-    end
-    if (state_reg == S_HOLD_MAX && load_reg == UNITS[3:0]) begin
-      hold_value <= (hold_wide > 21'd65535) ? 16'hFFFF : hold_wide[15:0];
+    if (!rst_n) begin
+      start_pending_reg <= 1'b0;
+    end else if (state_reg == S_IDLE && evt_valid) begin
+      start_pending_reg <= 1'b1;
+    end else if (round_issue || state_reg == S_SOURCE) begin
+      start_pending_reg <= 1'b0;
     end
   end
+
+  // First-tile hold of every tag from the largest pair delay of its hold pass
+  reg [15:0] hold_value_reg[0:3];
+  wire [20:0] need = (hold_done_samples[20] ? 21'd0 : hold_done_samples) + 21'd6;
+  wire [15:0] field = hold_field_reg[hold_done_tag];
+  wire [20:0] hold_wide = (need > {5'd0, field}) ? need : {5'd0, field};
+
+  always @(posedge clk) begin
+    if (hold_done) begin
+      hold_value_reg[hold_done_tag] <= (hold_wide > 21'd65535) ? 16'hFFFF : hold_wide[15:0];
+    end
+  end
+
+  assign hold_values = {hold_value_reg[3], hold_value_reg[2], hold_value_reg[1], hold_value_reg[0]};
 
 endmodule

@@ -1,28 +1,32 @@
 // Delay steppers of the focusing generator. A span controller turns the
-// anchors of each span into forward differences, which land in a shadow copy
-// per pair; every pair's stepper loads its shadow at the span boundary and
-// steps by additions in between. Rounding to 1/16 and the step clamp follow,
-// with each block starting from the pair's last delay of the previous tile.
+// anchors of each span into forward differences, which land in one of two
+// shadow copies per pair, so the next conversion overlaps the previous one.
+// Every pair's stepper loads a shadow at the span boundary and steps by
+// additions in between. Rounding to 1/16 and the step clamp follow, with each
+// block starting from the pair's last delay of the previous tile. Blocks of a
+// dropped event are stepped as usual, to keep the rounds in step, but put out
+// nothing.
 module dwd_delay_stepper #(
-    parameter integer LANES = 16,
-    parameter integer UNITS = 8
+    parameter integer LANES  = 16,
+    parameter integer UNITS  = 8,
+    parameter integer SLOT_W = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire flush,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] dropped,
 
     // Blocks from the planner, in walk order
     input  wire        blk_valid,
     output wire        blk_ready,
     input  wire [33:0] blk_context,
     input  wire        blk_skin,
-    input  wire [15:0] hold_value,
+    input  wire [63:0] hold_values,
 
     // Anchor rounds and span conversion
     input  wire                 round_done,
     output reg  [          1:0] slot_release,
     output reg                  conv_valid,
-    output wire [          3:0] conv_start_slot,
+    output wire [   SLOT_W-1:0] conv_start_slot,
     output wire [          3:0] conv_lane,
     output wire [          2:0] conv_shift,
     input  wire                 conv_out_valid,
@@ -42,7 +46,10 @@ module dwd_delay_stepper #(
     output reg                       out_header,
     output reg  [              33:0] out_context,
     output reg  [              15:0] out_hold,
-    output reg                       event_done
+
+    // Block of a dropped event whose last output was not put out
+    output reg       retire_valid,
+    output reg [1:0] retire_tag
 );
 
   `include "dwd_defs.vh"
@@ -108,8 +115,10 @@ module dwd_delay_stepper #(
   reg [3:0] ctl_lane_reg;
   reg [7:0] ctl_base_reg;
   reg [7:0] rounds_done_reg;
-  reg ctl_pending_reg;
-  reg shadow_full_reg;
+  reg [1:0] inflight_reg;
+  reg [1:0] shadow_count_reg;
+  reg shadow_write_reg;
+  reg shadow_read_reg;
 
   // Handoff queue to the steppers, two entries
   reg [34:0] queue_data_reg[0:1];
@@ -119,7 +128,8 @@ module dwd_delay_stepper #(
 
   wire [3:0] ctl_spans = ctl_skin_reg ? 4'd12 : 4'd2;
   wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
-  wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && !ctl_pending_reg && !shadow_full_reg &&
+  wire [2:0] shadow_claims = {1'b0, inflight_reg} + {1'b0, shadow_count_reg};
+  wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && (shadow_claims < 3'd2) &&
       (rounds_ready >= {4'd0, ctl_span_reg} + 8'd2) &&
       ((ctl_span_reg != 4'd0) || (queue_count_reg != 2'd2));
   wire ctl_start = (ctl_state_reg == CTL_IDLE) && blk_valid;
@@ -128,24 +138,25 @@ module dwd_delay_stepper #(
   wire shadow_take;
   wire queue_pop;
 
-  // Converter results count only while a conversion is pending, so that
-  // one left in flight by a drop cannot fill the shadow
-  wire conv_take = conv_out_valid && ctl_pending_reg;
+  // Converter results count only while a conversion is in flight, so that
+  // the converter's unreset pipeline cannot fill a shadow after reset
+  wire conv_take = conv_out_valid && (inflight_reg != 2'd0);
+  wire conv_last = conv_take && (conv_out_lane == LAST_LANE);
+  wire conv_begin = ctl_can_read;
 
   assign blk_ready = (ctl_state_reg == CTL_IDLE);
-  assign conv_start_slot = ctl_base_reg[3:0] + ctl_span_reg;
+  assign conv_start_slot = ctl_base_reg[SLOT_W-1:0] + {{(SLOT_W - 4) {1'b0}}, ctl_span_reg};
   assign conv_lane = ctl_lane_reg;
   assign conv_shift = span_shift(ctl_skin_reg, ctl_span_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       ctl_state_reg   <= CTL_IDLE;
       ctl_span_reg    <= 4'd0;
       ctl_lane_reg    <= 4'd0;
       ctl_base_reg    <= 8'd0;
       rounds_done_reg <= 8'd0;
-      ctl_pending_reg <= 1'b0;
-      shadow_full_reg <= 1'b0;
+      inflight_reg    <= 2'd0;
       conv_valid      <= 1'b0;
       slot_release    <= 2'd0;
       ctl_skin_reg    <= 1'b0;
@@ -154,12 +165,7 @@ module dwd_delay_stepper #(
       if (round_done) begin
         rounds_done_reg <= rounds_done_reg + 8'd1;
       end
-      if (conv_take && conv_out_lane == LAST_LANE) begin
-        ctl_pending_reg <= 1'b0;
-        shadow_full_reg <= 1'b1;
-      end else if (shadow_take) begin
-        shadow_full_reg <= 1'b0;
-      end
+      inflight_reg <= inflight_reg + {1'b0, conv_begin} - {1'b0, conv_last};
       case (ctl_state_reg)
         CTL_IDLE: begin
           if (ctl_start) begin
@@ -170,10 +176,9 @@ module dwd_delay_stepper #(
         end
         CTL_WAIT: begin
           if (ctl_can_read) begin
-            conv_valid      <= 1'b1;
-            ctl_lane_reg    <= 4'd0;
-            ctl_pending_reg <= 1'b1;
-            ctl_state_reg   <= CTL_READ;
+            conv_valid    <= 1'b1;
+            ctl_lane_reg  <= 4'd0;
+            ctl_state_reg <= CTL_READ;
           end
         end
         CTL_READ: begin
@@ -211,7 +216,7 @@ module dwd_delay_stepper #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       queue_count_reg <= 2'd0;
       queue_read_reg  <= 1'b0;
       queue_write_reg <= 1'b0;
@@ -240,27 +245,47 @@ module dwd_delay_stepper #(
   wire [34:0] queue_head = queue_data_reg[queue_read_reg];
   wire [5:0] head_place = {queue_head[11:10], queue_head[15:12]};
   wire span_start = (index_reg == anchor_position(block_skin_reg, span_reg));
-  wire emit = (index_reg < block_context_reg[22:16]);
+  wire block_dropped = dropped[block_context_reg[1:0]];
+  wire emit = (index_reg < block_context_reg[22:16]) && !block_dropped;
   wire first = (index_reg == 7'd0);
-  wire issue = run_reg && (!span_start || shadow_full_reg) && (!emit || buffer_space) &&
-      (!first || header_space);
+  wire header = first && !block_dropped;
+  wire last_index = (index_reg == block_context_reg[22:16] - 7'd1);
+  wire issue = run_reg && (!span_start || shadow_count_reg != 2'd0) && (!emit || buffer_space) &&
+      (!header || header_space);
   wire block_end = issue && (index_reg == 7'd63);
   wire next_ready = (queue_count_reg != 2'd0);
 
   assign shadow_take = issue && span_start;
+
+  // Two shadows, filled and taken in turn
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_count_reg <= 2'd0;
+      shadow_write_reg <= 1'b0;
+      shadow_read_reg  <= 1'b0;
+    end else begin
+      shadow_count_reg <= shadow_count_reg + {1'b0, conv_last} - {1'b0, shadow_take};
+      if (conv_last) begin
+        shadow_write_reg <= !shadow_write_reg;
+      end
+      if (shadow_take) begin
+        shadow_read_reg <= !shadow_read_reg;
+      end
+    end
+  end
   assign queue_pop = next_ready && (!run_reg || block_end);
   assign issue_emit = issue && emit;
-  assign issue_header = issue && first;
+  assign issue_header = issue && header;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       run_reg            <= 1'b0;
       index_reg          <= 7'd0;
       span_reg           <= 4'd0;
       previous_valid_reg <= 1'b0;
-      event_done         <= 1'b0;
+      retire_valid       <= 1'b0;
     end else begin
-      event_done <= block_end && block_context_reg[25];
+      retire_valid <= issue && last_index && block_dropped;
       if (issue) begin
         index_reg <= index_reg + 7'd1;
         if (span_start) begin
@@ -283,6 +308,7 @@ module dwd_delay_stepper #(
     if (block_end) begin
       previous_place_reg <= {block_context_reg[11:10], block_context_reg[15:12]};
     end
+    retire_tag <= block_context_reg[1:0];
     if (queue_pop) begin
       block_context_reg <= queue_head[33:0];
       block_skin_reg <= queue_head[34];
@@ -316,14 +342,16 @@ module dwd_delay_stepper #(
   reg        round_valid_reg;
   reg        round_emit_reg;
   reg        round_first_reg;
+  reg        round_header_reg;
   reg        round_end_reg;
   reg        round_last_reg;
   reg        round_tile0_reg;
   reg        round_same_reg;
   reg [33:0] round_context_reg;
+  reg [15:0] round_hold_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       round_valid_reg <= 1'b0;
       out_valid       <= 1'b0;
       out_header      <= 1'b0;
@@ -331,7 +359,7 @@ module dwd_delay_stepper #(
     end else begin
       round_valid_reg <= issue;
       out_valid       <= round_valid_reg && round_emit_reg;
-      out_header      <= round_valid_reg && round_first_reg;
+      out_header      <= round_valid_reg && round_header_reg;
       last_write_reg  <= round_valid_reg && round_end_reg;
     end
   end
@@ -339,15 +367,23 @@ module dwd_delay_stepper #(
   always @(posedge clk) begin
     round_emit_reg      <= emit;
     round_first_reg     <= first;
+    round_header_reg    <= header;
     round_end_reg       <= (index_reg == 7'd63);
-    round_last_reg      <= (index_reg == block_context_reg[22:16] - 7'd1);
+    round_last_reg      <= last_index;
     round_tile0_reg     <= (block_context_reg[9:2] == 8'd0);
     round_same_reg      <= same_place_reg;
     round_context_reg   <= block_context_reg;
     out_last            <= round_last_reg;
     out_context         <= round_context_reg;
-    out_hold            <= (round_context_reg[15:2] == 14'd0) ? hold_value : 16'd0;
+    out_hold            <= round_hold_reg;
     last_write_addr_reg <= {round_context_reg[11:10], round_context_reg[12+GROUP_W-1:12]};
+  end
+
+  // The hold of an event's first block is final before that block's first
+  // output can issue, because the pool reports it ahead of the block's anchors
+  always @(posedge clk) begin
+    round_hold_reg <= (block_context_reg[15:2] == 14'd0) ?
+        hold_values[16*block_context_reg[1:0]+:16] : 16'd0;
   end
 
   // Pair steppers
@@ -360,7 +396,7 @@ module dwd_delay_stepper #(
       localparam integer UNIT = p % UNITS;
       localparam [3:0] LANE_ID = LANE[3:0];
 
-      reg [DIFF_W-1:0] shadow_reg;
+      reg [DIFF_W-1:0] shadow_reg  [0:1];
       reg [  D0_W-1:0] d0_reg;
       reg [  DN_W-1:0] d1_reg;
       reg [  DN_W-1:0] d2_reg;
@@ -372,17 +408,18 @@ module dwd_delay_stepper #(
 
       always @(posedge clk) begin
         if (conv_take && conv_out_lane == LANE_ID) begin
-          shadow_reg <= conv_out_diffs[DIFF_W*UNIT+:DIFF_W];
+          shadow_reg[shadow_write_reg] <= conv_out_diffs[DIFF_W*UNIT+:DIFF_W];
         end
       end
 
       // Differences of the output being issued
-      wire [D0_W-1:0] v0 = span_start ? shadow_reg[273:220] : d0_reg;
-      wire [DN_W-1:0] v1 = span_start ? shadow_reg[219:176] : d1_reg;
-      wire [DN_W-1:0] v2 = span_start ? shadow_reg[175:132] : d2_reg;
-      wire [DN_W-1:0] v3 = span_start ? shadow_reg[131:88] : d3_reg;
-      wire [DN_W-1:0] v4 = span_start ? shadow_reg[87:44] : d4_reg;
-      wire [DN_W-1:0] v5 = span_start ? shadow_reg[43:0] : d5_reg;
+      wire [DIFF_W-1:0] shadow = shadow_reg[shadow_read_reg];
+      wire [  D0_W-1:0] v0 = span_start ? shadow[273:220] : d0_reg;
+      wire [  DN_W-1:0] v1 = span_start ? shadow[219:176] : d1_reg;
+      wire [  DN_W-1:0] v2 = span_start ? shadow[175:132] : d2_reg;
+      wire [  DN_W-1:0] v3 = span_start ? shadow[131:88] : d3_reg;
+      wire [  DN_W-1:0] v4 = span_start ? shadow[87:44] : d4_reg;
+      wire [  DN_W-1:0] v5 = span_start ? shadow[43:0] : d5_reg;
 
       always @(posedge clk) begin
         if (issue) begin

@@ -1,8 +1,10 @@
-// Focusing coefficient generator. The planner walks the blocks of one event
-// at a time and issues anchor rounds to the square-root pool. The steppers
-// fill in every output between anchors and write the delays into a buffer of
-// two blocks, so a block header leaves as soon as its first output is
-// known, well before the engine starts that block.
+// Focusing coefficient generator. The planner walks the blocks of an event
+// and issues anchor rounds to the square-root pool, and takes the next event
+// as soon as the last round is out. The steppers fill in every output between
+// anchors and write the delays into a buffer of two blocks, so a block header
+// leaves as soon as its first output is known, well before the engine starts
+// that block. A drop marks its tag, and every stage discards that tag's work
+// as it passes, so the events around it go on untouched.
 module dwd_focus #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8
@@ -57,14 +59,30 @@ module dwd_focus #(
   localparam integer ELEMENT_DEPTH = 4 * GROUPS_MAX;
   localparam integer ELEMENT_ADDR_W = GROUP_W + 2;
 
-  wire flush;
-  wire unit_empty;
-  wire event_active;
-  wire [1:0] event_tag;
+  // Anchor store of 16 rounds
+  localparam integer SLOT_W = 4;
 
-  // The planner is done with an event before its last delays have left, and
-  // a drop must discard those too
-  assign flush = drop_valid && (event_active || !unit_empty) && (drop_tag == event_tag);
+  wire [1:0] event_tag;
+  wire planner_ready;
+  wire event_take = evt_valid && evt_ready;
+
+  // Dropped tags, until the tag comes back as a new event
+  reg [3:0] dropped_reg;
+  integer t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_reg <= 4'd0;
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        if (drop_valid && drop_tag == t[1:0]) begin
+          dropped_reg[t] <= 1'b1;
+        end else if (event_take && evt_tag == t[1:0]) begin
+          dropped_reg[t] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Element table, one RAM per lane so that a group reads in one access
   wire elem_read;
@@ -123,16 +141,15 @@ module dwd_focus #(
   assign tbl_rdata = {12'd0, elem_data[20*table_lane_reg+:20]};
 
   // Planner
-  wire planner_ready;
   wire [4:0] beam_index_wide;
   wire [25:0] scale;
-  wire signed [47:0] event_constant;
+  wire [191:0] event_constants;
   wire results_enable;
-  wire hold_clear;
   wire issue_valid;
   wire [1:0] issue_kind;
+  wire [1:0] issue_tag;
   wire [3:0] issue_lane;
-  wire [3:0] issue_slot;
+  wire [SLOT_W-1:0] issue_slot;
   wire issue_hold;
   wire [16:0] issue_m;
   wire [UNITS-1:0] issue_present;
@@ -142,74 +159,76 @@ module dwd_focus #(
   wire [16*UNITS-1:0] issue_dc;
   wire [16*UNITS-1:0] issue_ks;
   wire [16*UNITS-1:0] issue_kc;
-  wire [48*UNITS-1:0] hold_max;
-  wire [UNITS-1:0] hold_seen;
+  wire hold_done;
+  wire [1:0] hold_done_tag;
+  wire signed [20:0] hold_done_samples;
   wire [1:0] slot_release;
   wire plan_valid;
   wire plan_ready;
   wire [33:0] plan_context;
   wire plan_skin;
-  wire [15:0] hold_value;
-  wire event_done;
+  wire [63:0] hold_values;
+  wire tag_busy;
 
-  assign evt_ready  = planner_ready && unit_empty;
+  // A tag comes back only after its earlier work has left every stage
+  assign evt_ready  = planner_ready && !tag_busy;
   assign beam_index = beam_index_wide[BEAM_W-1:0];
 
   dwd_block_planner #(
-      .LANES(LANES),
-      .UNITS(UNITS)
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .SLOT_W(SLOT_W)
   ) u_planner (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .evt_valid     (evt_valid && unit_empty),
-      .evt_ready     (planner_ready),
-      .evt_tag       (evt_tag),
-      .hdr_tag       (hdr_tag),
-      .hdr_words     (hdr_words),
-      .beam_req      (beam_req),
-      .beam_tag      (beam_tag),
-      .beam_index    (beam_index_wide),
-      .beam_words    (beam_words),
-      .elem_read     (elem_read),
-      .elem_word     (elem_word),
-      .elem_group    (elem_group),
-      .elem_bank     (elem_bank),
-      .elem_data     (elem_data),
-      .event_active  (event_active),
-      .event_tag     (event_tag),
-      .scale         (scale),
-      .event_constant(event_constant),
-      .results_enable(results_enable),
-      .hold_clear    (hold_clear),
-      .issue_valid   (issue_valid),
-      .issue_kind    (issue_kind),
-      .issue_lane    (issue_lane),
-      .issue_slot    (issue_slot),
-      .issue_hold    (issue_hold),
-      .issue_m       (issue_m),
-      .issue_present (issue_present),
-      .issue_dx      (issue_dx),
-      .issue_dz      (issue_dz),
-      .issue_ds      (issue_ds),
-      .issue_dc      (issue_dc),
-      .issue_ks      (issue_ks),
-      .issue_kc      (issue_kc),
-      .hold_max      (hold_max),
-      .hold_seen     (hold_seen),
-      .slot_release  (slot_release),
-      .blk_valid     (plan_valid),
-      .blk_ready     (plan_ready),
-      .blk_context   (plan_context),
-      .blk_skin      (plan_skin),
-      .hold_value    (hold_value),
-      .event_done    (event_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abandon          (dropped_reg[event_tag]),
+      .evt_valid        (evt_valid && !tag_busy),
+      .evt_ready        (planner_ready),
+      .evt_tag          (evt_tag),
+      .hdr_tag          (hdr_tag),
+      .hdr_words        (hdr_words),
+      .beam_req         (beam_req),
+      .beam_tag         (beam_tag),
+      .beam_index       (beam_index_wide),
+      .beam_words       (beam_words),
+      .elem_read        (elem_read),
+      .elem_word        (elem_word),
+      .elem_group       (elem_group),
+      .elem_bank        (elem_bank),
+      .elem_data        (elem_data),
+      .event_tag        (event_tag),
+      .scale            (scale),
+      .event_constants  (event_constants),
+      .results_enable   (results_enable),
+      .issue_valid      (issue_valid),
+      .issue_kind       (issue_kind),
+      .issue_tag        (issue_tag),
+      .issue_lane       (issue_lane),
+      .issue_slot       (issue_slot),
+      .issue_hold       (issue_hold),
+      .issue_m          (issue_m),
+      .issue_present    (issue_present),
+      .issue_dx         (issue_dx),
+      .issue_dz         (issue_dz),
+      .issue_ds         (issue_ds),
+      .issue_dc         (issue_dc),
+      .issue_ks         (issue_ks),
+      .issue_kc         (issue_kc),
+      .hold_done        (hold_done),
+      .hold_done_tag    (hold_done_tag),
+      .hold_done_samples(hold_done_samples),
+      .slot_release     (slot_release),
+      .blk_valid        (plan_valid),
+      .blk_ready        (plan_ready),
+      .blk_context      (plan_context),
+      .blk_skin         (plan_skin),
+      .hold_values      (hold_values)
   );
 
   // Square-root pool, anchor store and converters
   wire round_done;
   wire conv_valid;
-  wire [3:0] conv_start_slot;
+  wire [SLOT_W-1:0] conv_start_slot;
   wire [3:0] conv_lane;
   wire [2:0] conv_shift;
   wire conv_out_valid;
@@ -217,38 +236,40 @@ module dwd_focus #(
   wire [274*UNITS-1:0] conv_out_diffs;
 
   dwd_sqrt_pool #(
-      .LANES(LANES),
-      .UNITS(UNITS)
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .SLOT_W(SLOT_W)
   ) u_pool (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .scale          (scale),
-      .event_constant (event_constant),
-      .results_enable (results_enable),
-      .hold_clear     (hold_clear),
-      .issue_valid    (issue_valid),
-      .issue_kind     (issue_kind),
-      .issue_lane     (issue_lane),
-      .issue_slot     (issue_slot),
-      .issue_hold     (issue_hold),
-      .issue_m        (issue_m),
-      .issue_present  (issue_present),
-      .issue_dx       (issue_dx),
-      .issue_dz       (issue_dz),
-      .issue_ds       (issue_ds),
-      .issue_dc       (issue_dc),
-      .issue_ks       (issue_ks),
-      .issue_kc       (issue_kc),
-      .round_done     (round_done),
-      .hold_max       (hold_max),
-      .hold_seen      (hold_seen),
-      .conv_valid     (conv_valid),
-      .conv_start_slot(conv_start_slot),
-      .conv_lane      (conv_lane),
-      .conv_shift     (conv_shift),
-      .conv_out_valid (conv_out_valid),
-      .conv_out_lane  (conv_out_lane),
-      .conv_out_diffs (conv_out_diffs)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scale            (scale),
+      .event_constants  (event_constants),
+      .results_enable   (results_enable),
+      .issue_valid      (issue_valid),
+      .issue_kind       (issue_kind),
+      .issue_tag        (issue_tag),
+      .issue_lane       (issue_lane),
+      .issue_slot       (issue_slot),
+      .issue_hold       (issue_hold),
+      .issue_m          (issue_m),
+      .issue_present    (issue_present),
+      .issue_dx         (issue_dx),
+      .issue_dz         (issue_dz),
+      .issue_ds         (issue_ds),
+      .issue_dc         (issue_dc),
+      .issue_ks         (issue_ks),
+      .issue_kc         (issue_kc),
+      .round_done       (round_done),
+      .hold_done        (hold_done),
+      .hold_done_tag    (hold_done_tag),
+      .hold_done_samples(hold_done_samples),
+      .conv_valid       (conv_valid),
+      .conv_start_slot  (conv_start_slot),
+      .conv_lane        (conv_lane),
+      .conv_shift       (conv_shift),
+      .conv_out_valid   (conv_out_valid),
+      .conv_out_lane    (conv_out_lane),
+      .conv_out_diffs   (conv_out_diffs)
   );
 
   // Blocks planned ahead of the steppers
@@ -262,7 +283,7 @@ module dwd_focus #(
       .LEVEL_W(3)
   ) u_block_queue (
       .clk    (clk),
-      .rst_n  (rst_n && !flush),
+      .rst_n  (rst_n),
       .s_valid(plan_valid),
       .s_ready(plan_ready),
       .s_data ({plan_skin, plan_context}),
@@ -283,19 +304,22 @@ module dwd_focus #(
   wire out_header;
   wire [33:0] out_context;
   wire [15:0] out_hold;
+  wire retire_valid;
+  wire [1:0] retire_tag;
 
   dwd_delay_stepper #(
-      .LANES(LANES),
-      .UNITS(UNITS)
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .SLOT_W(SLOT_W)
   ) u_stepper (
       .clk            (clk),
       .rst_n          (rst_n),
-      .flush          (flush),
+      .dropped        (dropped_reg),
       .blk_valid      (block_valid),
       .blk_ready      (block_ready),
       .blk_context    (block_data[33:0]),
       .blk_skin       (block_data[34]),
-      .hold_value     (hold_value),
+      .hold_values    (hold_values),
       .round_done     (round_done),
       .slot_release   (slot_release),
       .conv_valid     (conv_valid),
@@ -315,28 +339,31 @@ module dwd_focus #(
       .out_header     (out_header),
       .out_context    (out_context),
       .out_hold       (out_hold),
-      .event_done     (event_done)
+      .retire_valid   (retire_valid),
+      .retire_tag     (retire_tag)
   );
 
   // Delay buffer of two blocks. Room is reserved when an output is issued, so
-  // the stepper pipeline never has to stop.
-  reg  [      7:0] reserved_reg;
-  reg  [      7:0] filled_reg;
-  reg  [      6:0] write_ptr_reg;
-  reg  [      6:0] read_ptr_reg;
-  reg              fc_valid_reg;
-  reg  [      2:0] header_reserved_reg;
-  wire [DELAY_W:0] buffer_data;
-  wire             fc_pop = fc_valid_reg && fc_ready;
-  wire             buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_ready);
-  wire             fb_pop = fb_valid && fb_ready;
+  // the stepper pipeline never has to stop. A beat of a dropped tag leaves
+  // without a transfer.
+  reg  [        7:0] reserved_reg;
+  reg  [        7:0] filled_reg;
+  reg  [        6:0] write_ptr_reg;
+  reg  [        6:0] read_ptr_reg;
+  reg                fc_valid_reg;
+  reg  [        2:0] header_reserved_reg;
+  wire [DELAY_W+2:0] buffer_data;
+  wire [        1:0] beat_tag = buffer_data[DELAY_W+2-:2];
+  wire               beat_dropped = dropped_reg[beat_tag];
+  wire               fc_pop = fc_valid_reg && (fc_ready || beat_dropped);
+  wire               buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_pop);
+  wire               header_pop;
 
   assign buffer_space = (reserved_reg != BUFFER_DEPTH[7:0]);
   assign header_space = (header_reserved_reg != HEADER_DEPTH[2:0]);
-  assign unit_empty   = (reserved_reg == 8'd0) && (header_reserved_reg == 3'd0);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       reserved_reg        <= 8'd0;
       filled_reg          <= 8'd0;
       write_ptr_reg       <= 7'd0;
@@ -346,21 +373,21 @@ module dwd_focus #(
     end else begin
       reserved_reg <= reserved_reg + {7'd0, issue_emit} - {7'd0, fc_pop};
       filled_reg <= filled_reg + {7'd0, out_valid} - {7'd0, buffer_read};
-      header_reserved_reg <= header_reserved_reg + {2'd0, issue_header} - {2'd0, fb_pop};
+      header_reserved_reg <= header_reserved_reg + {2'd0, issue_header} - {2'd0, header_pop};
       if (out_valid) begin
         write_ptr_reg <= write_ptr_reg + 7'd1;
       end
       if (buffer_read) begin
         read_ptr_reg <= read_ptr_reg + 7'd1;
         fc_valid_reg <= 1'b1;
-      end else if (fc_ready) begin
+      end else if (fc_pop) begin
         fc_valid_reg <= 1'b0;
       end
     end
   end
 
   dwd_ram_1r1w #(
-      .WIDTH (DELAY_W + 1),
+      .WIDTH (DELAY_W + 3),
       .DEPTH (BUFFER_DEPTH),
       .ADDR_W(7)
   ) u_buffer (
@@ -370,18 +397,20 @@ module dwd_focus #(
       .rd_data(buffer_data),
       .wr_en  (out_valid),
       .wr_addr(write_ptr_reg),
-      .wr_data({out_last, out_delay})
+      .wr_data({out_context[1:0], out_last, out_delay})
   );
 
-  assign fc_valid = fc_valid_reg;
+  assign fc_valid = fc_valid_reg && !beat_dropped;
   assign fc_delay = buffer_data[DELAY_W-1:0];
   assign fc_last  = buffer_data[DELAY_W];
-
-  // One event at a time, so the held tag names every beat in the buffer
-  assign fc_tag   = event_tag;
+  assign fc_tag   = beat_tag;
 
   // Block headers
   wire [HEADER_W-1:0] header_data;
+  wire                header_valid;
+  wire                header_dropped = dropped_reg[header_data[1:0]];
+
+  assign header_pop = header_valid && (fb_ready || header_dropped);
 
   dwd_fifo #(
       .WIDTH  (HEADER_W),
@@ -389,18 +418,45 @@ module dwd_focus #(
       .LEVEL_W(3)
   ) u_header_queue (
       .clk    (clk),
-      .rst_n  (rst_n && !flush),
+      .rst_n  (rst_n),
       .s_valid(out_header),
       .s_ready(),
       .s_data ({out_hold, out_delay, out_context}),
-      .m_valid(fb_valid),
-      .m_ready(fb_ready),
+      .m_valid(header_valid),
+      .m_ready(fb_ready || header_dropped),
       .m_data (header_data),
       .level  ()
   );
 
+  assign fb_valid       = header_valid && !header_dropped;
   assign fb_context     = header_data[33:0];
   assign fb_first_delay = header_data[34+:DELAY_W];
   assign fb_hold_sample = header_data[HEADER_W-1-:16];
+
+  // Work of every tag in the unit: blocks from planning until their last
+  // output leaves or is discarded, and headers in the queue
+  reg  [4:0] blocks_reg                           [0:3];
+  reg  [2:0] headers_reg                          [0:3];
+  wire       plan_push = plan_valid && plan_ready;
+  wire       last_leaves = fc_pop && fc_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        blocks_reg[t]  <= 5'd0;
+        headers_reg[t] <= 3'd0;
+      end
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        blocks_reg[t] <= blocks_reg[t] + {4'd0, plan_push && plan_context[1:0] == t[1:0]} -
+            {4'd0, last_leaves && beat_tag == t[1:0]} -
+            {4'd0, retire_valid && retire_tag == t[1:0]};
+        headers_reg[t] <= headers_reg[t] + {2'd0, out_header && out_context[1:0] == t[1:0]} -
+            {2'd0, header_pop && header_data[1:0] == t[1:0]};
+      end
+    end
+  end
+
+  assign tag_busy = (blocks_reg[evt_tag] != 5'd0) || (headers_reg[evt_tag] != 3'd0);
 
 endmodule

@@ -2,23 +2,27 @@
 // beam unit u: per round first the beam's transmit term, then one lane per
 // cycle. Pair results are combined with the beam term and kept in an anchor
 // store of 16 rounds (even and odd rounds in separate RAMs), from which a
-// converter per unit builds the forward differences of the next span.
+// converter per unit builds the forward differences of the next span. Every
+// evaluation carries its event tag, so rounds of two events can share the
+// pipelines. The largest pair delay of a hold pass is reported when the
+// first result after it leaves.
 module dwd_sqrt_pool #(
-    parameter integer LANES = 16,
-    parameter integer UNITS = 8
+    parameter integer LANES  = 16,
+    parameter integer UNITS  = 8,
+    parameter integer SLOT_W = 4
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire        [25:0] scale,
-    input wire signed [47:0] event_constant,
-    input wire               results_enable,
-    input wire               hold_clear,
+    input wire         clk,
+    input wire         rst_n,
+    input wire [ 25:0] scale,
+    input wire [191:0] event_constants,
+    input wire         results_enable,
 
     // Issue, every unit in the same cycle
     input wire                issue_valid,
     input wire [         1:0] issue_kind,
+    input wire [         1:0] issue_tag,
     input wire [         3:0] issue_lane,
-    input wire [         3:0] issue_slot,
+    input wire [  SLOT_W-1:0] issue_slot,
     input wire                issue_hold,
     input wire [        16:0] issue_m,
     input wire [   UNITS-1:0] issue_present,
@@ -30,13 +34,14 @@ module dwd_sqrt_pool #(
     input wire [16*UNITS-1:0] issue_kc,
 
     // Results
-    output reg                 round_done,
-    output wire [48*UNITS-1:0] hold_max,
-    output wire [   UNITS-1:0] hold_seen,
+    output reg                round_done,
+    output reg                hold_done,
+    output reg         [ 1:0] hold_done_tag,
+    output wire signed [20:0] hold_done_samples,
 
     // Span conversion
     input  wire                 conv_valid,
-    input  wire [          3:0] conv_start_slot,
+    input  wire [   SLOT_W-1:0] conv_start_slot,
     input  wire [          3:0] conv_lane,
     input  wire [          2:0] conv_shift,
     output wire                 conv_out_valid,
@@ -50,9 +55,9 @@ module dwd_sqrt_pool #(
   localparam [1:0] KIND_PLANE = 2'd1;
   localparam [1:0] KIND_DIVERGE = 2'd2;
   localparam [1:0] KIND_SOURCE = 2'd3;
-  localparam integer INFO_W = 4 + 4 + 1 + 1;
-  localparam integer STORE_DEPTH = 8 * LANES;
-  localparam integer STORE_ADDR_W = 3 + LANE_W;
+  localparam integer INFO_W = 2 + 4 + SLOT_W + 1 + 1;
+  localparam integer STORE_DEPTH = (1 << (SLOT_W - 1)) * LANES;
+  localparam integer STORE_ADDR_W = SLOT_W - 1 + LANE_W;
   localparam integer ANCHOR_W = 104;
   localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
 
@@ -63,12 +68,14 @@ module dwd_sqrt_pool #(
 
   wire [STORE_ADDR_W-1:0] conv_even_addr;
   wire [STORE_ADDR_W-1:0] conv_odd_addr;
-  wire [3:0] conv_end_slot = conv_start_slot + 4'd1;
+  wire [SLOT_W-1:0] conv_end_slot = conv_start_slot + 1'b1;
 
-  assign conv_even_addr = conv_start_slot[0] ? {conv_end_slot[3:1], conv_lane[LANE_W-1:0]} :
-      {conv_start_slot[3:1], conv_lane[LANE_W-1:0]};
-  assign conv_odd_addr = conv_start_slot[0] ? {conv_start_slot[3:1], conv_lane[LANE_W-1:0]} :
-      {conv_end_slot[3:1], conv_lane[LANE_W-1:0]};
+  assign conv_even_addr = conv_start_slot[0] ?
+      {conv_end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
+      {conv_start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
+  assign conv_odd_addr = conv_start_slot[0] ?
+      {conv_start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
+      {conv_end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -85,6 +92,9 @@ module dwd_sqrt_pool #(
   wire [3:0] unit0_lane;
   wire unit0_hold;
   wire [1:0] unit0_kind;
+  wire [1:0] unit0_tag;
+  wire [48*UNITS-1:0] hold_max;
+  wire [UNITS-1:0] hold_seen;
   wire [UNITS-1:0] conv_unit_valid;
   wire [4*UNITS-1:0] conv_unit_lane;
 
@@ -107,7 +117,7 @@ module dwd_sqrt_pool #(
           .scale       (scale),
           .in_valid    (issue_valid),
           .in_kind     (issue_kind),
-          .in_info     ({issue_lane, issue_slot, issue_hold, issue_present[u]}),
+          .in_info     ({issue_tag, issue_lane, issue_slot, issue_hold, issue_present[u]}),
           .in_dx       (issue_dx[21*u+:21]),
           .in_dz       (issue_dz[21*u+:21]),
           .in_m        (issue_m),
@@ -125,17 +135,18 @@ module dwd_sqrt_pool #(
           .out_tx_slope(out_tx_slope)
       );
 
-      wire               take = out_valid && results_enable;
-      wire        [ 3:0] out_lane = out_info[9:6];
-      wire        [ 3:0] out_slot = out_info[5:2];
-      wire               out_hold = out_info[1];
-      wire               out_present = out_info[0];
+      wire take = out_valid && results_enable;
+      wire [1:0] out_tag = out_info[INFO_W-1-:2];
+      wire [3:0] out_lane = out_info[SLOT_W+5:SLOT_W+2];
+      wire [SLOT_W-1:0] out_slot = out_info[SLOT_W+1:2];
+      wire out_hold = out_info[1];
+      wire out_present = out_info[0];
 
       // Beam terms and the diverging constant
-      reg         [33:0] source_reg;
-      reg signed  [47:0] beam_value_reg;
-      reg signed  [26:0] beam_slope_reg;
-      reg signed  [28:0] beam_curve_reg;
+      reg [33:0] source_reg;
+      reg signed [47:0] beam_value_reg;
+      reg signed [26:0] beam_slope_reg;
+      reg signed [28:0] beam_curve_reg;
 
       wire signed [34:0] source_offset = $signed({1'b0, out_root}) - $signed({1'b0, source_reg});
 
@@ -156,6 +167,7 @@ module dwd_sqrt_pool #(
       end
 
       // Pair anchors
+      wire signed [47:0] event_constant = event_constants[48*out_tag+:48];
       wire signed [47:0] pair_value = $signed(
           {3'b000, out_root, 11'd0}
       ) + beam_value_reg + event_constant;
@@ -176,13 +188,17 @@ module dwd_sqrt_pool #(
         end else begin
           write_reg <= pair && !out_hold;
         end
-        write_addr_reg   <= {out_slot[3:1], out_lane[LANE_W-1:0]};
+        write_addr_reg   <= {out_slot[SLOT_W-1:1], out_lane[LANE_W-1:0]};
         write_parity_reg <= out_slot[0];
         write_data_reg   <= {pair_value, pair_slope, pair_curve};
       end
 
+      // The event's first evaluation (a beam or source term) restarts the
+      // maximum, in order with the results of the event before
+      wire hold_start = take && out_hold && out_slot[0] && out_kind != KIND_PAIR;
+
       always @(posedge clk) begin
-        if (!rst_n || hold_clear) begin
+        if (!rst_n || hold_start) begin
           hold_seen_reg <= 1'b0;
           hold_max_reg  <= 48'sd0;
         end else if (pair && out_hold && out_present) begin
@@ -201,6 +217,7 @@ module dwd_sqrt_pool #(
         assign unit0_lane = out_lane;
         assign unit0_hold = out_hold;
         assign unit0_kind = out_kind;
+        assign unit0_tag  = out_tag;
       end
 
       // Anchor store, even and odd rounds
@@ -260,7 +277,52 @@ module dwd_sqrt_pool #(
     end
   end
 
+  // End of a hold pass: the first result without the hold mark. The units
+  // are then reduced to one maximum over a few cycles, which is well before
+  // the first block's second round completes and its first header can go.
+  reg hold_open_reg;
+  reg [1:0] hold_tag_reg;
+  reg [UNIT_W:0] reduce_reg;
+  reg signed [47:0] reduce_max_reg;
+  reg reduce_seen_reg;
+  wire hold_end = unit0_take && !unit0_hold && hold_open_reg;
+  wire [UNIT_W-1:0] reduce_unit = reduce_reg[UNIT_W-1:0];
+  wire signed [47:0] unit_max = hold_max[48*reduce_unit+:48];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_open_reg <= 1'b0;
+      reduce_reg    <= {(UNIT_W + 1) {1'b0}};
+      hold_done     <= 1'b0;
+    end else begin
+      hold_done <= 1'b0;
+      if (unit0_take && unit0_hold) begin
+        hold_open_reg <= 1'b1;
+        hold_tag_reg  <= unit0_tag;
+      end else if (hold_end) begin
+        hold_open_reg <= 1'b0;
+      end
+      if (hold_end) begin
+        reduce_reg <= UNITS[UNIT_W:0];
+        reduce_seen_reg <= 1'b0;
+        hold_done_tag <= hold_tag_reg;
+      end else if (reduce_reg != {(UNIT_W + 1) {1'b0}}) begin
+        reduce_reg <= reduce_reg - 1'b1;
+        if (hold_seen[reduce_unit] && (!reduce_seen_reg || unit_max > reduce_max_reg)) begin
+          reduce_max_reg <= unit_max;
+        end
+        reduce_seen_reg <= reduce_seen_reg || hold_seen[reduce_unit];
+        if (reduce_reg == {{UNIT_W{1'b0}}, 1'b1}) begin
+          hold_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Whole samples of the largest delay, 27 fraction bits dropped
+  assign hold_done_samples = reduce_seen_reg ? reduce_max_reg[47:27] : 21'sd0;
+
   assign conv_out_valid = conv_unit_valid[0];
-  assign conv_out_lane  = conv_unit_lane[3:0];
+  assign conv_out_lane = conv_unit_lane[3:0];
 
 endmodule

@@ -15,6 +15,7 @@ module dwd_focus_checker #(
     input wire                      fc_ready,
     input wire [20*LANES*UNITS-1:0] fc_delay,
     input wire                      fc_last,
+    input wire [               1:0] fc_tag,
     input wire                      drop_valid,
     input wire [               1:0] drop_tag
 );
@@ -22,32 +23,32 @@ module dwd_focus_checker #(
   localparam integer PAIRS = LANES * UNITS;
   localparam integer DELAY_W = 20 * PAIRS;
 
-  // A drop only concerns the event whose blocks are out, and the unit
-  // must keep streaming through a drop of any other tag
-  reg event_open;
-  reg [1:0] open_tag;
-  wire drop_hit = drop_valid && ((event_open && drop_tag == open_tag) ||
-      (fb_valid && drop_tag == fb_context[1:0]));
+  // A beat or header may be withdrawn without a transfer once its tag is
+  // dropped, and only then. The drop is sampled in the same cycle as the
+  // stall it ends.
+  wire fb_drop = drop_valid && (drop_tag == fb_context[1:0]);
+  wire fc_drop = drop_valid && (drop_tag == fc_tag);
 
-  // Handshakes. The drop is sampled in the same cycle as the stall it ends.
-  property hold_until_taken(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready && !drop_hit |=> valid && $stable(
+  property hold_until_taken(valid, ready, dropped, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready && !dropped |=> valid && $stable(
         payload
     );
   endproperty
 
   a_fb_stable :
   assert property (hold_until_taken(
-      fb_valid, fb_ready, {fb_context, fb_first_delay, fb_hold_sample}
+      fb_valid, fb_ready, fb_drop, {fb_context, fb_first_delay, fb_hold_sample}
   ));
   a_fc_stable :
-  assert property (hold_until_taken(fc_valid, fc_ready, {fc_delay, fc_last}));
+  assert property (hold_until_taken(fc_valid, fc_ready, fc_drop, {fc_delay, fc_last, fc_tag}));
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
 
-  // Block order: headers queue up ahead of their outputs
+  // Block order: headers queue up ahead of their outputs. The headers of a
+  // dropped tag are voided and skipped, and the other events go on.
   reg [33:0] context_queue[0:15];
   reg [DELAY_W-1:0] first_queue[0:15];
+  reg [15:0] void_queue;
   reg [3:0] queue_write;
   reg [3:0] queue_read;
   reg [4:0] queue_count;
@@ -66,6 +67,7 @@ module dwd_focus_checker #(
 
   reg header_known;
   reg first_matches;
+  reg tag_matches;
   reg steps_ok;
   reg last_ok;
   integer p;
@@ -73,6 +75,7 @@ module dwd_focus_checker #(
   always @* begin
     header_known  = (queue_count != 5'd0);
     first_matches = (index != 7'd0) || (fc_delay == first_queue[queue_read]);
+    tag_matches   = (fc_tag == block_context[1:0]);
     last_ok       = (fc_last == (index == count - 7'd1));
     steps_ok      = 1'b1;
     for (p = 0; p < PAIRS; p = p + 1) begin
@@ -95,49 +98,96 @@ module dwd_focus_checker #(
   end
 
   a_header_first :
-  assert property (@(posedge clk) disable iff (!rst_n || drop_hit) fc_take |-> header_known);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take |-> header_known);
+  a_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> tag_matches);
   a_first_delay :
-  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
+  assert property (@(posedge clk) disable iff (!rst_n)
       fc_take && header_known |-> first_matches);
   a_last :
-  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
-      fc_take && header_known |-> last_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> last_ok);
   a_monotone :
-  assert property (@(posedge clk) disable iff (!rst_n || drop_hit)
-      fc_take && header_known |-> steps_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> steps_ok);
+
+  reg [3:0] next_read;
+  reg [4:0] next_count;
+  reg [15:0] next_void;
+  reg [6:0] next_index;
+  reg pop;
+  reg [3:0] slot;
+  integer i;
 
   always @(posedge clk) begin
-    if (!rst_n || drop_hit) begin
-      event_open  <= 1'b0;
+    if (!rst_n) begin
       queue_write <= 4'd0;
       queue_read  <= 4'd0;
       queue_count <= 5'd0;
+      void_queue  <= 16'd0;
       index       <= 7'd0;
       place_valid <= 64'd0;
     end else begin
+      next_read  = queue_read;
+      next_count = queue_count;
+      next_void  = void_queue;
+      next_index = index;
+      pop        = 1'b0;
       if (fb_take) begin
-        event_open <= 1'b1;
-        open_tag <= fb_context[1:0];
         context_queue[queue_write] <= fb_context;
         first_queue[queue_write] <= fb_first_delay;
+        next_void[queue_write] = 1'b0;
+        next_count = next_count + 5'd1;
         queue_write <= queue_write + 4'd1;
       end
       if (fc_take && header_known) begin
         previous <= fc_delay;
         if (fc_last) begin
-          index <= 7'd0;
-          queue_read <= queue_read + 4'd1;
+          next_index = 7'd0;
+          pop = 1'b1;
           last_by_place[place] <= fc_delay;
           place_valid[place] <= !block_context[25];
           if (block_context[25]) begin
             place_valid <= 64'd0;
-            event_open  <= fb_take;
           end
         end else begin
-          index <= index + 7'd1;
+          next_index = index + 7'd1;
         end
       end
-      queue_count <= queue_count + {4'd0, fb_take} - {4'd0, fc_take && header_known && fc_last};
+
+      // Drop: void every queued header of the tag, including one taken in
+      // this cycle, and give up a block of the tag in progress
+      if (drop_valid) begin
+        for (i = 0; i < 16; i = i + 1) begin
+          slot = queue_read + i[3:0];
+          if (i[4:0] < queue_count && context_queue[slot][1:0] == drop_tag) begin
+            next_void[slot] = 1'b1;
+          end
+        end
+        if (fb_take && fb_context[1:0] == drop_tag) begin
+          next_void[queue_write] = 1'b1;
+        end
+        if (header_known && !pop && block_context[1:0] == drop_tag) begin
+          pop = 1'b1;
+          next_index = 7'd0;
+        end
+        place_valid <= 64'd0;
+      end
+      if (pop) begin
+        next_read  = next_read + 4'd1;
+        next_count = next_count - 5'd1;
+      end
+
+      // Skip voided headers, so that the next block's head is in place
+      for (i = 0; i < 16; i = i + 1) begin
+        if (next_count != 5'd0 && next_void[next_read]) begin
+          next_void[next_read] = 1'b0;
+          next_read  = next_read + 4'd1;
+          next_count = next_count - 5'd1;
+        end
+      end
+      queue_read  <= next_read;
+      queue_count <= next_count;
+      void_queue  <= next_void;
+      index       <= next_index;
     end
   end
 
@@ -159,6 +209,7 @@ bind dwd_focus dwd_focus_checker #(
     .fc_ready      (fc_ready),
     .fc_delay      (fc_delay),
     .fc_last       (fc_last),
+    .fc_tag        (fc_tag),
     .drop_valid    (drop_valid),
     .drop_tag      (drop_tag)
 );

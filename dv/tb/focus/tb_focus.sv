@@ -51,6 +51,7 @@ module tb_focus;
   reg                fc_ready;
   wire [DELAY_W-1:0] fc_delay;
   wire               fc_last;
+  wire [        1:0] fc_tag;
   reg                drop_valid = 1'b0;
   reg  [        1:0] drop_tag = 2'd0;
 
@@ -86,6 +87,7 @@ module tb_focus;
       .fc_ready      (fc_ready),
       .fc_delay      (fc_delay),
       .fc_last       (fc_last),
+      .fc_tag        (fc_tag),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag)
   );
@@ -113,10 +115,32 @@ module tb_focus;
   integer checks = 0;
   integer seed = 1;
   integer backpressure = 30;
-  integer header_goal = 0;
-  integer output_goal = 0;
-  reg [1:0] event_tag = 2'd0;
-  reg quiet = 1'b0;
+
+  // Expected stream positions of every event
+  integer header_goal[0:MAX_EVENTS-1];
+  integer output_goal[0:MAX_EVENTS-1];
+  integer output_start[0:MAX_EVENTS-1];
+  integer accept_cycle[0:MAX_EVENTS-1];
+  reg [MAX_EVENTS-1:0] accepted = '0;
+  reg [MAX_EVENTS-1:0] drop_sent = '0;
+  reg [MAX_EVENTS-1:0] stray_sent = '0;
+  integer cycles = 0;
+  integer last_output_cycle = 0;
+
+  function automatic bit event_done(input integer k);
+    return accepted[k] && headers_seen >= header_goal[k] && outputs_seen >= output_goal[k];
+  endfunction
+
+  function automatic integer header_start(input integer k);
+    return (k == 0) ? 0 : header_goal[k-1];
+  endfunction
+
+  // Event of the next expected output, for the tag check
+  function automatic integer output_event(input integer index);
+    integer k;
+    output_event = events - 1;
+    for (k = events - 1; k >= 0; k = k - 1) if (index < output_goal[k]) output_event = k;
+  endfunction
 
   // Block headers and delays. Like the window bank, the consumer takes a
   // block's header before its outputs.
@@ -135,7 +159,19 @@ module tb_focus;
     fc_ready = rst_n && fc_random && (headers_seen > blocks_out);
   end
 
+  integer next_headers;
+  integer next_outputs;
+  integer next_blocks;
+  integer d;
+  reg [31:0] drop_outputs;
+  reg [31:0] drop_cycles;
+  reg [31:0] stray_cycles;
+
   always @(posedge clk) begin
+    next_headers = headers_seen;
+    next_outputs = outputs_seen;
+    next_blocks  = blocks_out;
+    if (rst_n) cycles = cycles + 1;
     if (fb_valid && fb_ready) begin
       if (headers_seen >= header_total) begin
         $error("extra block header %h", fb_context);
@@ -151,14 +187,21 @@ module tb_focus;
         errors = errors + 1;
       end
       checks = checks + 1;
-      headers_seen <= headers_seen + 1;
+      for (d = 0; d < events; d = d + 1) begin
+        if (accepted[d] && headers_seen == header_start(d)) begin
+          $display("event %0d: first header %0d cycles after it was taken", d,
+                   cycles - accept_cycle[d]);
+        end
+      end
+      next_headers = next_headers + 1;
     end
     if (fc_valid && fc_ready) begin
       if (outputs_seen >= output_total) begin
         $error("extra output");
         errors = errors + 1;
       end else begin
-        if ({fc_last, fc_delay} !== exp_output[outputs_seen]) begin
+        if ({fc_last, fc_delay} !== exp_output[outputs_seen] ||
+            fc_tag !== output_event(outputs_seen) % 4) begin
           if (errors < 20) begin
             for (p = 0; p < PAIRS; p = p + 1) begin
               if (fc_delay[20*p+:20] !== exp_output[outputs_seen][20*p+:20]) begin
@@ -169,28 +212,63 @@ module tb_focus;
             if (fc_last !== exp_output[outputs_seen][DELAY_W]) begin
               $error("output %0d: last %b", outputs_seen, fc_last);
             end
+            if (fc_tag !== output_event(outputs_seen) % 4) begin
+              $error("output %0d: tag %0d", outputs_seen, fc_tag);
+            end
           end
           errors = errors + 1;
         end
         checks = checks + 1;
       end
-      outputs_seen <= outputs_seen + 1;
-      if (fc_last) blocks_out <= blocks_out + 1;
+      next_outputs = next_outputs + 1;
+      last_output_cycle = cycles;
+      if (fc_last) next_blocks = next_blocks + 1;
     end
 
-    // A drop of the running event skips the rest of its stream, and nothing
-    // may come out until the next event is taken
-    if (quiet && (fb_valid || fc_valid)) begin
-      $error("block stream active after the drop of tag %0d", event_tag);
-      errors = errors + 1;
-      quiet <= 1'b0;
+    // Drops. A drop of an event skips the rest of its stream, and the next
+    // event's stream must follow with nothing of the dropped event between.
+    drop_valid <= 1'b0;
+    for (d = 0; d < events; d = d + 1) begin
+      drop_outputs = drops[3*d];
+      drop_cycles  = drops[3*d+1];
+      stray_cycles = drops[3*d+2];
+      if (accepted[d] && !drop_sent[d] && !event_done(d) &&
+          ((drop_outputs != 32'hFFFFFFFF && outputs_seen >= output_start[d] + int'(drop_outputs)) ||
+           (drop_cycles != 32'hFFFFFFFF && cycles >= accept_cycle[d] + int'(drop_cycles)))) begin
+        drop_valid <= 1'b1;
+        drop_tag   <= d % 4;
+        drop_sent[d] = 1'b1;
+        $display("event %0d dropped after %0d outputs, %0d cycles", d,
+                 (outputs_seen > output_start[d]) ? outputs_seen - output_start[d] : 0,
+                 cycles - accept_cycle[d]);
+      end else if (accepted[d] && !stray_sent[d] && stray_cycles != 32'hFFFFFFFF &&
+                   cycles >= accept_cycle[d] + int'(stray_cycles) &&
+                   (d < 2 || event_done(d - 2)) && !(d + 2 < events && accepted[d+2])) begin
+        // The stray tag belongs to no event in the unit
+        drop_valid <= 1'b1;
+        drop_tag   <= (d + 2) % 4;
+        stray_sent[d] = 1'b1;
+      end
     end
-    if (drop_valid && drop_tag == event_tag) begin
-      headers_seen <= header_goal;
-      outputs_seen <= output_goal;
-      blocks_out   <= header_goal;
-      quiet        <= 1'b1;
+
+    // The rest of a dropped event's stream is skipped once the stream
+    // reaches it, which can be later when older events still run
+    for (d = 0; d < events; d = d + 1) begin
+      if (drop_sent[d]) begin
+        if (next_headers >= header_start(d) && next_headers < header_goal[d]) begin
+          next_headers = header_goal[d];
+        end
+        if (next_blocks >= header_start(d) && next_blocks < header_goal[d]) begin
+          next_blocks = header_goal[d];
+        end
+        if (next_outputs >= output_start[d] && next_outputs < output_goal[d]) begin
+          next_outputs = output_goal[d];
+        end
+      end
     end
+    headers_seen <= next_headers;
+    outputs_seen <= next_outputs;
+    blocks_out   <= next_blocks;
   end
 
   // Table bus
@@ -208,19 +286,27 @@ module tb_focus;
     tbl_valid <= 1'b0;
   endtask
 
+  // An event may start while earlier ones still stream, unless it would
+  // overwrite their element table bank, header or beams, or take the tag of a
+  // pending stray drop
+  function automatic bit may_start(input integer k);
+    integer j;
+    may_start = 1'b1;
+    for (j = 0; j < k; j = j + 1) begin
+      if (!event_done(j) && !drop_sent[j] &&
+          (stim[j*EVENT_WORDS][14] == stim[k*EVENT_WORDS][14] || j % 4 == k % 4)) begin
+        may_start = 1'b0;
+      end
+      if (drops[3*j+2] != 32'hFFFFFFFF && !stray_sent[j] && j + 2 == k) may_start = 1'b0;
+    end
+  endfunction
+
   integer k;
   integer e;
   integer w;
   integer b;
   integer bank;
-  integer output_start;
-  integer cycles;
-  integer event_cycles;
-  integer first_header;
-  reg drop_sent;
-  reg [31:0] drop_outputs;
-  reg [31:0] drop_cycles;
-  reg [31:0] stray_cycles;
+  integer ahead;
   reg [31:0] rdata;
   reg [31:0] control;
 
@@ -241,12 +327,17 @@ module tb_focus;
     if (events == 0 || output_total == 0) begin
       $fatal(1, "no case data in %s", dir);
     end
+    for (k = 0; k < events; k = k + 1) begin
+      output_start[k] = (k == 0) ? 0 : output_goal[k-1];
+      header_goal[k] = ((k == 0) ? 0 : header_goal[k-1]) + counts[3+k];
+      output_goal[k] = output_start[k] + counts[3+events+k];
+    end
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    cycles = 0;
 
-    for (k = 0; k < events; k = k + 1) begin
+    for (k = 0; k < events && cycles < TIMEOUT; k = k + 1) begin
+      while (!may_start(k) && cycles < TIMEOUT) @(posedge clk);
       control = stim[k*EVENT_WORDS];
       bank = control[14];
 
@@ -279,61 +370,40 @@ module tb_focus;
       @(posedge clk);
       evt_valid <= 1'b1;
       evt_tag   <= k % 4;
-      do @(posedge clk); while (!evt_ready);
+      do @(posedge clk); while (!evt_ready && cycles < TIMEOUT);
       evt_valid <= 1'b0;
-      quiet <= 1'b0;
-      event_tag <= k % 4;
+      accept_cycle[k] = cycles;
+      accepted[k] = 1'b1;
+      ahead = (k > 0 && !event_done(k - 1)) ? output_goal[k-1] - outputs_seen : 0;
+      $display("event %0d taken at cycle %0d, %0d outputs of earlier events still to come", k,
+               cycles, ahead);
+    end
 
-      output_start = output_goal;
-      header_goal = header_goal + counts[3+k];
-      output_goal = output_goal + counts[3+events+k];
-      drop_outputs = drops[3*k];
-      drop_cycles = drops[3*k+1];
-      stray_cycles = drops[3*k+2];
-      drop_sent = 1'b0;
-      event_cycles = 0;
-      first_header = -1;
-      while ((headers_seen < header_goal || outputs_seen < output_goal) && cycles < TIMEOUT) begin
-        @(posedge clk);
-        cycles = cycles + 1;
-        event_cycles = event_cycles + 1;
-        if (first_header < 0 && fb_valid) first_header = event_cycles;
-        drop_valid <= 1'b0;
-        if (!drop_sent && ((drop_outputs != 32'hFFFFFFFF && outputs_seen - output_start >= drop_outputs)
-            || (drop_cycles != 32'hFFFFFFFF && event_cycles >= drop_cycles))) begin
-          drop_valid <= 1'b1;
-          drop_tag   <= k % 4;
-          drop_sent = 1'b1;
-          $display("event %0d dropped after %0d outputs, %0d cycles", k,
-                   outputs_seen - output_start, event_cycles);
-        end else if (stray_cycles != 32'hFFFFFFFF && event_cycles == stray_cycles) begin
-          drop_valid <= 1'b1;
-          drop_tag   <= (k + 2) % 4;
-        end
-      end
-      drop_valid <= 1'b0;
-      if ((drop_outputs != 32'hFFFFFFFF || drop_cycles != 32'hFFFFFFFF) && !drop_sent) begin
+    while (!(accepted[events-1] && event_done(events - 1)) && cycles < TIMEOUT) @(posedge clk);
+    if (cycles >= TIMEOUT) begin
+      $error("time-out: %0d of %0d events taken, %0d of %0d headers, %0d of %0d outputs", k,
+             events, headers_seen, header_total, outputs_seen, output_total);
+      errors = errors + 1;
+    end
+    for (k = 0; k < events; k = k + 1) begin
+      if ((drops[3*k] != 32'hFFFFFFFF || drops[3*k+1] != 32'hFFFFFFFF) && !drop_sent[k]) begin
         $error("event %0d ended before its drop point", k);
         errors = errors + 1;
       end
-      if (cycles >= TIMEOUT) begin
-        $error("time-out in event %0d: %0d of %0d headers, %0d of %0d outputs", k, headers_seen,
-               header_goal, outputs_seen, output_goal);
+      if (drops[3*k+2] != 32'hFFFFFFFF && !stray_sent[k]) begin
+        $error("event %0d ended before its stray drop", k);
         errors = errors + 1;
-        k = events;
-      end else begin
-        $display("event %0d done after %0d cycles, first header %0d cycles after it was taken", k,
-                 cycles, first_header);
       end
     end
 
     repeat (200) @(posedge clk);
-    if (headers_seen != header_total || outputs_seen != output_total) begin
+    if (headers_seen != header_total || outputs_seen != output_total || fb_valid || fc_valid) begin
       $error("received %0d headers and %0d outputs, expected %0d and %0d", headers_seen,
              outputs_seen, header_total, output_total);
       errors = errors + 1;
     end
-    $display("focus testbench: %0d checks, %0d errors", checks, errors);
+    $display("focus testbench: %0d checks, %0d errors, last output at cycle %0d", checks, errors,
+             last_output_cycle);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
