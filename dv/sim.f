@@ -8,6 +8,8 @@ checkers/dwd_apod_checker.sv
 checkers/dwd_window_bank_checker.sv
 checkers/dwd_lane_checker.sv
 checkers/dwd_tile_acc_checker.sv
+checkers/dwd_tile_acc_properties.sv
+checkers/dwd_tracker_properties.sv
 checkers/dwd_iq_demod_checker.sv
 checkers/dwd_axi_master_checker.sv
 checkers/dwd_top_checker.sv

@@ -1,33 +1,27 @@
-# Formal proofs: bounded runs in `formal`, unbounded attempts in `formal-prove`
+# Formal proofs. `formal` runs every task of FORMAL_TASKS side by side and
+# fails unless each one passes. A tool error, a timeout, an unreached cover or
+# an undecided induction counts as a failure.
 
 BUILD_DIR    ?= build
 FORMAL_DIR    = $(BUILD_DIR)/formal
 FORMAL_SBY   ?= sby
-FORMAL_TASKS := tile_acc:bmc tile_acc:drain chmem:bmc chmem:rest chmem:landed
-FORMAL_FULL  := tile_acc:prove chmem:prove
+FORMAL_JOBS  ?= 4
+# Longest first, to keep the run short on few cores
+FORMAL_TASKS := chmem.landed chmem.prove chmem.cover chmem.cover_landed \
+  tile_acc.bmc tile_acc.drain tile_acc.cover tile_acc.forward tile_acc.forward_cover
 
-# Runs every unit:task given, keeps its log, and fails if any did not pass.
-# A tool error, a timeout or an unknown result counts as a failure.
-define formal_run
-	@mkdir -p $(FORMAL_DIR)
-	@status=0; for job in $(1); do \
-	  unit=$${job%%:*}; task=$${job##*:}; \
-	  log=$(FORMAL_DIR)/$${unit}_$${task}.log; \
-	  if $(FORMAL_SBY) -f -d $(FORMAL_DIR)/$${unit}_$${task} dv/formal/$${unit}/$${unit}.sby $${task} \
-	      > $$log 2>&1; then \
-	    echo "formal $$job pass"; \
-	  else \
-	    echo "formal $$job FAIL, log $$log"; \
-	    grep -E "summary: +(failed assertion|engine_0)|ERROR" $$log | head -n 5; \
-	    status=1; \
-	  fi; \
-	done; exit $$status
-endef
-
-.PHONY: formal formal-prove
+.PHONY: formal
 
 formal:
-	$(call formal_run,$(FORMAL_TASKS))
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_TASKS)))
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_TASKS))
+	@python3 dv/formal/summary.py $(FORMAL_DIR) $(FORMAL_TASKS)
 
-formal-prove:
-	$(call formal_run,$(FORMAL_FULL))
+# One task: unit.task runs dv/formal/unit/unit.sby's task and leaves its exit
+# code in unit.task.result
+formal-run-%:
+	@unit=$(firstword $(subst ., ,$*)); task=$(lastword $(subst ., ,$*)); \
+	  $(FORMAL_SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$$unit/$$unit.sby $$task \
+	    > $(FORMAL_DIR)/$*.log 2>&1; \
+	  echo $$? > $(FORMAL_DIR)/$*.result

@@ -1,30 +1,30 @@
 [tasks]
-bmc
-rest
 prove
 landed
+cover
+cover_landed
 
 [options]
-bmc: mode bmc
-bmc: depth 11
-rest: mode bmc
-rest: depth 9
+landed: mode prove
+landed: depth 6
+cover: mode cover
+cover: depth 9
+cover_landed: mode cover
+cover_landed: depth 10
 prove: mode prove
-prove: timeout 110
-landed: mode bmc
-landed: depth 9
+prove: depth 4
 
 [engines]
-bmc: abc bmc3
-rest: abc bmc3
-prove: abc pdr
-landed: abc bmc3
+landed: smtbmc bitwuzla
+cover: smtbmc yices
+cover_landed: smtbmc yices
+prove: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -I . dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
-rest: read_slang -I . -D NO_BEGIN_COLLISION dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
-prove: read_slang -I . dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
-landed: read_slang -I . -D LANDED dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
+landed: read_slang --single-unit -I . -D LANDED -D INDUCTION dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
+cover: read_slang --single-unit -I . -D COVER proof_sizes.sv dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
+cover_landed: read_slang --single-unit -I . -D COVER -D LANDED proof_sizes.sv dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
+prove: read_slang --single-unit -I . -D INDUCTION dwd_arrival_tracker.v tracker_formal.sv --top tracker_formal
 prep -top tracker_formal
 # Out-of-range part selects leave undefined bits, which the AIGER writer
 # refuses. We lower them here and make them free, which can only add traces.
@@ -38,4 +38,5 @@ setundef -anyseq
 rtl/include/dwd_defs.vh
 rtl/include/dwd_build.vh
 rtl/dwd_arrival_tracker.v
+dv/formal/chmem/proof_sizes.sv
 dv/formal/chmem/tracker_formal.sv

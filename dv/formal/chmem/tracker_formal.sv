@@ -3,6 +3,9 @@
 
 module tracker_formal (
     input logic        clk,
+    input logic        fire_valid,
+    input logic        fire_start,
+    input logic [ 1:0] fire_tag,
     input logic        wr_valid,
     input logic [ 2:0] wr_group,
     input logic [ 1:0] wr_tag,
@@ -55,6 +58,9 @@ module tracker_formal (
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .cap_valid        (fire_valid),
+      .cap_start        (fire_start),
+      .cap_tag          (fire_tag),
       .wr_valid         (wr_valid),
       .wr_group         (wr_group),
       .wr_tag           (wr_tag),
@@ -91,6 +97,9 @@ module tracker_formal (
   logic       any_begun;
   logic [1:0] last_begun;
   wire        watched_begin = cap_begin && (cap_report_tag == watched_tag);
+  wire        arm = fire_valid && fire_start;
+  wire        watched_arm = arm && (fire_tag == watched_tag);
+  logic       retired;
   logic [15:0] written;
   logic [15:0] age;
 
@@ -104,6 +113,11 @@ module tracker_formal (
     if (rst_n) begin
       // begin and end reports never share a cycle
       assume (!(cap_begin && cap_end));
+
+      // A tag fires again only after its previous capture has ended
+      if (arm) begin
+        assume (!open[fire_tag]);
+      end
 
       // tags begin in ring order, with at most the previous capture still open
       if (cap_begin) begin
@@ -142,10 +156,6 @@ module tracker_formal (
       assume (!cap_begin || ((cap_report_tag == watched_tag) && (cap_report_groups == 5'd1)));
       assume (watched_group == 3'd0);
 `endif
-`ifdef NO_BEGIN_COLLISION
-      // Keeps writes out of begin cycles, to look past the closing fault
-      assume (!(cap_begin && wr_valid));
-`endif
 
       // The engine finishes with a capture long before its group wraps the
       // 16-bit word sequence.
@@ -165,8 +175,21 @@ module tracker_formal (
       passed        <= 1'b0;
       written       <= 16'd0;
       age           <= 16'd0;
+      retired       <= 1'b0;
     end else begin
       ended_before <= watched_ended;
+
+      // The fire of the watched tag retires its old capture, as a begin does
+      if (watched_arm) begin
+        newer         <= 4'd0;
+        watched_ended <= 1'b0;
+        ended_before  <= 1'b0;
+        known         <= 1'b0;
+        passed        <= 1'b0;
+        written       <= 16'd0;
+        age           <= 16'd0;
+        retired       <= known;
+      end
       if (cap_begin) begin
         any_begun             <= 1'b1;
         last_begun            <= cap_report_tag;
@@ -194,10 +217,10 @@ module tracker_formal (
         known   <= 1'b1;
         written <= written + 16'd1;
       end
-      if (watched_write && !watched_begin && (known || (wr_tag == watched_tag))) begin
+      if (watched_write && !watched_begin && !watched_arm && (known || (wr_tag == watched_tag))) begin
         age <= age + 16'd1;
       end
-      if (watched_write && !watched_begin && (wr_tag != watched_tag) && newer[wr_tag]) begin
+      if (watched_write && !watched_begin && !watched_arm && (wr_tag != watched_tag) && newer[wr_tag]) begin
         passed <= 1'b1;
       end
     end
@@ -206,6 +229,85 @@ module tracker_formal (
   // A newer capture writing the group closes the words of this one
   assign handed_over = known && passed;
   assign final_words = watched_ended || handed_over;
+
+`ifdef INDUCTION
+  // Strengthening invariants: the tracker's state for the watched capture
+  // against the harness's own count of its words. The request stage is a
+  // cycle deep and is covered by the induction depth.
+  localparam integer GROUPS = 8;
+
+  logic [15:0] watched_samples;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && cap_end && (cap_report_tag == watched_tag)) begin
+      watched_samples <= cap_end_samples;
+    end
+  end
+
+  wire [4:0] entry = {watched_tag, watched_group};
+  wire [15:0] issued_now = dut.issued_reg[16*watched_group+:16];
+  wire [15:0] base_now = dut.base_reg[16*entry+:16];
+  wire [15:0] closed_words_now = dut.closed_words_reg[16*entry+:16];
+  wire [15:0] end_last = watched_samples - 16'd1;
+  wire [17:0] end_word = ({2'b00, end_last} + phase) >> 2;
+  wire [15:0] end_words = (watched_samples == 16'd0) ? 16'd0 : end_word[15:0] + 16'd1;
+  wire group_active = {2'b00, watched_group} < watched_groups;
+  logic newer_wrote;
+
+  always_comb begin
+    newer_wrote = 1'b0;
+    for (int tag = 0; tag < 4; tag++) begin
+      if (newer[tag] && dut.known_reg[tag*GROUPS+watched_group]) newer_wrote = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      known_matches : assert ((known == dut.known_reg[entry]) && !newer[watched_tag]);
+      open_matches : assert (open == dut.open_reg);
+      ended_matches : assert (watched_ended == dut.ended_reg[watched_tag]);
+      if (!known) begin
+        unknown_is_empty : assert ((written == 16'd0) && (age == 16'd0) && !dut.closed_reg[entry]);
+      end
+      if (known) begin
+        age_is_distance : assert (issued_now - base_now == age);
+        written_within_age : assert ((written != 16'd0) && (written <= age) && group_active);
+      end
+      if (known && !passed) begin
+        sole_writer : assert ((age == written) && dut.writer_valid_reg[watched_group] &&
+                              (dut.writer_reg[2*watched_group+:2] == watched_tag) &&
+                              !dut.closed_reg[entry]);
+      end
+      if (known && passed) begin
+        closed_at_written : assert (dut.closed_reg[entry] && (closed_words_now == written) &&
+                                    dut.writer_valid_reg[watched_group] &&
+                                    (dut.writer_reg[2*watched_group+:2] != watched_tag));
+      end
+      if (newer_wrote) begin
+        newer_wrote_passed : assert (passed);
+      end
+      if (watched_ended) begin
+        ended_samples : assert (!open[watched_tag] && (dut.samples_reg[watched_tag] == watched_samples) &&
+                                (written == (group_active ? end_words : 16'd0)));
+      end
+`ifdef LANDED
+      // One capture of one group, so the current capture is the watched one
+      if (any_begun) begin
+        one_capture : assert ((dut.current_tag_reg == watched_tag) &&
+                              (dut.current_groups_reg == 5'd1) && dut.skip_last_word_reg &&
+                              (watched_groups == 5'd1) && !passed && (newer == 4'd0) &&
+                              ((open & ~(4'd1 << watched_tag)) == 4'd0));
+      end else begin
+        none_begun : assert ((dut.current_groups_reg == 5'd0) && !known && (open == 4'd0) &&
+                             (dut.ended_reg == 4'd0));
+      end
+      if (dut.u_counts.fresh[watched_tag]) begin
+        fresh_is_empty : assert (!known && (written == 16'd0));
+      end
+`endif
+    end
+  end
+`endif
 
   // Requests hold until taken and come only for a begun capture. A tag is
   // begun again only once the engine is done with its previous capture.
@@ -262,13 +364,40 @@ module tracker_formal (
     end
   end
 
+`ifdef COVER
+`ifndef LANDED
+  // Every antecedent above is reached, each answer for the watched capture
+  // included, so no assertion passes only because its case never comes.
+  wire past_end = accept && watched_request && !negative && !landed && final_words;
+
+  always_comb begin
+    if (rst_n) begin
+      cover_accept : cover (accept);
+      cover_arrived : cover (accept && watched_request && (status == `DWD_RD_ARRIVED));
+      cover_overwritten : cover (accept && watched_request && (status == `DWD_RD_OVERWRITTEN));
+      cover_outside_negative : cover (accept && watched_request && negative);
+      cover_outside_ended : cover (past_end && watched_ended);
+      cover_outside_handed_over : cover (past_end && !watched_ended && handed_over);
+      cover_ended_held : cover (ended_before && held_valid && held_quiet && !wr_valid &&
+                                watched_request);
+      cover_retired_answered : cover (retired && accept && watched_request);
+    end
+  end
+`endif
+`endif
+
 endmodule
 
 // Word counts and the landed sample count, bound into the tracker
 module tracker_counts (
     input logic         clk,
     input logic         rst_n,
+    input logic         cap_valid,
+    input logic         cap_start,
+    input logic [  1:0] cap_tag,
     input logic         cap_begin,
+    input logic         wr_valid,
+    input logic [  1:0] wr_tag,
     input logic [127:0] issued_reg,
     input logic [ 15:0] landed_samples,
     input logic [  1:0] landed_tag
@@ -279,13 +408,24 @@ module tracker_counts (
   logic [ 15:0] landed_before;
   logic [  1:0] landed_tag_before;
   logic [  1:0] since_begin;
+  logic [  3:0] fresh;
+  logic [  3:0] wrote_before;
+  wire          arm = cap_valid && cap_start;
 
   always_ff @(posedge clk) begin
     checked           <= rst_n;
     issued_before     <= issued_reg;
     landed_before     <= landed_samples;
     landed_tag_before <= landed_tag;
-    if (!rst_n || cap_begin) begin
+    if (!rst_n) begin
+      fresh        <= 4'd0;
+      wrote_before <= 4'd0;
+    end else begin
+      if (wr_valid) fresh[wr_tag] <= 1'b0;
+      if (wr_valid) wrote_before[wr_tag] <= 1'b1;
+      if (arm) fresh[cap_tag] <= 1'b1;
+    end
+    if (!rst_n || cap_begin || arm) begin
       since_begin <= 2'd0;
     end else if (since_begin != 2'd3) begin
       since_begin <= since_begin + 2'd1;
@@ -301,20 +441,44 @@ module tracker_counts (
       end
     end
 `ifdef LANDED
-    // The landed count reaches the output three cycles after a begin
-    if (rst_n && checked && (since_begin == 2'd3) && !cap_begin &&
+    // The landed count reaches the output three cycles after a begin or fire
+    if (rst_n && checked && (since_begin == 2'd3) && !cap_begin && !arm &&
         (landed_tag == landed_tag_before)) begin
       landed_grows : assert (landed_samples >= landed_before);
     end
+
+    // A fire restarts its tag's count at zero until the new capture writes
+    if (rst_n && fresh[landed_tag]) begin
+      landed_zero_after_fire : assert (landed_samples == 16'd0);
+    end
 `endif
   end
+
+`ifdef COVER
+`ifdef LANDED
+  always_comb begin
+    if (rst_n && checked) begin
+      cover_landed_grows : cover ((since_begin == 2'd3) && !cap_begin && !arm &&
+                                  (landed_tag == landed_tag_before) &&
+                                  (landed_samples > landed_before));
+      cover_landed_after_fire : cover (fresh[landed_tag] && (landed_before != 16'd0) &&
+                                       wrote_before[landed_tag]);
+    end
+  end
+`endif
+`endif
 
 endmodule
 
 bind dwd_arrival_tracker tracker_counts u_counts (
     .clk           (clk),
     .rst_n         (rst_n),
+    .cap_valid     (cap_valid),
+    .cap_start     (cap_start),
+    .cap_tag       (cap_tag),
     .cap_begin     (cap_begin),
+    .wr_valid      (wr_valid),
+    .wr_tag        (wr_tag),
     .issued_reg    (issued_reg),
     .landed_samples(landed_samples),
     .landed_tag    (landed_tag)

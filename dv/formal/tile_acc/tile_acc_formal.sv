@@ -14,9 +14,9 @@ module tile_acc_internal (
     input logic        add_live,
     input logic        add_first_reg,
     input logic [ 6:0] add_entry_reg,
-    input logic [27:0] add_old_reg,
-    input logic [27:0] add_data_reg,
-    input logic [27:0] add_result,
+    input logic [`DWD_SUM_W-1:0] add_old_reg,
+    input logic [`DWD_SUM_W-1:0] add_data_reg,
+    input logic [`DWD_SUM_W-1:0] add_result,
     input logic        drop_valid,
     input logic [ 1:0] drop_tag,
     input logic [ 1:0] add_tag_reg
@@ -38,7 +38,7 @@ module tile_acc_internal (
   always_ff @(posedge clk) begin
     if (!rst_n) watched_entry <= entry_seed;
   end
-  logic [27:0] latest;
+  logic [`DWD_SUM_W-1:0] latest;
   logic        written;
 
   always_ff @(posedge clk) begin
@@ -121,7 +121,7 @@ module tile_acc_formal (
     input logic         front_first_group,
     input logic         front_last_group,
     input logic [  5:0] front_index,
-    input logic [ 27:0] front_data,
+    input logic [`DWD_SUM_W-1:0] front_data,
     input logic         drop_valid,
     input logic [  1:0] drop_tag,
     input logic         sm_ready,
@@ -130,7 +130,7 @@ module tile_acc_formal (
 
   localparam integer UNITS = 4;
   localparam integer STAGES = 2;
-  localparam integer BEAT_W = 2 + 8 + 2 + 7 + 1 + 1 + 6 + 28;
+  localparam integer BEAT_W = 2 + 8 + 2 + 7 + 1 + 1 + 6 + `DWD_SUM_W;
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -273,7 +273,7 @@ module tile_acc_formal (
   wire in_first_group = in_beat[19];
   wire in_last_group = in_beat[20];
   wire [5:0] in_index = in_beat[26:21];
-  wire [27:0] in_data = in_beat[54:27];
+  wire [`DWD_SUM_W-1:0] in_data = in_beat[BEAT_W-1:27];
   wire in_last = ({1'b0, in_index} == in_count - 7'd1);
 
   logic             sm_valid;
@@ -281,7 +281,7 @@ module tile_acc_formal (
   logic [      3:0] sm_beam;
   logic [     13:0] sm_sample;
   logic             sm_line_last;
-  logic [     27:0] sm_data;
+  logic [`DWD_SUM_W-1:0] sm_data;
   logic [      1:0] hdr_tag;
 
   dwd_tile_acc #(
@@ -333,7 +333,7 @@ module tile_acc_formal (
   wire in_complete = in_live && in_last_group && in_last;
   wire in_opening = in_first_group && (in_index == 6'd0);
 
-  logic [27:0] fill_sum;
+  logic [`DWD_SUM_W-1:0] fill_sum;
   logic [ 1:0] fill_tag;
   logic [ 7:0] fill_tile;
   logic [ 1:0] fill_pass;
@@ -343,10 +343,10 @@ module tile_acc_formal (
   logic [ 7:0] queue_tile [0:QUEUE-1];
   logic [ 1:0] queue_pass [0:QUEUE-1];
   logic [ 6:0] queue_count[0:QUEUE-1];
-  logic [27:0] queue_sum  [0:QUEUE-1];
+  logic [`DWD_SUM_W-1:0] queue_sum  [0:QUEUE-1];
   logic [ 5:0] out_index;
 
-  wire [27:0] sum_now = !in_watched ? fill_sum : in_first_group ? in_data : fill_sum + in_data;
+  wire [`DWD_SUM_W-1:0] sum_now = !in_watched ? fill_sum : in_first_group ? in_data : fill_sum + in_data;
   wire [ 1:0] tag_now = in_opening ? in_tag : fill_tag;
   wire [ 7:0] tile_now = in_opening ? in_tile : fill_tile;
   wire [ 1:0] pass_now = in_opening ? in_pass : fill_pass;
@@ -376,7 +376,7 @@ module tile_acc_formal (
   logic [ 7:0] next_tile [0:QUEUE-1];
   logic [ 1:0] next_pass [0:QUEUE-1];
   logic [ 6:0] next_count[0:QUEUE-1];
-  logic [27:0] next_sum  [0:QUEUE-1];
+  logic [`DWD_SUM_W-1:0] next_sum  [0:QUEUE-1];
   logic [ 5:0] next_out_index;
   logic        placed;
 
@@ -469,8 +469,9 @@ module tile_acc_formal (
     end
   end
 
-  // Invariants of the pass bookkeeping. They hold in the bounded runs and are
-  // kept for a later induction, which does not close with them yet.
+  // Invariants of the pass bookkeeping, checked to the bounded depth. They are
+  // not enough for an induction of this harness, which also needs the
+  // reference queue tied to the buffers.
   wire [1:0] stage_claims = {1'b0, stage_valid[0] && stage_claim[0]} +
       {1'b0, stage_valid[1] && stage_claim[1]};
   wire pass_opening_queued = (stage_valid[0] && stage_claim[0] && (stage_beat[0][1:0] == pass_tag)) ||
@@ -515,10 +516,13 @@ module tile_acc_formal (
     end
   end
 
+
   // Drain handshake
   logic        past_stall;
-  logic [55:0] past_payload;
-  wire  [55:0] payload = {sm_tag, sm_beam, sm_sample, sm_line_last, sm_data, 7'd0};
+  localparam integer PAYLOAD_W = 2 + 4 + 14 + 1 + `DWD_SUM_W;
+
+  logic [PAYLOAD_W-1:0] past_payload;
+  wire  [PAYLOAD_W-1:0] payload = {sm_tag, sm_beam, sm_sample, sm_line_last, sm_data};
 
   always_ff @(posedge clk) begin
     past_stall   <= rst_n && sm_valid && !sm_ready && !(drop_valid && (drop_tag == sm_tag));
@@ -531,5 +535,30 @@ module tile_acc_formal (
       drain_payload_holds : assert (payload == past_payload);
     end
   end
+
+`ifdef COVER
+  // Every antecedent above is reached, a forwarded read and a drop of the
+  // draining pass included
+  always_comb begin
+    if (rst_n) begin
+      cover_forwarded_read : cover (dut.forward && dut.take && !in_first_group &&
+                                    (dut.read_entry == dut.u_internal.watched_entry));
+      cover_later_group : cover (dut.add_valid_reg && !dut.add_first_reg &&
+                                 (dut.add_entry_reg == dut.u_internal.watched_entry));
+      cover_first_group : cover (dut.add_valid_reg && dut.add_first_reg);
+      cover_acc_free : cover (acc_free && (free_buffers == 2'd1));
+      cover_opening : cover (dut.opening);
+      cover_complete_two_groups : cover (in_complete && !in_first_group);
+      cover_drain_watched : cover (out_take && (out_index == watched_index) && (out_index != 6'd0));
+      cover_third_pass_waits : cover (queue_valid[QUEUE-1]);
+      cover_drop_in_drain : cover (drop_valid && queue_valid[0] && (queue_tag[0] == drop_tag) &&
+                                   (out_index != 6'd0));
+      cover_stall : cover (past_stall);
+      cover_open_pass : cover (pass_open && !pass_opening_queued);
+      cover_fill_state1 : cover (dut.state_reg[1] == 2'd1);
+      cover_later_beat : cover (in_valid && !in_opening);
+    end
+  end
+`endif
 
 endmodule
