@@ -12,10 +12,12 @@ import sys
 import time
 
 sys.dont_write_bytecode = True
+sys.stdout.reconfigure(line_buffering=True)
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from draw import read_rows  # noqa: E402
 
 NOT_KILLED = ("survived", "timeout", "error")
+TABLE = "dv/mutants/mutants.tsv"
 
 
 def read_waivers(path):
@@ -138,6 +140,13 @@ def reads_copy(test, copy, path, build_dir):
     return False
 
 
+def test_exists(test):
+    """True if make knows a run target for the test."""
+    result = subprocess.run(["make", "--no-print-directory", "-n", "run-" + test],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    return result.returncode == 0
+
+
 def build_target(test):
     """Make target that builds a top-level test's binary, or None for a unit test."""
     top = re.fullmatch(r"top_\w+_(large|small)", test)
@@ -172,32 +181,82 @@ def build_make(test, rtl_dir, build_dir, timeout, log):
     return "pass" if process.returncode == 0 else "fail"
 
 
+def git(*words):
+    """Output of a read-only git command, or None where git or the history is missing."""
+    try:
+        result = subprocess.run(["git"] + list(words), capture_output=True, text=True)
+    except OSError:
+        return None
+    return result.stdout if result.returncode == 0 else None
+
+
+def follow_line(row):
+    """The row's line in the working tree, mapped through the diff since the commit
+    that added the row to the table, or None if the line itself was changed."""
+    added = git("log", "--format=%H", "-G", "^" + row["id"] + "\t", "--", TABLE)
+    if not added or not added.split():
+        return None
+    commit = added.split()[-1]
+    diff = git("diff", "-U0", commit, "--", row["file"])
+    if diff is None:
+        return None
+    number = int(row["line"])
+    shift = 0
+    for text in diff.splitlines():
+        hunk = re.match(r"@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", text)
+        if not hunk:
+            continue
+        old_start = int(hunk.group(1))
+        old_count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        new_count = int(hunk.group(4)) if hunk.group(4) is not None else 1
+        # A hunk with no old lines inserts after old_start
+        first = old_start if old_count else old_start + 1
+        if old_count and first <= number < first + old_count:
+            return None
+        if first <= number:
+            shift += new_count - old_count
+    return number + shift
+
+
 def apply(row, source, copy):
-    """Copy the RTL and change the row's line; returns a note or None if it cannot apply."""
+    """Copy the RTL and change the row's line.
+
+    Returns (note, None) when the mutant is in place, or (None, reason) when
+    the row's old text cannot be found where the row says.
+    """
     if os.path.exists(copy):
         shutil.rmtree(copy)
     shutil.copytree(source, copy)
     relative = os.path.relpath(row["file"], "rtl")
     path = os.path.join(copy, relative)
     if not os.path.exists(path):
-        return None
+        return None, "the file no longer exists"
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
     note = ""
     if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        # The old text may have moved with edits above it; take it only where it is unique
+        # Edits above the line move it. We follow it through the file's changes
+        # since the row was drawn, or else take the old text where it is unique.
+        followed = follow_line(row)
         places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            return None
-        number = places[0]
-        note = "moved to line {}".format(number)
+        if followed is not None and 0 < followed <= len(lines) and \
+                lines[followed - 1].strip() == row["old"]:
+            number = followed
+            note = "moved to line {}, followed through the changes since the draw".format(number)
+        elif len(places) == 1:
+            number = places[0]
+            note = "moved to line {}".format(number)
+        else:
+            where = "nowhere else" if not places else "{} times elsewhere".format(len(places))
+            return None, "the line no longer holds the old text, which occurs {} in the file".format(
+                where)
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return note
+    return note, None
 
 
 def read_added(path):
@@ -219,9 +278,13 @@ def read_added(path):
     return added
 
 
-def row_tests(row, added):
+def row_tests(row, added, took=None):
+    """The row's own tests and those added after it survived, shortest first when timed."""
     tests = row["test"].split()
-    return tests + [test for test in added.get(row["id"], []) if test not in tests]
+    tests = tests + [test for test in added.get(row["id"], []) if test not in tests]
+    if took:
+        tests.sort(key=lambda test: took.get(test, 0.0))
+    return tests
 
 
 def run_row(row, args, limits):
@@ -231,12 +294,12 @@ def run_row(row, args, limits):
     os.makedirs(scratch, exist_ok=True)
     if os.path.exists(log):
         os.remove(log)
-    note = apply(row, args.rtl, copy)
+    note, gone = apply(row, args.rtl, copy)
     if note is None:
-        return row, "line gone", "", ""
+        return row, "line gone", "", gone
 
     # A test that ignores RTL_DIR would let every mutant survive unseen
-    tests = row_tests(row, args.added)
+    tests = row_tests(row, args.added, limits.get("took"))
     mutated = os.path.join(copy, os.path.relpath(row["file"], "rtl"))
     for test in tests:
         if not reads_copy(test, copy, mutated, os.path.join(scratch, "build")):
@@ -283,8 +346,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    began = time.monotonic()
 
     rows = read_rows(args.table)
+    global TABLE
+    TABLE = args.table
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
     if args.id:
@@ -294,34 +360,50 @@ def main():
     waivers = read_waivers(args.waivers)
     args.added = read_added(args.added)
 
-    # Every test must pass on the unchanged RTL first, or no verdict means anything
+    # Every test named must exist as a make target
     tests = sorted({test for row in rows for test in row_tests(row, args.added)})
+    missing = [test for test in tests if not test_exists(test)]
+    if missing:
+        sys.exit("missing tests, no make target run-TEST: " + " ".join(missing))
+
+    # Every test must pass on the unchanged RTL first, or no verdict means anything
     baseline = os.path.join(args.build, "baseline")
     os.makedirs(baseline, exist_ok=True)
-    limits = {}
+    source = os.path.abspath(args.rtl)
     build_limits = {}
-    for test in tests:
+    for target in sorted({build_target(test) for test in tests} - {None}):
+        log = os.path.join(baseline, target + ".log")
+        if os.path.exists(log):
+            os.remove(log)
+        start = time.monotonic()
+        command = ["make", "--no-print-directory", target, "RTL_DIR=" + source,
+                   "BUILD_DIR=" + os.path.join(baseline, "build")]
+        with open(log, "w") as handle:
+            if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+                sys.exit("{} does not build on the unchanged RTL, see {}".format(target, log))
+        # Builds of mutated copies run side by side, so they get a wide margin
+        build_limits[target] = max(600.0, 10.0 * (time.monotonic() - start))
+
+    def baseline_run(test):
         log = os.path.join(baseline, test + ".log")
         if os.path.exists(log):
             os.remove(log)
-        # A top-level binary is built first, so its build time does not set the run limit
-        if build_target(test) is not None:
-            start = time.monotonic()
-            state = build_make(test, os.path.abspath(args.rtl), os.path.join(baseline, "build"),
-                               3600, log)
-            if state != "pass":
-                sys.exit("{} does not build on the unchanged RTL, see {}".format(test, log))
-            build_limits[test] = max(600.0, 10.0 * (time.monotonic() - start))
         start = time.monotonic()
-        state = run_make(test, os.path.abspath(args.rtl), os.path.join(baseline, "build"),
-                         [], 3600, log)
-        took = time.monotonic() - start
-        if state != "pass":
-            sys.exit("{} does not pass on the unchanged RTL ({}), see {}".format(test, state, log))
-        limits[test] = max(120.0, 10.0 * took)
-        print("baseline {} passed in {:.0f} s".format(test, took))
+        state = run_make(test, source, os.path.join(baseline, "build"), [], 3600, log)
+        return test, state, time.monotonic() - start, log
 
-    limits.update({"build " + test: limit for test, limit in build_limits.items()})
+    limits = {"took": {}}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, state, took, log in pool.map(baseline_run, tests):
+            if state != "pass":
+                sys.exit("{} does not pass on the unchanged RTL ({}), see {}".format(test, state, log))
+            limits[test] = max(120.0, 10.0 * took)
+            limits["took"][test] = took
+            print("baseline {} passed in {:.0f} s".format(test, took))
+    for test in tests:
+        if build_target(test) is not None:
+            limits["build " + test] = build_limits[build_target(test)]
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, row, args, limits) for row in rows]
@@ -359,7 +441,10 @@ def main():
     for _, status, _, _ in outcomes:
         counts[status] = counts.get(status, 0) + 1
     print("mutants: " + ", ".join("{} {}".format(counts[key], key) for key in sorted(counts)))
-    print("results in " + results)
+    print("results in {}, {:.0f} s of wall time".format(results, time.monotonic() - began))
+    gone = [row["id"] for row, status, _, _ in outcomes if status == "line gone"]
+    if gone:
+        print("old text no longer on its line, the row cannot be applied: " + " ".join(gone))
     if failing:
         print("not killed and not waived: " + " ".join(failing))
         sys.exit(1)
