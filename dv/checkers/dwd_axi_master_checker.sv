@@ -40,9 +40,16 @@ module dwd_axi_master_checker (
     input logic         m_axi_rlast
 );
 
+  // The first edge has no past, and $past there returns the start value, which
+  // may claim an earlier reset cycle. The flag holds the check off until one
+  // edge has been seen, so the outputs have had a clock edge in reset.
+  bit past_valid = 1'b0;
+
+  always @(posedge clk) past_valid <= 1'b1;
+
   // nothing valid or ready in reset
   quiet_in_reset :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) past_valid && $past(
       !rst_n
   ) && !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
       !m_axi_bready && (rq_ready == 2'b00) && (wq_ready == 2'b00) && (wd_ready == 2'b00));

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 TARGET = 90.0
+BLOCKS_SHOWN = 30
 
 
 def read_list(path):
@@ -23,20 +24,24 @@ def read_info(path, rtl):
     """Line and branch counts per RTL file from an lcov file."""
     lines, branches = {}, {}
     source = None
-    for text in path.read_text().splitlines():
+    for number, text in enumerate(path.read_text().splitlines(), 1):
         if text.startswith("SF:"):
             name = Path(text[3:]).as_posix()
             source = name if name in rtl else None
         elif source is None:
             continue
         elif text.startswith("DA:"):
-            number, count = text[3:].split(",")[:2]
-            key = (source, int(number))
-            lines[key] = lines.get(key, 0) + int(count)
+            fields = text[3:].split(",")
+            if len(fields) < 2:
+                raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
+            key = (source, int(fields[0]))
+            lines[key] = lines.get(key, 0) + int(fields[1])
         elif text.startswith("BRDA:"):
-            number, block, branch, count = text[5:].split(",")
-            key = (source, int(number), block, branch)
-            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+            fields = text[5:].split(",")
+            if len(fields) != 4:
+                raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
+            key = (source, int(fields[0]), fields[1], fields[2])
+            branches[key] = branches.get(key, 0) + (0 if fields[3] == "-" else int(fields[3]))
     return lines, branches
 
 
@@ -52,6 +57,8 @@ def read_exclusions(path):
             raise SystemExit(f"{path}:{number}: cannot parse exclusion '{text}'")
         first = int(match.group(2))
         last = int(match.group(3) or first)
+        if len(match.group(4).split()) < 4:
+            raise SystemExit(f"{path}:{number}: exclusion without a written reason")
         rules.append((match.group(1), first, last, match.group(4)))
     return rules
 
@@ -104,7 +111,106 @@ def read_case_arms(path, rtl):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
+
+
+class Exclusions:
+    """Exclusion rules with a count of the points each one removes."""
+
+    def __init__(self, rules):
+        self.rules = rules
+        self.used = [0] * len(rules)
+
+    def excluded(self, source, number):
+        for index, (name, first, last, _) in enumerate(self.rules):
+            if (source == name or source.endswith("/" + name)) and first <= number <= last:
+                self.used[index] += 1
+                return True
+        return False
+
+    def apply(self, points):
+        return {key: count for key, count in points.items() if not self.excluded(key[0], key[1])}
+
+
+def figures(directory, rtl, problems, label):
+    """Line and branch points of one build, or None when its data is missing."""
+    info = directory / "merged.info"
+    dat = directory / "merged.dat"
+    for path in (info, dat):
+        if not path.exists():
+            problems.append(f"missing {path}")
+            return None
+    lines, branches = read_info(info, rtl)
+    branches.update(read_case_arms(dat, rtl))
+    if not lines:
+        problems.append(f"no line points in {info}")
+    if not branches:
+        problems.append(f"no branch points in {info}")
+    return lines, branches
+
+
+def union(sets):
+    """Points of several builds, a point covered when any build covers it.
+    The lcov file that Verilator writes over both builds cannot be used,
+    because it turns every line that both builds count into a branch."""
+    lines, branches = {}, {}
+    for data in sets:
+        for key, count in data[0].items():
+            lines[key] = lines.get(key, 0) + count
+        for key, count in data[1].items():
+            branches[key] = branches.get(key, 0) + count
+    return lines, branches
+
+
+def check_files(data, rtl, problems, label):
+    seen = {key[0] for key in data[0]} | {key[0] for key in data[1]}
+    for name in sorted(rtl - seen):
+        if has_processes(Path(name)):
+            problems.append(f"{label}: no coverage data for {name}")
+
+
+def has_processes(path):
+    """True when a source holds procedural code, which must have coverage points."""
+    if not path.exists():
+        return True
+    text = re.sub(r"//.*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+    return re.search(r"\balways", text) is not None
+
+
+def totals(lines, branches):
+    return (sum(1 for c in lines.values() if c), len(lines),
+            sum(1 for c in branches.values() if c), len(branches))
+
+
+def uncovered_blocks(lines, branches):
+    """Runs of uncovered points with no covered point between them, per file."""
+    points = {}
+    for key, count in list(lines.items()) + list(branches.items()):
+        entry = points.setdefault((key[0], key[1]), [0, 0, 0])
+        entry[0] += 1
+        entry[1] += 1 if count else 0
+        if key in lines and not count:
+            entry[2] += 1
+    blocks = []
+    current = None
+    for (source, number), (total, hit, missed_lines) in sorted(points.items()):
+        missed = total - hit
+        if hit or current is None or current[0] != source:
+            if current is not None:
+                blocks.append(current)
+            current = None
+        if missed and not hit:
+            if current is None:
+                current = [source, number, number, 0, 0]
+            current[2] = number
+            current[3] += missed_lines
+            current[4] += missed
+        elif missed:
+            blocks.append([source, number, number, missed_lines, missed])
+    if current is not None:
+        blocks.append(current)
+    blocks.sort(key=lambda block: (-block[4], -block[3], block[0], block[1]))
+    return blocks
 
 
 def main():
@@ -114,74 +220,88 @@ def main():
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--points", type=Path, required=True)
     parser.add_argument("--builds", required=True)
-    parser.add_argument("--check", default="all", help="line, branch, point:ROW or all")
+    parser.add_argument("--runs", required=True, help="file naming every expected run, one BUILD/CASE a line")
+    parser.add_argument("--check", default="all", help="runs, line, branch, point:ROW or all")
     args = parser.parse_args()
     builds = args.builds.split()
+    run_problems = []
     problems = []
 
-    # Every case must have run to a pass on every build
-    runs = sorted(args.dir.glob("*/top_*.rc"))
+    # Every expected run must have finished with a pass and left its counts
+    runs = [line.strip() for line in Path(args.runs).read_text().splitlines() if line.strip()]
     if not runs:
-        problems.append("no coverage runs found")
-    for rc in runs:
+        run_problems.append("no coverage runs expected")
+    failed_runs = 0
+    for run in runs:
+        rc = args.dir / f"{run}.rc"
+        if not rc.exists():
+            run_problems.append(f"run {run} did not finish")
+            failed_runs += 1
+            continue
         code = rc.read_text().strip()
         if code != "0":
-            problems.append(f"run {rc.parent.name}/{rc.stem} exited {code}")
+            run_problems.append(f"run {run} exited {code or 'without a code'}")
+            failed_runs += 1
+        elif not (args.dir / f"{run}.dat").exists():
+            run_problems.append(f"run {run} left no coverage data")
+            failed_runs += 1
+    print(f"{len(runs)} runs, {len(runs) - failed_runs} passed")
+    print()
 
     rtl = read_list(args.rtl_list)
-    info = args.dir / "merged.info"
-    if not info.exists():
-        raise SystemExit(f"missing {info}")
-    lines, branches = read_info(info, rtl)
-    branches.update(read_case_arms(args.dir / "merged.dat", rtl))
+    exclusions = Exclusions(read_exclusions(args.exclusions))
 
-    # Exclusions, each of which must still match a point
-    rules = read_exclusions(args.exclusions)
-    used = [0] * len(rules)
-
-    def excluded(source, number):
-        for index, (name, first, last, _) in enumerate(rules):
-            if source.endswith(name) and first <= number <= last:
-                used[index] += 1
-                return True
-        return False
-
-    lines = {key: count for key, count in lines.items() if not excluded(key[0], key[1])}
-    branches = {key: count for key, count in branches.items() if not excluded(key[0], key[1])}
-    for index, (name, first, last, _) in enumerate(rules):
-        if not used[index]:
+    # Figures per build and over both
+    sets = {build: figures(args.dir / build, rtl, problems, build) for build in builds}
+    present = [data for data in sets.values() if data is not None]
+    merged = union(present) if len(present) == len(builds) else None
+    if merged is not None:
+        check_files(merged, rtl, problems, "merged")
+    sets = {build: data and (exclusions.apply(data[0]), exclusions.apply(data[1])) for build, data in sets.items()}
+    if merged is not None:
+        merged = (exclusions.apply(merged[0]), exclusions.apply(merged[1]))
+    print(f"{'data':<10} {'lines':>19} {'branches':>19}")
+    for label, data in list(sets.items()) + [("merged", merged)]:
+        if data is None:
+            print(f"{label:<10} missing")
+            continue
+        hit_lines, all_lines, hit_branches, all_branches = totals(*data)
+        print(f"{label:<10} {hit_lines:>6}/{all_lines:<6} {percent(hit_lines, all_lines):5.1f}"
+              f" {hit_branches:>6}/{all_branches:<6} {percent(hit_branches, all_branches):5.1f}")
+    for index, (name, first, last, _) in enumerate(exclusions.rules):
+        if not exclusions.used[index]:
             problems.append(f"exclusion {name}:{first}-{last} matches no coverage point")
+    print(f"{len(exclusions.rules)} exclusions")
 
-    # Per-file table
-    files = sorted({key[0] for key in lines} | {key[0] for key in branches})
-    print(f"{'file':<32} {'lines':>15} {'branches':>15}")
-    total = [0, 0, 0, 0]
-    for source in files:
-        line_counts = [c for k, c in lines.items() if k[0] == source]
-        branch_counts = [c for k, c in branches.items() if k[0] == source]
-        figures = [sum(1 for c in line_counts if c), len(line_counts),
-                   sum(1 for c in branch_counts if c), len(branch_counts)]
-        total = [a + b for a, b in zip(total, figures)]
-        print(f"{Path(source).name:<32} {figures[0]:>5}/{figures[1]:<5} {percent(*figures[:2]):5.1f}"
-              f" {figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:]):5.1f}")
-    line_percent = percent(*total[:2])
-    branch_percent = percent(*total[2:])
-    print(f"{'total':<32} {total[0]:>5}/{total[1]:<5} {line_percent:5.1f}"
-          f" {total[2]:>5}/{total[3]:<5} {branch_percent:5.1f}")
-    missing_files = sorted(name for name in rtl if name not in files)
-    for name in missing_files:
-        problems.append(f"no coverage data for {name}")
-    print(f"{len(rules)} exclusions, {sum(used)} points excluded")
+    line_percent = branch_percent = 0.0
+    if merged is not None:
+        lines, branches = merged
+        # Per-file table of the merged data
+        print()
+        print(f"{'file':<32} {'lines':>17} {'branches':>17}")
+        for source in sorted({key[0] for key in lines} | {key[0] for key in branches}):
+            figure = totals({k: c for k, c in lines.items() if k[0] == source},
+                            {k: c for k, c in branches.items() if k[0] == source})
+            print(f"{Path(source).name:<32} {figure[0]:>5}/{figure[1]:<5} {percent(*figure[:2]):5.1f}"
+                  f" {figure[2]:>5}/{figure[3]:<5} {percent(*figure[2:]):5.1f}")
+        total = totals(lines, branches)
+        line_percent = percent(*total[:2])
+        branch_percent = percent(*total[2:])
+
+        # Largest uncovered blocks
+        print()
+        print(f"largest uncovered blocks (merged): {'file':<26} {'lines':>11} {'points':>6}")
+        for source, first, last, missed_lines, missed in uncovered_blocks(lines, branches)[:BLOCKS_SHOWN]:
+            span = f"{first}-{last}" if last != first else f"{first}"
+            print(f"  {Path(source).name + ':' + span:<58} {missed_lines:>5} {missed:>6}")
 
     # Cover points per build
     counts = {}
     for build in builds:
-        merged = args.dir / build / "merged.dat"
-        if not merged.exists():
-            problems.append(f"missing {merged}")
-            counts[build] = {}
-        else:
-            counts[build] = read_user_counts(merged)
+        merged_dat = args.dir / build / "merged.dat"
+        counts[build] = read_user_counts(merged_dat) if merged_dat.exists() else {}
+        if merged_dat.exists() and not counts[build]:
+            problems.append(f"no cover properties in {merged_dat}")
     rows = read_points(args.points)
     known = set().union(*(set(c) for c in counts.values())) if counts else set()
     row_missed = {}
@@ -199,8 +319,11 @@ def main():
         row_missed[row] = missed
         print(f"{row:<24} {'hit' if not missed else 'MISSED: ' + '; '.join(missed)}")
 
-    # Verdict
+    # Verdict. A failed run fails the runs check, and the figures are then
+    # taken over the runs that passed.
     failed = list(problems)
+    if args.check in ("runs", "all"):
+        failed = run_problems + failed
     if args.check in ("line", "all") and line_percent < TARGET:
         failed.append(f"line coverage {line_percent:.1f} % is below {TARGET} %")
     if args.check in ("branch", "all") and branch_percent < TARGET:
@@ -213,6 +336,8 @@ def main():
             failed.append(f"cover point {row} missed: " + "; ".join(row_missed[row]))
     elif args.check == "all":
         failed += [f"cover point {r} missed" for r, m in row_missed.items() if m]
+    elif args.check not in ("runs", "line", "branch"):
+        failed.append(f"unknown check {args.check}")
     print()
     for text in failed:
         print(f"FAIL {text}")
