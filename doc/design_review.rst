@@ -179,7 +179,8 @@ are in ``known_issues.rst``.
      - The descriptor's hold field lets software hold the first block for the
        whole line's start lag, on top of the hardware's own first-tile need.
      - ``window_random_*`` (hold released by landing or by capture end),
-       ``top_rate_fnumber_skin``.
+       ``top_rate_128x8_60`` (the same point, three events back to back,
+       below 98 %, see the known issues).
    * - S5
      - Anchors 32 outputs apart near the skin: a line from depth 0 at 10 MSPS
        with an element 2 sample lengths off the beam origin is 5 steps off at

@@ -155,8 +155,8 @@ module                       unit             job
 ``dwd_block_planner``        focus            block walk, first-tile hold, anchor rounds
 ``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
 ``dwd_focus_eval``           focus            one anchor evaluation
-``dwd_focus_mult``           focus            signed multiplier in 16-bit chunks, 6 cycles
-``dwd_focus_divider``        focus            pipelined restoring divider
+``dwd_focus_mult``           focus            signed multiplier, carry-save tree, 6 cycles
+``dwd_focus_divider``        focus            pipelined SRT divider, carry-save remainder
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
 ``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
@@ -774,7 +774,7 @@ small, which fits in the 64 cycles of a block. The first tile of a line that
 starts within 32 samples of the beam origin needs 13 rounds (221 and 117
 cycles) once per (pass, group), and the engine waits for what the steppers
 could not do ahead. An anchor store of 16 rounds per unit hides the evaluation
-latency of about 115 cycles. The span controller converts one lane per cycle
+latency of 93 cycles. The span controller converts one lane per cycle
 into two shadow copies per pair, so a near-skin block costs it 12 x (L + 2)
 cycles, about as much as the pool. The planner starts on the next event as
 soon as the last round of the previous one is issued, and every evaluation

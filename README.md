@@ -36,7 +36,8 @@ or summed coherently across events. It is written in Verilog-2005 for one
   overwritten.
 - Delays for every channel, beam and output from a pool of square-root units
   at anchors and quintic forward-difference steppers in between, for linear,
-  phased and convex arrays and plane, focused and diverging transmits.
+  phased and convex arrays and plane, focused and diverging transmits. The
+  planner works on the next event while the current one drains.
 - Aperture growth at the programmed f-number, element acceptance angle and a
   256-entry programmable window, with zero flags that gate lanes.
 - Shared windows with prefetch read by every beam unit, a 16-phase 8-tap
@@ -56,42 +57,49 @@ descriptors, errors), `arithmetic.rst`, `focusing.rst`, `apodization.rst`,
 ## Building and testing
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 This is what CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang
 on both builds, `make elab` has synthesis read the whole design and refuse
 latches, loops and undriven or multiply driven nets, `make test` runs the unit
-testbenches and the top-level harness against the reference model on both
-builds, and `make formal` runs the bounded proofs.
+testbenches, the top-level harness against the reference model on both builds
+and one short rated case per build, `make formal` runs the proofs (see
+`dv/formal/README.rst`), and `make mutants` applies the 30 deliberate test bugs
+of `dv/mutants/mutants.tsv` one by one and runs each against its test.
 
-Further targets run outside CI: `make test-rate` (rated points with the
+Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` (phantom data through the testbench,
-scored by `dv/scripts/das_reference.py` and `dv/scripts/delay_accuracy.py`),
-`make mutants`, `make coverage`, `make synth` and `make pnr`. The tools behind
-each target, and their versions, are listed in `tools/README.rst`.
+scored against the accuracy targets), `make coverage`, `make synth`,
+`make synth-units`, `make pnr`, `make pnr-units` and the gate-level tests
+`make gate-reset gate-top`. Synthesis and layout are described in
+`syn/README.rst`. The tools behind each target, and their versions, are listed
+in `tools/README.rst`.
 
 ## Measured results
 
 Each figure names the target that measured it. Synthesis figures are the
-layout estimate at the ASAP7 slow corner at 2.083 ns, unit by unit.
+layout estimate at the ASAP7 slow corner at 2.083 ns.
 
 | result | figure | target |
 | --- | --- | --- |
 | lint, both builds | Verilator `-Wall` and slang clean, waivers with reasons in `lint/verilator.vlt` | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches | 24 runs pass (sequencer, channel memory, focusing, apodization, window bank, tile accumulator, DMA) | `make test` |
-| top level against the reference model | 29 cases, 53 runs over both builds, every line word, status record, register and counter bit-exact, AXI latency up to 480 | `make test` |
+| unit testbenches | 25 runs pass (sequencer, channel memory, focusing, evaluation pipeline against the integer arithmetic, apodization, window bank, tile accumulator, DMA) | `make test` |
+| top level against the reference model | 52 cases, 99 runs over both builds: linear, phased and convex arrays, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, steering to 45 degrees, lines up to 16,384 outputs, random envelope draws, the named corner cases, AXI latency up to 480; every line word, status record, register and counter bit-exact | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % of 38.0 M counted delays over 12 geometries, none off by more than one step | `make run-focus-study` |
-| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.3 to -93.1 dB on 6 phantom cases (linear and convex arrays), lines bit-exact with the model | `make phantom-top`, then `dv/scripts/das_reference.py` |
-| RF lines against exact delays and ideal interpolation | -36.3 to -44.6 dB on the same cases, and all 44 point targets within one output sample on their line | `make phantom-top`, then `dv/scripts/das_reference.py` |
-| delays of the phantom cases | 99.981 % of 8.9 M counted delays exact, none off by more than one step, every step 0 to 16 sixteenths | `dv/scripts/delay_accuracy.py` |
-| bounded proofs (accumulator forwarding and drain, tracker answers and landed count) | 5 of 5 pass, depths 9 to 11 | `make formal` |
-| mutants | 30 rows: 28 killed, 2 proved equivalent, none waived (rows run per unit, not yet in one run) | `make mutants` |
+| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
+| RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
+| delays of the phantom cases | 99.981 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
+| proofs | 9 of 9 tasks: tracker answers, landed count and accumulator forwarding by induction, accumulator drain bounded at depth 10, 26 covers reached | `make formal` |
+| mutants | 30 rows: 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | window bank utilization against the channel memory's port timing | 99.38 % small, 100 % large | `make run-window_refill_small run-window_refill_large` |
-| lane utilization at rated points, lines from the skin | 81.9 % (16 x 16 at 60 MSPS, 512 outputs) and 89.7 % (64 x 4 at 60 MSPS, 1,024 outputs) on the small build, below the 98 % target; the first-tile anchors cause most of the idle cycles (see known issues) | `make test-rate` |
-| timing, every unit but focusing | met, worst unit slack +0.4 ps (`dwd_beam_unit` small) to +129 ps | `make synth SYN_TOP=<unit>` |
-| timing, `dwd_focus` large | -66 ps, 1.0 M cells | `make synth SYN_TOP=dwd_focus` |
-| layout, `dwd_seq` small | routed globally, +195 ps setup (slow), +18.5 ps hold (fast) | `make pnr` |
+| lane utilization at rated points, three events back to back from the skin, f-number 0.5 | 96.2 to 96.5 % small (64 x 4, 16 x 16, 32 x 8 at 60 MSPS), 90.1 to 91.3 % large (128 x 8, 64 x 16 at 60 MSPS), 77.2 to 80.2 % (256 x 8 at 30 MSPS), below the 98 % target; no sample lost | `make test-rate` |
+| timing, every unit alone | met in both builds, worst +0.4 ps (`dwd_ingest` small); `dwd_focus` +3.3 ps large, +15.9 ps small | `make synth-units`, `make synth SYN_TOP=dwd_focus` |
+| timing, whole block | -4.3 ps small (flat, 1.35 M cells), -129.8 ps large (hierarchical, 3.50 M cells), see known issues | `make synth SYN_BUILD=small`, `make synth SYN_BUILD=large SYN_HIER=1` |
+| layout, small build | 20 units and submodules routed with no DRC violation and no negative setup or hold slack at the slow and fast corners, `dwd_dma` fails detailed route (see `syn/README.rst`) | `make pnr-units PNR_BUILD=small` |
+| equivalence of routed netlists | 20 of 20 proved | `make pnr` (`make equiv`) |
+| gate level, small flat netlist | leaves reset from X with every control output known, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
+| line and branch coverage | measured on part of the suite only: 99.7 % of lines and 99.1 % of branches over 36 small-build runs, large build incomplete; target 90 % (see known issues) | `make coverage` |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
