@@ -104,9 +104,6 @@ that shows it, where there is one.
        induction. The forwarding proof assumes ``beat_on_filling_buffer``,
        which is itself proved to depth 10 and checked in simulation. The
        tracker proofs drive lane 0 only.
-   * - ``make formal`` takes about five minutes
-     - 4 min 49 s under a load average of about 30, against the aim of about
-       three minutes. Not measured on an idle machine.
    * - ``phantom_phased_diverging_10``: -35.2 dB against exact delays
        (``make phantom-top``)
      - Below the -36 dB target. Delay rounding alone with ideal
