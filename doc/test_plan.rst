@@ -125,7 +125,8 @@ so a scatterer on an output point is in focus at that output. Point targets
 sit on the lines and speckle fills the region the lines cover, with speckle
 cleared within 2 mm of each point. A focused transmit weights every scatterer
 by a simple beam profile around its axis. The FIR table is a least-squares
-fractional-delay design over 0 to 0.32 fs.
+fractional-delay design from 0 to the echo's -20 dB upper edge, held between
+0.2 and 0.35 fs (0.35 fs for the phantoms centred at fs/4).
 
 .. code-block:: sh
 
