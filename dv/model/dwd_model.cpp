@@ -191,6 +191,8 @@ void Model::reset_state() {
     pending_.clear();
     capturing_ = -1;
     next_unseen_ = 0;
+    early_starts_.clear();
+    early_arrivals_.clear();
 }
 
 void Model::count(Counter counter, uint64_t amount) {
@@ -280,6 +282,10 @@ Results Model::run(const std::vector<Txn> &log) {
             if (capturing_ >= 0)
                 events_[capturing_].status_error = true;
             break;
+        case Op::FetchStart:
+        case Op::FetchDone:
+            fetch_seen(txn);
+            break;
         }
     }
 
@@ -339,6 +345,15 @@ void Model::fetch() {
         event.desc = decode_descriptor(memory_, slot, build_);
         event.valid = validate_descriptor(event.desc, build_, &event.why);
         event.tables = bank_[event.desc.bank & 1];
+        auto take = [&](std::vector<uint32_t> &early) {
+            auto it = std::find(early.begin(), early.end(), fetch_ptr_);
+            if (it == early.end())
+                return false;
+            early.erase(it);
+            return true;
+        };
+        event.started = take(early_starts_);
+        event.arrived = take(early_arrivals_);
         fetch_ptr_ = (fetch_ptr_ + 1) % ring_size_;
 
         if (debt_ > 0) {
@@ -357,6 +372,40 @@ void Model::fetch() {
             pending_.push_back(events_.size() - 1);
         }
     }
+}
+
+// The design's fetch of a slot as the bus showed it: the header request, then the last beat
+void Model::fetch_seen(const Txn &txn) {
+    if (ring_size_ == 0 || txn.address < ring_base_)
+        return;
+    const uint32_t index = uint32_t((txn.address - ring_base_) / 2048);
+    const bool start = txn.op == Op::FetchStart;
+    for (size_t i = next_unseen_; i < events_.size(); ++i) {
+        Event &event = events_[i];
+        if (event.ring_index != int(index) || (start ? event.started : event.arrived))
+            continue;
+        (start ? event.started : event.arrived) = true;
+        if (!start)
+            event.started = true;
+        return;
+    }
+    (start ? early_starts_ : early_arrivals_).push_back(index);
+}
+
+// The model fetches as soon as a table entry is free. A fetch the design had not started
+// when an abort took effect was never live, so the model forgets it and fetches it again
+// at the next start.
+void Model::drop_unstarted() {
+    while (events_.size() > next_unseen_) {
+        const size_t last = events_.size() - 1;
+        const Event &event = events_[last];
+        if (event.started || (event.bound && !event.missed))
+            break;
+        pending_.erase(std::remove(pending_.begin(), pending_.end(), last), pending_.end());
+        events_.pop_back();
+    }
+    early_starts_.clear();
+    early_arrivals_.clear();
 }
 
 void Model::fire(const Txn &txn) {
@@ -382,6 +431,7 @@ void Model::fire(const Txn &txn) {
     Event &event = events_[index];
     event.bound = true;
     event.fire_sample = txn.sample_time;
+    event.fire_cycle = txn.cycle;
     event.fire_seq = seq;
     event.fire_seq_known = true;
     if (!event.valid) {
@@ -395,16 +445,18 @@ void Model::fire(const Txn &txn) {
 
 void Model::abort(const Txn &txn) {
     end_capture(txn.sample_time, false);
+    drop_unstarted();
     for (size_t i = next_unseen_; i < events_.size(); ++i) {
         Event &event = events_[i];
         if (event.seen)
             continue;
         event.aborted = true;
         if (!event.bound) {
-            // A fetched descriptor was validated at its fetch, fired or not
-            const bool fetched = std::find(pending_.begin(), pending_.end(), i) != pending_.end();
-            if (fetched && !event.valid)
+            // A fetched descriptor was checked when its last beat arrived. One still on its
+            // way may or may not have had its header checked.
+            if (event.arrived && !event.valid)
                 event.flags |= kInvalid;
+            event.invalid_unsure = !event.arrived && !event.valid;
             event.bound = true;
             event.fire_seq = 0;
             event.fire_seq_known = true;
@@ -425,6 +477,8 @@ void Model::stop() {
         events_.erase(events_.begin() + long(pending_.back()));
         pending_.pop_back();
     }
+    early_starts_.clear();
+    early_arrivals_.clear();
     enable_ = false;
     halted_ = false;
 }
@@ -453,8 +507,10 @@ void Model::complete(Event &event) {
     if (!event.error_lines.empty() && !(event.flags & (kInvalid | kMissed | kAborted)) && !event.overrun) {
         event.flags |= kBusError;
         count(kBusErrors, event.error_lines.size());
-        for (uint64_t line : event.error_lines)
+        for (uint64_t line : event.error_lines) {
             results_.lines[line].defined = false;
+            forget_accumulated(line, results_.lines[line].bytes);
+        }
     }
     if (event.status_error) {
         count(kBusErrors);
@@ -494,7 +550,11 @@ void Model::complete(Event &event) {
     status.care[1] = 0xFFFFFFFF;
     status.care[2] = 0xFFFFFFFF;
     status.care[3] = event.fire_seq_known ? 0xFFFFFFFF : 0;
-    if (event.aborted) {
+    // An aborted event that never fired did no work, so its record is exact
+    if (event.aborted && event.fire_seq == 0 && !event.missed) {
+        if (event.invalid_unsure)
+            status.care[0] &= ~uint32_t(kInvalid);
+    } else if (event.aborted) {
         status.care[0] = 0xFFFF0000 | kDone | kAborted | kInvalid | kMissed;
         status.care[1] = 0;
         status.care[2] = event.fire_seq == 0 ? 0xFFFFFFFF : 0;
@@ -554,6 +614,7 @@ void Model::process(Event &event) {
                 region.address = beam.line;
                 region.bytes = std::max(region.bytes, d.line_bytes());
                 region.defined = false;
+                forget_accumulated(beam.line, d.line_bytes());
             }
         if (event.early)
             event.flags |= kFireEarly;
@@ -716,7 +777,7 @@ void Model::process(Event &event) {
         if (!d.iq) {
             for (int n = 0; n < count_n; ++n) {
                 const int64_t out = saturate((a[n] * int64_t(d.rf_gain) + 128) >> 8, 24);
-                write_line_word(event, line + 4ull * n, int32_t(out));
+                write_line_word(event, line, line + 4ull * n, int32_t(out));
             }
             continue;
         }
@@ -742,17 +803,27 @@ void Model::process(Event &event) {
             const int64_t t_q = (y_q + (1 << 14)) >> 15;
             const int64_t out_i = saturate((t_i * int64_t(d.iq_gain) + 128) >> 8, 24);
             const int64_t out_q = saturate((t_q * int64_t(d.iq_gain) + 128) >> 8, 24);
-            write_line_word(event, line + 8ull * m, int32_t(out_i));
-            write_line_word(event, line + 8ull * m + 4, int32_t(out_q));
+            write_line_word(event, line, line + 8ull * m, int32_t(out_i));
+            write_line_word(event, line, line + 8ull * m + 4, int32_t(out_q));
         }
     }
 }
 
-void Model::write_line_word(const Event &event, uint64_t address, int32_t value) {
+void Model::forget_accumulated(uint64_t line, uint32_t bytes) {
+    results_.accumulated.erase(results_.accumulated.lower_bound(line), results_.accumulated.lower_bound(line + bytes));
+}
+
+void Model::write_line_word(const Event &event, uint64_t line, uint64_t address, int32_t value) {
     if (event.desc.compound == 0) {
         memory_.write32(address, uint32_t(value));
+        results_.accumulated.erase(address);
         return;
     }
+    Accumulated &last = results_.accumulated[address];
+    last.line = line;
+    last.value = value;
+    last.ring_index = event.ring_index;
+    last.fire_cycle = event.fire_cycle;
     const int64_t old_value = int32_t(memory_.read32(address));
     memory_.write32(address, uint32_t(int32_t(saturate(old_value + value, 32))));
 }
@@ -853,6 +924,8 @@ void Model::apb_write(const Txn &txn, size_t index) {
                 return;
             enable_ = true;
             fetch_ptr_ = ring_head_;
+            early_starts_.clear();
+            early_arrivals_.clear();
             debt_ = 0;
             owed_seq_.clear();
             fire_seq_ = 0;

@@ -170,6 +170,8 @@ enum class Op {
     ReadErrorArm,
     LineError,
     StatusError,
+    FetchStart,
+    FetchDone,
 };
 
 struct Txn {
@@ -210,6 +212,14 @@ struct LineRegion {
     bool defined = true;
 };
 
+// Last accumulate write of a word whose line is undefined, for a check against the word the design read back
+struct Accumulated {
+    uint64_t line = 0;
+    int32_t value = 0;
+    int ring_index = 0;
+    uint64_t fire_cycle = 0;
+};
+
 struct EventReport {
     int ring_index = 0;
     uint32_t flags = 0;
@@ -231,6 +241,7 @@ struct Results {
     std::vector<StatusRecord> statuses;
     std::vector<ApbExpect> apb;
     std::map<uint64_t, LineRegion> lines;
+    std::map<uint64_t, Accumulated> accumulated;
     std::vector<EventReport> events;
     std::vector<std::string> notes;
     Memory memory;
@@ -262,6 +273,10 @@ private:
         bool status_error = false;
         std::vector<uint64_t> error_lines;
         bool bound = false;
+        bool started = false;  // its header read was presented at the bus
+        bool arrived = false;  // every beat of its descriptor arrived
+        bool invalid_unsure = false;  // aborted before its descriptor had arrived and been checked
+        uint64_t fire_cycle = 0;
         bool seen = false;
         bool processed = false;
         bool capture_done = true;
@@ -288,6 +303,8 @@ private:
     int table_words(int table) const;
     void settle(uint64_t sample_time);
     void fetch();
+    void fetch_seen(const Txn &txn);
+    void drop_unstarted();
     void fire(const Txn &txn);
     void end_capture(uint64_t sample_time, bool by_fire, int cut_groups = -1);
     void stop();
@@ -298,7 +315,8 @@ private:
     int live() const;
 
     void process(Event &event);
-    void write_line_word(const Event &event, uint64_t address, int32_t value);
+    void write_line_word(const Event &event, uint64_t line, uint64_t address, int32_t value);
+    void forget_accumulated(uint64_t line, uint32_t bytes);
 
     Build build_;
     const StreamSource &stream_;
@@ -332,6 +350,9 @@ private:
     // Events that stopped part way (OVERRUN, or ABORTED after their fire) since each counter was cleared.
     // Their spread and range counts depend on how far they got.
     uint32_t partial_events_[reg::kCounters] = {};
+
+    // Fetch starts and ends seen at the bus before the model fetched that slot
+    std::vector<uint32_t> early_starts_, early_arrivals_;
 
     std::vector<Event> events_;        // every fetched event since reset, ring order
     std::deque<size_t> pending_;       // fetched, not yet fired
