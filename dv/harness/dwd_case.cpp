@@ -452,6 +452,17 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.fires_before_enable = int(file.integer("fires_before_enable", 0));
     sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
     sc.abort_event = int(file.integer("abort_event", -1));
+    sc.abort_fast = file.text("abort_restart", "quiet") == "fast";
+    sc.abort_fetch = int(file.integer("abort_fetch", -1));
+    {
+        const std::string at = file.text("abort_fetch_at", "header");
+        if (at == "beams")
+            sc.abort_fetch_beams = true;
+        else if (at != "header")
+            sc.abort_fetch_after = int(std::stoi(at));
+    }
+    sc.abort_fetch_last = file.integer("abort_fetch_last", 0) != 0;
+    sc.abort_fires = int(file.integer("abort_fires", 0));
     sc.stop_after = int(file.integer("stop_after", -1));
     sc.desc_error = int(file.integer("desc_error", -1));
     sc.status_error = int(file.integer("status_error", -1));
@@ -491,6 +502,21 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             sc.drop_sample = int(drop[1]);
             sc.drop_group = int(drop[2]);
         }
+    }
+    {
+        auto align = file.list("line_align");
+        if (align.size() == 2) {
+            sc.line_modulo = uint64_t(align[0]);
+            sc.line_remainder = uint64_t(align[1]);
+        }
+        if (sc.line_modulo < 16 || sc.line_modulo % 16 || sc.line_remainder % 16 || sc.line_remainder >= sc.line_modulo) {
+            *error = "line_align must be a multiple of 16 and a remainder below it, both multiples of 16";
+            return false;
+        }
+    }
+    if (sc.abort_fetch >= 0 && (sc.abort_event >= 0 || sc.abort_fires > sc.abort_fetch)) {
+        *error = "abort_fetch takes no abort_event, and abort_fires must not pass it";
+        return false;
     }
     if (sc.afe_groups < 1 || sc.afe_groups > build.groups_max() || sc.afe_groups > sc.cycles) {
         *error = "afe_groups must be 1..GROUPS_MAX and at most cycles";
@@ -795,7 +821,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         std::vector<uint64_t> lines;
         if (set_index == 0) {
             for (int b = 0; b < std::max(beams, 1); ++b) {
-                const uint64_t address = cursor + 16 * (rng() % 128);
+                uint64_t address = cursor + 16 * (rng() % 128);
+                address += (sc.line_remainder + sc.line_modulo - address % sc.line_modulo) % sc.line_modulo;
                 lines.push_back(address);
                 cursor = (address + line_bytes + 64 + 15) & ~15ull;
             }

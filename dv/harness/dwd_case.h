@@ -129,6 +129,12 @@ struct Scenario {
     int stall_fetch_fires = 0;
     int extra_fires = 0;
     int abort_event = -1;
+    bool abort_fast = false;        // restart as soon as the aborted events are done
+    int abort_fetch = -1;           // descriptor whose fetch the abort is timed against
+    int abort_fetch_after = -1;     // cycles from its last beat to the abort, or -1 for a held read
+    bool abort_fetch_beams = false; // hold the beam entries rather than the header
+    bool abort_fetch_last = false;  // the descriptor is the last before the tail
+    int abort_fires = 0;            // events fired and done before that abort
     int stop_after = -1;
     int desc_error = -1;
     int line_error_event = -1, line_error_beam = 0;
@@ -147,6 +153,8 @@ struct Scenario {
     int write_hold_event = -1, write_hold_cycles = 0;
     int min_active = 0;
     int max_active = 100;
+    uint64_t line_modulo = 16;      // line addresses are line_remainder modulo line_modulo
+    uint64_t line_remainder = 0;
 
     // Phantom folder: fixed fire sample times and the data behind them
     std::string phantom_dir;

@@ -9,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "Vdwd_top.h"
@@ -53,6 +54,8 @@ struct ReadBurst {
     int sent = 0;
     uint64_t ready_at = 0;
     bool error = false;
+    bool held = false;       // no beat until released
+    bool hold_last = false;  // last beat held until released
     std::vector<std::array<uint8_t, 16>> data;
 };
 
@@ -128,7 +131,15 @@ private:
     // Memory
     void allowed_regions();
     bool allowed(uint64_t address) const;
-    void apply_write(const WriteBurst &burst);
+    void check_write(const WriteBurst &burst);
+    void commit_write(const WriteBurst &burst);
+
+    // Aborts timed against a descriptor fetch
+    void abort_at_fetch();
+    void timed_abort(int after);
+    void after_abort(uint64_t abort_cycle);
+    void report_abort();
+    int descriptor_beats(int event) const;
 
     // Results
     void write_lines();
@@ -188,6 +199,15 @@ private:
     uint64_t write_error_from_ = UINT64_MAX, write_error_to_ = 0;
     std::vector<int> desc_beats_;             // descriptor beats read per slot since it was written or the ring started
     std::vector<uint64_t> desc_done_cycle_;
+    std::vector<int> slot_event_;             // event whose descriptor a slot holds
+    uint64_t hold_address_ = UINT64_MAX;      // next read of this address is held
+    uint64_t hold_last_address_ = UINT64_MAX; // next read of this address has its last beat held
+    bool release_beat_ = false;               // give the held beat in this cycle, ready or not
+    uint64_t last_descriptor_beat_ = 0;       // cycle of the last beat of a descriptor
+    uint64_t apb_done_at_ = 0;                // cycle in which the last APB access completed
+    int ctrl_waits_ = 0;                      // wait states of the last CTRL write
+    uint64_t last_fetch_request_ = 0;         // cycle of the last descriptor header request
+    std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> last_read_;  // word, data and cycle of its last line read
     std::vector<Observed> statuses_;
     std::deque<std::pair<WriteBurst, uint64_t>> responded_;  // recent write bursts and their response cycles
     int held_reads_ = 0;
@@ -260,21 +280,29 @@ bool Bench::allowed(uint64_t address) const {
     return false;
 }
 
-void Bench::apply_write(const WriteBurst &burst) {
+void Bench::check_write(const WriteBurst &burst) {
     for (int beat = 0; beat < burst.beats; ++beat) {
         const uint64_t base = burst.address + 16ull * beat;
         for (int byte = 0; byte < 16; ++byte) {
-            if (!(burst.strobes[beat] & (1u << byte)))
+            if (!(burst.strobes[beat] & (1u << byte)) || allowed(base + byte))
                 continue;
-            if (!allowed(base + byte)) {
-                char text[120];
-                std::snprintf(text, sizeof text, "write outside every line and status record at 0x%010" PRIx64,
-                              base + byte);
-                error(text);
-                return;
-            }
-            dram_.write8(base + byte, burst.data[beat][byte]);
+            char text[120];
+            std::snprintf(text, sizeof text, "write outside every line and status record at 0x%010" PRIx64,
+                          base + byte);
+            error(text);
+            return;
         }
+    }
+}
+
+// A write reaches memory when its response is taken, the last moment AXI4 allows, so a
+// read accepted before that response returns the old bytes
+void Bench::commit_write(const WriteBurst &burst) {
+    for (int beat = 0; beat < burst.beats; ++beat) {
+        const uint64_t base = burst.address + 16ull * beat;
+        for (int byte = 0; byte < 16; ++byte)
+            if ((burst.strobes[beat] & (1u << byte)) && allowed(base + byte))
+                dram_.write8(base + byte, burst.data[beat][byte]);
     }
 }
 
@@ -357,8 +385,12 @@ void Bench::drive() {
     t.m_axi_bid = 0;
 
     // Read data in order, held until taken
-    if (!r_valid_ && !rst_ && !reads_.empty() && reads_.front().ready_at <= cycle_ && chance())
-        r_valid_ = true;
+    if (!r_valid_ && !rst_ && !reads_.empty() && reads_.front().ready_at <= cycle_) {
+        const ReadBurst &front = reads_.front();
+        const bool held = front.held || (front.hold_last && front.sent == front.beats - 1);
+        if (release_beat_ || (!held && chance()))
+            r_valid_ = true;
+    }
     t.m_axi_rvalid = r_valid_;
     t.m_axi_rid = 0;
     t.m_axi_rresp = (r_valid_ && reads_.front().error) ? 2 : (rng_() % 4 == 0 ? 1 : 0);
@@ -491,6 +523,13 @@ void Bench::tick() {
             error("WVALID raised before AWVALID of its burst");
     }
 
+    // A descriptor fetch shows at the bus with its header request
+    if (!rst_ && out_.arvalid && !(prev_.arvalid && !prev_ar_taken_) && out_.araddr >= sc_.ring_base &&
+        out_.araddr < sc_.ring_base + 2048ull * sc_.ring_size && (out_.araddr & 2047) == 0) {
+        log(Op::FetchStart, out_.araddr);
+        last_fetch_request_ = cycle_;
+    }
+
     const bool aw_taken = !rst_ && out_.awvalid && aw_ready_;
     const bool w_taken = !rst_ && out_.wvalid && w_ready_;
     const bool ar_taken = !rst_ && out_.arvalid && ar_ready_;
@@ -500,6 +539,7 @@ void Bench::tick() {
     // APB completion
     if (apb_psel_ && apb_penable_ && out_.pready && !rst_) {
         apb_done_ = true;
+        apb_done_at_ = cycle_;
         apb_rdata_ = out_.prdata;
         apb_err_ = out_.pslverr;
     }
@@ -560,12 +600,13 @@ void Bench::tick() {
             if (last) {
                 burst.complete = true;
                 burst.respond_at = cycle_ + latency();
-                apply_write(burst);
+                check_write(burst);
             }
         }
     }
     if (b_taken) {
         const WriteBurst &burst = writes_.front();
+        commit_write(burst);
         const uint64_t offset = burst.address - sc_.ring_base;
         if (burst.address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70) {
             Observed status;
@@ -598,6 +639,14 @@ void Bench::tick() {
             burst.error = true;
             read_error_at_ = UINT64_MAX;
         }
+        if (burst.address == hold_address_) {
+            burst.held = true;
+            hold_address_ = UINT64_MAX;
+        }
+        if (burst.address == hold_last_address_) {
+            burst.hold_last = true;
+            hold_last_address_ = UINT64_MAX;
+        }
         const uint64_t end = burst.address + 16ull * burst.beats;
         for (const WriteBurst &w : writes_)
             if (w.address < end && burst.address < w.address + 16ull * w.beats) {
@@ -620,6 +669,11 @@ void Bench::tick() {
             for (int byte = 0; byte < 16; ++byte)
                 data[byte] = dram_.read8(burst.address + 16ull * beat + byte);
             burst.data.push_back(data);
+            if (!ring_read)
+                for (int word = 0; word < 4; ++word) {
+                    const uint64_t address = burst.address + 16ull * beat + 4 * word;
+                    last_read_[address] = {dram_.read32(address), cycle_};
+                }
         }
         reads_.push_back(burst);
         if (reads_.size() > 8)
@@ -632,6 +686,10 @@ void Bench::tick() {
             const size_t slot = size_t((address - sc_.ring_base) / 2048);
             ++desc_beats_[slot];
             desc_done_cycle_[slot] = cycle_;
+            if (slot_event_[slot] >= 0 && desc_beats_[slot] == descriptor_beats(slot_event_[slot])) {
+                log(Op::FetchDone, sc_.ring_base + 2048ull * slot);
+                last_descriptor_beat_ = cycle_ - 1;
+            }
         }
         ++burst.sent;
         if (burst.sent == burst.beats)
@@ -686,6 +744,8 @@ uint32_t Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb, 
     apb_psel_ = false;
     apb_penable_ = false;
     apb_paddr_ = uint32_t(rng_()) & 0x3FFFF;
+    if (write && address == reg::kCtrl)
+        ctrl_waits_ = waited - 1;
 
     txn.cycle = cycle_;
     txn.seen_rdata = apb_rdata_;
@@ -695,6 +755,126 @@ uint32_t Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb, 
     txn.samples_before = g0_beats_;
     log_.push_back(txn);
     return apb_rdata_;
+}
+
+// Abort next to the fetch of descriptor abort_fetch, after the first abort_fires events are done
+void Bench::abort_at_fetch() {
+    wait_until("events before the abort", [&] { return int(statuses_seen_) >= sc_.abort_fires; });
+    if (sc_.abort_fetch_after >= 0) {
+        wait_until("last descriptor beat held", [&] {
+            return !reads_.empty() && reads_.front().hold_last && reads_.front().sent == reads_.front().beats - 1 &&
+                   reads_.front().ready_at <= cycle_;
+        });
+        wait_cycles(200);
+        timed_abort(sc_.abort_fetch_after);
+        report_abort();
+        after_abort(cycle_);
+        return;
+    }
+
+    // The read stays held well past the abort, so the fetch is in flight when it lands. The
+    // wait before it lets any further fetch that could start show its request.
+    auto held = [&] {
+        for (const ReadBurst &burst : reads_)
+            if (burst.held && burst.sent == 0)
+                return true;
+        return false;
+    };
+    wait_until("held descriptor read", held);
+    wait_cycles(200);
+    apb_write(reg::kCtrl, 2);
+    report_abort();
+    const uint64_t at = cycle_;
+    if (!held())
+        error("the held descriptor read was answered before the abort");
+    wait_cycles(300);
+    for (ReadBurst &burst : reads_)
+        burst.held = false;
+    after_abort(at);
+}
+
+// Abort write that completes exactly `after` cycles after the held last descriptor beat is
+// taken. The wait states of the previous CTRL write tell when the access will complete.
+void Bench::timed_abort(int after) {
+    const int waits = ctrl_waits_;
+    const uint64_t setup = cycle_ + 1 + uint64_t(std::max(0, after - 1 - waits));
+    const uint64_t beat = setup + 1 + uint64_t(waits) - uint64_t(after);
+    Txn txn;
+    txn.op = Op::ApbWrite;
+    txn.address = reg::kCtrl;
+    txn.data = 2;
+    txn.strb = 0xF;
+    apb_done_ = false;
+    while (!apb_done_) {
+        if (cycle_ > setup + 32) {
+            error("abort write took more than 32 cycles");
+            break;
+        }
+        release_beat_ = cycle_ == beat;
+        if (cycle_ >= setup) {
+            apb_psel_ = true;
+            apb_penable_ = cycle_ > setup;
+            apb_pwrite_ = true;
+            apb_paddr_ = reg::kCtrl;
+            apb_pwdata_ = 2;
+            apb_pstrb_ = 0xF;
+        }
+        tick();
+    }
+    release_beat_ = false;
+    apb_psel_ = false;
+    apb_penable_ = false;
+    apb_paddr_ = uint32_t(rng_()) & 0x3FFFF;
+    txn.cycle = cycle_;
+    txn.seen_rdata = apb_rdata_;
+    txn.seen_error = apb_err_;
+    txn.sample_time = g0_beats_;
+    txn.samples_before = g0_beats_;
+    log_.push_back(txn);
+
+    if (apb_done_at_ != last_descriptor_beat_ + uint64_t(after)) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "abort completed in cycle %" PRIu64 " with the last descriptor beat in cycle %" PRIu64
+                      ", the case asks for %d cycles between them",
+                      apb_done_at_, last_descriptor_beat_, after);
+        error(text);
+    } else {
+        std::printf("abort completed in cycle %" PRIu64 ", %d cycles after the last beat of descriptor %d\n",
+                    apb_done_at_, after, sc_.abort_fetch);
+    }
+}
+
+// Statuses of the aborted events, then the head, the state and the interrupt
+void Bench::after_abort(uint64_t abort_cycle) {
+    wait_until("aborted statuses", [&] { return cycle_ >= std::max(abort_cycle, last_status_cycle_) + 5000; });
+    log(Op::Quiesce);
+    apb_read(reg::kCtrl);
+    apb_read(reg::kRingHead);
+    apb_read(reg::kStatus);
+    const bool pin = out_.irq;
+    const uint32_t status = apb_read(reg::kIrqStatus);
+    const uint32_t enable = apb_read(reg::kIrqEnable);
+    if (pin != ((status & enable) != 0))
+        error("irq pin disagrees with IRQ_STATUS & IRQ_ENABLE after the abort");
+    apb_write(reg::kIrqStatus, status);
+    wait_cycles(3);
+    apb_read(reg::kIrqStatus);
+    if (out_.irq)
+        error("irq still high after IRQ_STATUS was cleared after the abort");
+}
+
+// Where the abort fell against the fetches, as the bus showed them
+void Bench::report_abort() {
+    const Txn *abort = nullptr;
+    for (auto it = log_.rbegin(); it != log_.rend() && !abort; ++it)
+        if (it->op == Op::ApbWrite && it->address == reg::kCtrl && (it->data & 2))
+            abort = &*it;
+    if (!abort)
+        return;
+    std::printf("abort in cycle %" PRIu64 ": last descriptor request in cycle %" PRIu64
+                ", last status response in cycle %" PRIu64 "\n",
+                abort->cycle - 1, last_fetch_request_, last_status_cycle_ - 1);
 }
 
 void Bench::fire() {
@@ -717,6 +897,7 @@ void Bench::fire() {
 
 void Bench::write_descriptor(int event, uint32_t slot) {
     desc_beats_[slot] = 0;
+    slot_event_[slot] = event;
     std::vector<std::pair<uint64_t, uint32_t>> words;
     descriptor_words(sc_, event, words, slot);
     for (const auto &word : words) {
@@ -725,13 +906,16 @@ void Bench::write_descriptor(int event, uint32_t slot) {
     }
 }
 
-// Every beat of the descriptor has arrived: the header, then the beam entries if the beam count is legal
+// The header, then the beam entries if the beam count is legal
+int Bench::descriptor_beats(int event) const {
+    const int beams = int(sc_.events[event].header[0] & 0x3F);
+    return 8 + ((beams >= 1 && beams <= sc_.build.beams_max()) ? 2 * beams : 0);
+}
+
+// Every beat of the descriptor has arrived
 bool Bench::fetched(int event) const {
-    const EventPlan &plan = sc_.events[event];
-    const int beams = int(plan.header[0] & 0x3F);
-    const int expected = 8 + ((beams >= 1 && beams <= sc_.build.beams_max()) ? 2 * beams : 0);
     const size_t slot = size_t(event) % sc_.ring_size;
-    return desc_beats_[slot] >= expected && cycle_ >= desc_done_cycle_[slot] + 64;
+    return desc_beats_[slot] >= descriptor_beats(event) && cycle_ >= desc_done_cycle_[slot] + 64;
 }
 
 void Bench::do_reset(int cycles) {
@@ -752,6 +936,10 @@ void Bench::do_reset(int cycles) {
     log(Op::Reset);
     desc_beats_.assign(sc_.ring_size, 0);
     desc_done_cycle_.assign(sc_.ring_size, 0);
+    slot_event_.assign(sc_.ring_size, -1);
+    last_read_.clear();
+    hold_address_ = hold_last_address_ = UINT64_MAX;
+    release_beat_ = false;
     statuses_.clear();
     statuses_seen_ = 0;
 
@@ -869,7 +1057,21 @@ void Bench::program(bool with_reset_fault) {
         read_error_at_ = sc_.ring_base + 2048ull * (uint32_t(sc_.desc_error) % sc_.ring_size);
         log(Op::ReadErrorArm, read_error_at_);
     }
-    refill(initial);
+    // An abort timed against a fetch: hold that descriptor's read, or the last beat of it
+    int fill_limit = initial;
+    bool abort_fetch_pending = sc_.abort_fetch >= 0;
+    if (abort_fetch_pending) {
+        const uint64_t slot = sc_.ring_base + 2048ull * uint32_t(sc_.abort_fetch);
+        const bool entries = descriptor_beats(sc_.abort_fetch) > 8;
+        if (sc_.abort_fetch_after >= 0)
+            hold_last_address_ = slot + (entries ? 0x80 : 0);
+        else
+            hold_address_ = slot + (sc_.abort_fetch_beams ? 0x80 : 0);
+        if (sc_.abort_fetch_last)
+            fill_limit = std::min(initial, sc_.abort_fetch + 1);
+    }
+
+    refill(fill_limit);
     apb_write(reg::kCtrl, 1);
     if (with_reset_fault && sc_.reset_at >= 0)
         reset_fault_at_ = (long long)cycle_ + sc_.reset_at;
@@ -889,7 +1091,23 @@ void Bench::program(bool with_reset_fault) {
     uint64_t next_earliest = g0_beats_;
     int event = sc_.stall_fetch_fires;
     while (event < initial) {
-        refill(initial);
+        if (abort_fetch_pending && event == sc_.abort_fires) {
+            abort_fetch_pending = false;
+            if (sc_.abort_fetch_last && written != sc_.abort_fetch + 1)
+                error("descriptor " + std::to_string(sc_.abort_fetch) + " is not the last before the tail");
+            abort_at_fetch();
+
+            // Restart on an empty ring, then give it the remaining descriptors
+            apb_write(reg::kCtrl, 1);
+            fill_limit = initial;
+            wait_cycles(200);
+            refill(fill_limit);
+            wait_cycles(1500);
+            next_earliest = g0_beats_;
+            event = int(statuses_seen_);
+            continue;
+        }
+        refill(fill_limit);
         const EventPlan &plan = sc_.events[event];
 
         // The ring halted on this descriptor: a fire is ignored, then a stop and a start fetch it again
@@ -909,7 +1127,7 @@ void Bench::program(bool with_reset_fault) {
         // Entry free and descriptor fetched, and the previous capture over
         wait_until("descriptor " + std::to_string(event) + " fetch room", [&] {
             if (written <= event)
-                refill(initial);
+                refill(fill_limit);
             const int needed = sc_.serial ? event : event - 3;
             return written > event && int(statuses_seen_) >= needed && fetched(event);
         });
@@ -997,6 +1215,18 @@ void Bench::program(bool with_reset_fault) {
         if (sc_.abort_event == event) {
             wait_until("abort point", [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
             apb_write(reg::kCtrl, 2);
+            report_abort();
+
+            // Start again as soon as no event is live, so the next event follows at once
+            if (sc_.abort_fast) {
+                waiting_for_ = "no live event after the abort";
+                while ((apb_read(reg::kStatus) >> 2) & 7)
+                    wait_cycles(16);
+                apb_write(reg::kCtrl, 1);
+                event = int(statuses_seen_);
+                next_earliest = g0_beats_;
+                continue;
+            }
             const uint64_t aborted_from = uint64_t(event);
             wait_until("aborted statuses", [&] {
                 return statuses_seen_ > aborted_from && cycle_ >= last_status_cycle_ + 5000;
@@ -1140,6 +1370,37 @@ void Bench::compare(const Results &results, bool complete) {
             error(text);
         }
     }
+
+    // A later event of a broken compounding set still reads each word and adds its own value,
+    // so where it was the last to write a word of an undefined line, that word is the sum of
+    // what its read returned and the model's value
+    int accumulate_errors = 0;
+    for (const auto &item : results.accumulated) {
+        const Accumulated &last = item.second;
+        auto region = results.lines.find(last.line);
+        if (region == results.lines.end() || region->second.defined)
+            continue;
+        auto read = last_read_.find(item.first);
+        const uint32_t seen = dram_.read32(item.first);
+        if (read == last_read_.end() || read->second.second < last.fire_cycle) {
+            if (accumulate_errors++ < 8) {
+                std::snprintf(text, sizeof text, "word 0x%010" PRIx64 " of slot %d was not read back after its fire",
+                              item.first, last.ring_index);
+                error(text);
+            }
+            continue;
+        }
+        const int64_t sum = int64_t(int32_t(read->second.first)) + last.value;
+        const uint32_t want = uint32_t(int32_t(std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, sum))));
+        if (seen != want && accumulate_errors++ < 8) {
+            std::snprintf(text, sizeof text,
+                          "word 0x%010" PRIx64 " of slot %d: 0x%08x, expected 0x%08x from the read 0x%08x and the model's 0x%08x",
+                          item.first, last.ring_index, seen, want, read->second.first, uint32_t(last.value));
+            error(text);
+        }
+    }
+    if (accumulate_errors > 8)
+        error(std::to_string(accumulate_errors) + " accumulated words of undefined lines differ");
 
     for (const std::string &note : results.notes)
         if (note.rfind("reset at", 0) != 0)
