@@ -1375,11 +1375,13 @@ void Bench::compare(const Results &results, bool complete) {
     // so where it was the last to write a word of an undefined line, that word is the sum of
     // what its read returned and the model's value
     int accumulate_errors = 0;
+    size_t accumulate_checked = 0;
     for (const auto &item : results.accumulated) {
         const Accumulated &last = item.second;
         auto region = results.lines.find(last.line);
         if (region == results.lines.end() || region->second.defined)
             continue;
+        ++accumulate_checked;
         auto read = last_read_.find(item.first);
         const uint32_t seen = dram_.read32(item.first);
         if (read == last_read_.end() || read->second.second < last.fire_cycle) {
@@ -1401,6 +1403,8 @@ void Bench::compare(const Results &results, bool complete) {
     }
     if (accumulate_errors > 8)
         error(std::to_string(accumulate_errors) + " accumulated words of undefined lines differ");
+    if (accumulate_checked)
+        std::printf("%zu accumulated words of undefined lines checked against their read-back\n", accumulate_checked);
 
     for (const std::string &note : results.notes)
         if (note.rfind("reset at", 0) != 0)
@@ -1501,6 +1505,13 @@ int Bench::run() {
         }
     } catch (const Hung &hang) {
         error("watchdog: no progress by cycle " + std::to_string(cycle_) + " while waiting for " + hang.what);
+        char text[240];
+        std::snprintf(text, sizeof text,
+                      "at the watchdog: %zu read bursts and %zu write bursts outstanding, last status response in "
+                      "cycle %" PRIu64 ", ARVALID %d RREADY %d AWVALID %d WVALID %d BREADY %d",
+                      reads_.size(), writes_.size(), last_status_cycle_, int(out_.arvalid), int(out_.rready),
+                      int(out_.awvalid), int(out_.wvalid), int(out_.bready));
+        std::printf("%s\n", text);
         hung = true;
     }
 
