@@ -315,6 +315,12 @@ unless the row names one.
    * - software abort
      - ``top_abort``, ``top_abort_after_completion`` (abort next to a
        descriptor fetch, a known failure)
+   * - abort while a descriptor fetch is in flight, between its header and
+       beam entries, in the cycle of its last beat and in the cycle after,
+       and on the last descriptor before the tail
+     - ``top_abort_fetch_held``, ``top_abort_fetch_beams``,
+       ``top_abort_fetch_same_cycle``, ``top_abort_fetch_next_cycle``,
+       ``top_abort_fetch_tail`` (known failures)
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
    * - overrun and a clean next event
@@ -331,7 +337,12 @@ unless the row names one.
      - ``top_compound_inflight``
    * - failed event inside a compounding set
      - ``top_compound_broken`` (INVALID index-0 event), ``seq_*``,
-       ``top_rate_compound_overrun`` (OVERRUN inside a set, outside CI)
+       ``top_rate_compound_overrun`` (OVERRUN inside a set, outside CI),
+       ``top_compound_overrun_follow``, ``top_compound_abort_follow``
+       (known failures)
+   * - line addresses at 16 modulo 32 bytes, IQ decimation 3, 5, 6 and 7
+     - ``top_line_offset16_rf``, ``top_line_offset16_iq``,
+       ``top_line_offset16_boundary``
    * - zero-apodization tile
      - ``top_zero_apod``, ``top_zero_apod_tile``
    * - spread overflow
@@ -459,7 +470,15 @@ Corner cases
      - ``top_bank_swap_midtile`` (every table of bank 1 differs)
    * - a compounding read targets a line whose write is still in flight
      - ``top_compound_inflight`` (at least four line reads must follow the
-       response of a write to the same bytes within 16 cycles)
+       response of a write to the same bytes within 16 cycles, and frame
+       memory takes a write only at its response, so a read that went
+       ahead of it would fail the line check)
+   * - an accumulate event overruns, or is aborted, while its read-backs
+       wait on a slow bus, and an accumulate event on the same lines follows
+       at once
+     - ``top_compound_overrun_follow``, ``top_compound_abort_follow``
+       (COMPOUND_BROKEN required, every word the follower wrote equal to
+       its read-back plus the model's value, the next set exact)
    * - a whole tile has zero apodization
      - ``top_zero_apod_tile`` (zero tiles before and after active ones in
        one line), ``top_zero_apod`` (every tile of an event)
@@ -520,7 +539,9 @@ Design review cases
    * - S2
      - ``top_fires_stopped``, ``top_abort``, ``seq_*``
    * - S3
-     - ``dma_*``, ``top_rate_16x32_60``
+     - ``dma_*``, ``top_rate_16x32_60``, ``top_rate_32x32_60`` and
+       ``top_rate_32x32_60_accumulate`` (16 bytes per cycle on 2 KiB-aligned
+       lines, outside CI), ``top_line_offset16_*``
    * - S4
      - ``window_random_*``, ``top_rate_128x8_60``, ``top_rate_128x8_60_tail``,
        ``top_rate_back_to_back``, ``top_rate_back_to_back_long``
