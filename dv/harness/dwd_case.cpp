@@ -452,7 +452,14 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.fires_before_enable = int(file.integer("fires_before_enable", 0));
     sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
     sc.abort_event = int(file.integer("abort_event", -1));
-    sc.abort_fast = file.text("abort_restart", "quiet") == "fast";
+    {
+        const std::string restart = file.text("abort_restart", "quiet");
+        if (restart != "quiet" && restart != "fast") {
+            *error = "abort_restart must be quiet or fast";
+            return false;
+        }
+        sc.abort_fast = restart == "fast";
+    }
     sc.abort_fetch = int(file.integer("abort_fetch", -1));
     {
         const std::string at = file.text("abort_fetch_at", "header");
@@ -843,6 +850,10 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
 
     if (sc.ring_size < 2 || sc.ring_size > 4096) {
         *error = "ring_size must be 2..4096";
+        return false;
+    }
+    if (sc.abort_fetch >= int(sc.ring_size) || sc.abort_fetch >= total) {
+        *error = "abort_fetch must name a descriptor of the first pass around the ring";
         return false;
     }
     return true;
