@@ -516,7 +516,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             sc.line_modulo = uint64_t(align[0]);
             sc.line_remainder = uint64_t(align[1]);
         }
-        if (sc.line_modulo < 16 || sc.line_modulo % 16 || sc.line_remainder % 16 || sc.line_remainder >= sc.line_modulo) {
+        if (sc.line_modulo < 16 || sc.line_modulo % 16 || sc.line_remainder % 16 ||
+            sc.line_remainder >= sc.line_modulo) {
             *error = "line_align must be a multiple of 16 and a remainder below it, both multiples of 16";
             return false;
         }

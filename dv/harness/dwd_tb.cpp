@@ -207,7 +207,8 @@ private:
     uint64_t apb_done_at_ = 0;                // cycle in which the last APB access completed
     int ctrl_waits_ = 0;                      // wait states of the last CTRL write
     uint64_t last_fetch_request_ = 0;         // cycle of the last descriptor header request
-    std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> last_read_;  // word, data and cycle of its last line read
+    // Data and cycle of the last line read of each word
+    std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> last_read_;
     std::vector<Observed> statuses_;
     std::deque<std::pair<WriteBurst, uint64_t>> responded_;  // recent write bursts and their response cycles
     int held_reads_ = 0;
@@ -1396,7 +1397,8 @@ void Bench::compare(const Results &results, bool complete) {
         const uint32_t want = uint32_t(int32_t(std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, sum))));
         if (seen != want && accumulate_errors++ < 8) {
             std::snprintf(text, sizeof text,
-                          "word 0x%010" PRIx64 " of slot %d: 0x%08x, expected 0x%08x from the read 0x%08x and the model's 0x%08x",
+                          "word 0x%010" PRIx64 " of slot %d: 0x%08x, expected 0x%08x from the read 0x%08x and the "
+                          "model's 0x%08x",
                           item.first, last.ring_index, seen, want, read->second.first, uint32_t(last.value));
             error(text);
         }
