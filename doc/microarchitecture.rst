@@ -140,9 +140,10 @@ module                       unit             job
 ``dwd_regs``                 register file    APB4 slave, ring registers, counters, interrupt,
                                               table bus master
 ``dwd_seq``                  sequencer        event table, fire binding, engine hand-off,
-                                              drops, status writes
+                                              drops
 ``dwd_seq_fetch``            sequencer        descriptor fetch and field checks
 ``dwd_seq_flags``            sequencer        per-tag collection of unit flags and spread counts
+``dwd_seq_status``           sequencer        status records, ring head, compounding state
 ``dwd_ingest``               ingest           capture windowing, framing, capture reports
 ``dwd_ingest_trim``          ingest           offset and gain trim, mute, saturation counters,
                                               trim and mute tables

@@ -7,6 +7,7 @@ dwd_sqrt_unit.v
 dwd_regs.v
 dwd_seq_fetch.v
 dwd_seq_flags.v
+dwd_seq_status.v
 dwd_seq.v
 dwd_ingest_trim.v
 dwd_ingest_pack.v

@@ -20,7 +20,7 @@ module dwd_seq #(
     input  wire [`DWD_AXI_ADDR_W-1:0] ring_base,
     input  wire [               12:0] ring_size,
     input  wire [               11:0] ring_tail,
-    output reg  [               11:0] ring_head,
+    output wire [               11:0] ring_head,
     output wire                       ring_running,
     output reg                        ring_halted,
     output wire [                2:0] events_live,
@@ -107,13 +107,13 @@ module dwd_seq #(
     input  wire                       desc_rd_err,
 
     // write client 1 of the AXI master
-    output reg                        stat_wq_valid,
+    output wire                       stat_wq_valid,
     input  wire                       stat_wq_ready,
-    output reg  [`DWD_AXI_ADDR_W-1:0] stat_wq_addr,
+    output wire [`DWD_AXI_ADDR_W-1:0] stat_wq_addr,
     output wire [                7:0] stat_wq_len,
-    output reg                        stat_wd_valid,
+    output wire                       stat_wd_valid,
     input  wire                       stat_wd_ready,
-    output reg  [`DWD_AXI_DATA_W-1:0] stat_wd_data,
+    output wire [`DWD_AXI_DATA_W-1:0] stat_wd_data,
     output wire [               15:0] stat_wd_strb,
     output wire                       stat_wd_last,
     input  wire                       stat_wb_valid,
@@ -141,13 +141,6 @@ module dwd_seq #(
 
   // Every flag other than DONE raises EVENT_ERROR.
   localparam [FLAGS_W-1:0] ERROR_FLAGS = {{(FLAGS_W - 1) {1'b1}}, 1'b0};
-  localparam [FLAGS_W-1:0] FAIL_FLAGS = (1 << `DWD_ST_INVALID) | (1 << `DWD_ST_MISSED) |
-      (1 << `DWD_ST_OVERRUN) | (1 << `DWD_ST_BUS_ERROR) | (1 << `DWD_ST_ABORTED);
-
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_ADDR = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_RESP = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Event table pointers
@@ -437,11 +430,11 @@ module dwd_seq #(
   // ---------------------------------------------------------------------------
   // Status write
 
-  reg [1:0] stat_state_reg;
-  reg [FLAGS_W-1:0] stat_flags_reg;
-  reg stat_invalid_reg;
-  reg stat_compound_reg;
-  reg broken_reg;
+  wire stat_idle;
+  wire stat_done;
+  wire [FLAGS_W-1:0] stat_flags;
+  wire stat_invalid;
+  wire [11:0] head_next;
 
   wire head_live = live != {PTR_W{1'b0}};
   wire head_invalid = !valid_reg[head_tag] && !missed_reg[head_tag];
@@ -452,100 +445,41 @@ module dwd_seq #(
   // pointer never names a freed entry.
   wire head_passed = evt_ptr_reg != done_ptr_reg;
   wire head_ready = head_live && head_passed && head_complete && !cap_open_reg[head_tag] &&
-      !drop_pending_reg[head_tag] && (stat_state_reg == ST_IDLE);
+      !drop_pending_reg[head_tag] && stat_idle;
 
-  reg [FLAGS_W-1:0] head_flags;
-
-  always @(*) begin
-    head_flags = flags_reg[head_tag];
-    head_flags[`DWD_ST_DONE] = 1'b1;
-    head_flags[`DWD_ST_INVALID] = head_invalid;
-    head_flags[`DWD_ST_MISSED] = missed_reg[head_tag];
-    head_flags[`DWD_ST_ABORTED] = aborted_reg[head_tag];
-    head_flags[`DWD_ST_COMPOUND_BROKEN] = broken_reg && entry_compound[head_tag];
-  end
-
-  wire head_failed = |(head_flags & FAIL_FLAGS);
-  wire stat_done = (stat_state_reg == ST_RESP) && stat_wb_valid;
-
-  assign stat_wq_len  = 8'd0;
-  assign stat_wd_strb = 16'hFFFF;
-  assign stat_wd_last = 1'b1;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stat_state_reg <= ST_IDLE;
-      stat_wq_valid <= 1'b0;
-      stat_wq_addr <= {`DWD_AXI_ADDR_W{1'b0}};
-      stat_wd_valid <= 1'b0;
-      stat_wd_data <= {`DWD_AXI_DATA_W{1'b0}};
-      stat_flags_reg <= {FLAGS_W{1'b0}};
-      stat_invalid_reg <= 1'b0;
-      stat_compound_reg <= 1'b0;
-    end else begin
-      case (stat_state_reg)
-        ST_IDLE: begin
-          if (head_ready) begin
-            stat_wq_valid <= 1'b1;
-            stat_wq_addr <= {slot_reg[head_tag], 11'd0} | `DWD_STATUS_OFFSET;
-            stat_wd_data <= {
-              fire_seq_reg[head_tag],
-              16'd0,
-              samples_reg[head_tag],
-              spread_reg[head_tag],
-              4'd0,
-              index_reg[head_tag],
-              {(16 - FLAGS_W) {1'b0}},
-              head_flags
-            };
-            stat_flags_reg <= head_flags;
-            stat_invalid_reg <= head_invalid;
-            stat_compound_reg <= entry_compound[head_tag] ? (broken_reg || head_failed) :
-                head_failed;
-            stat_state_reg <= ST_ADDR;
-          end
-        end
-        ST_ADDR: begin
-          if (stat_wq_ready) begin
-            stat_wq_valid  <= 1'b0;
-            stat_wd_valid  <= 1'b1;
-            stat_state_reg <= ST_DATA;
-          end
-        end
-        ST_DATA: begin
-          if (stat_wd_ready) begin
-            stat_wd_valid  <= 1'b0;
-            stat_state_reg <= ST_RESP;
-          end
-        end
-        default: begin
-          if (stat_wb_valid) begin
-            stat_state_reg <= ST_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // ring head
-  wire [12:0] head_plus = {1'b0, ring_head} + 13'd1;
-  wire [11:0] head_next = (head_plus >= ring_size) ? 12'd0 : head_plus[11:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ring_head  <= 12'd0;
-      broken_reg <= 1'b0;
-    end else begin
-      if (ring_clear) begin
-        ring_head <= 12'd0;
-      end else if (stat_done) begin
-        ring_head <= head_next;
-      end
-      if (stat_done) begin
-        broken_reg <= stat_compound_reg;
-      end
-    end
-  end
+  dwd_seq_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_clear     (ring_clear),
+      .ring_size      (ring_size),
+      .ring_head      (ring_head),
+      .head_next      (head_next),
+      .head_ready     (head_ready),
+      .head_unit_flags(flags_reg[head_tag]),
+      .head_invalid   (head_invalid),
+      .head_missed    (missed_reg[head_tag]),
+      .head_aborted   (aborted_reg[head_tag]),
+      .head_compound  (entry_compound[head_tag]),
+      .head_slot      (slot_reg[head_tag]),
+      .head_index     (index_reg[head_tag]),
+      .head_spread    (spread_reg[head_tag]),
+      .head_samples   (samples_reg[head_tag]),
+      .head_fire_seq  (fire_seq_reg[head_tag]),
+      .stat_idle      (stat_idle),
+      .stat_done      (stat_done),
+      .stat_flags     (stat_flags),
+      .stat_invalid   (stat_invalid),
+      .stat_wq_valid  (stat_wq_valid),
+      .stat_wq_ready  (stat_wq_ready),
+      .stat_wq_addr   (stat_wq_addr),
+      .stat_wq_len    (stat_wq_len),
+      .stat_wd_valid  (stat_wd_valid),
+      .stat_wd_ready  (stat_wd_ready),
+      .stat_wd_data   (stat_wd_data),
+      .stat_wd_strb   (stat_wd_strb),
+      .stat_wd_last   (stat_wd_last),
+      .stat_wb_valid  (stat_wb_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Event table
@@ -734,16 +668,16 @@ module dwd_seq #(
       irq_set[IRQ_RING_HALT] <= read_error;
       if (stat_done) begin
         irq_set[IRQ_EVENT_DONE]  <= entry_irq[head_tag];
-        irq_set[IRQ_EVENT_ERROR] <= |(stat_flags_reg & ERROR_FLAGS) || stat_wb_err;
+        irq_set[IRQ_EVENT_ERROR] <= |(stat_flags & ERROR_FLAGS) || stat_wb_err;
         irq_set[IRQ_RING_EMPTY]  <= ctrl_enable && (head_next == ring_tail);
       end
 
       missed_fire_inc <= fire_owe;
       ignored_fire_inc <= fire_ignore;
       events_done_inc <= stat_done;
-      overrun_inc <= stat_done && stat_flags_reg[`DWD_ST_OVERRUN];
-      range_inc <= stat_done && stat_flags_reg[`DWD_ST_RANGE];
-      invalid_inc <= stat_done && stat_invalid_reg;
+      overrun_inc <= stat_done && stat_flags[`DWD_ST_OVERRUN];
+      range_inc <= stat_done && stat_flags[`DWD_ST_RANGE];
+      invalid_inc <= stat_done && stat_invalid;
       spread_add <= spread_total;
     end
   end

@@ -23,8 +23,8 @@ MUTANTS_SHARE_seq   := 5
 MUTANTS_CONTROL_seq := 3
 MUTANTS_SEED_seq    := 1
 MUTANTS_TESTS_seq   := seq_large seq_small
-MUTANTS_FILES_seq   := rtl/dwd_seq.v rtl/dwd_seq_fetch.v rtl/dwd_seq_flags.v rtl/dwd_regs.v \
-  rtl/dwd_axi_master.v
+MUTANTS_FILES_seq   := rtl/dwd_seq.v rtl/dwd_seq_fetch.v rtl/dwd_seq_flags.v rtl/dwd_seq_status.v \
+  rtl/dwd_regs.v rtl/dwd_axi_master.v
 
 MUTANTS_SHARE_chmem   := 1
 MUTANTS_CONTROL_chmem := 1

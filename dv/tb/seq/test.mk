@@ -1,7 +1,7 @@
 # Control testbench (register file, sequencer, AXI master), one run per build
 
 RTL_DIR ?= rtl
-SEQ_SOURCES = $(addprefix $(RTL_DIR)/,dwd_regs.v dwd_seq.v dwd_seq_fetch.v dwd_seq_flags.v \
+SEQ_SOURCES = $(addprefix $(RTL_DIR)/,dwd_regs.v dwd_seq.v dwd_seq_fetch.v dwd_seq_flags.v dwd_seq_status.v \
   dwd_axi_master.v dwd_ram_1r1w.v) dv/checkers/dwd_seq_checker.sv \
   dv/checkers/dwd_regs_checker.sv dv/checkers/dwd_axi_master_checker.sv dv/tb/seq/tb_seq.sv
 
