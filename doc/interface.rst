@@ -415,6 +415,17 @@ ENABLE and ABORT together aborts and leaves ENABLE clear. Events that had
 not fired report fire number 0 and 0 captured samples. After the abort the
 head points past every aborted event.
 
+An event whose descriptor is still being fetched when the abort takes effect
+is live, so it is aborted as well. Its fetch runs to the end, and the event
+then completes like a fetched event that had not fired, with its status write,
+head advance, counters and interrupt status bits. Its status record holds DONE
+and ABORTED, INVALID if the descriptor fails validation and MISSED if it pays
+a fire debt. The spread count and the captured sample count are 0, and the
+fire number is 0, or the owed fire's number for a MISSED event. The abort
+starts no fetch, so the head stops at the first slot whose fetch had not
+begun. If the fetch ends with an error response, the slot gets no status, the
+ring halts as below and the next start fetches the slot again.
+
 An error response on a descriptor read halts the ring. ``STATUS.HALTED`` and
 the RING_HALT interrupt status bit are set, the failed descriptor is not
 consumed and nothing more is fetched. Events already fetched still bind to
@@ -1147,6 +1158,10 @@ Requests that meet
    * - fire in the cycle of an APB write that aborts or clears ``CTRL.ENABLE``
      - The fire sees the ring before the write and is counted. With an abort,
        the event it binds to then completes ABORTED.
+   * - abort while a descriptor fetch is in flight, or in the cycle after
+       its last beat
+     - The event is live. It completes ABORTED once its fetch ends, with the
+       record given in Stop, abort and halt, and the head passes it.
    * - write to ``RING_TAIL`` during a fetch
      - The new tail is used from the next cycle. The order against a fetch in
        flight is free.

@@ -696,7 +696,9 @@ FIRE_EARLY and FRAMING come from the capture reports, and the sequencer sets
 the remaining flags itself.
 
 When an event is aborted (software abort or OVERRUN), the sequencer sends
-``drop_valid`` with ``drop_tag`` for one cycle, once per tag. Focus, apod, the
+``drop_valid`` with ``drop_tag`` for one cycle, once per tag. An event whose
+descriptor fetch was in flight at the abort gets no drop, because no unit has
+seen its tag. Its fetch finishes and commits the entry already aborted. Focus, apod, the
 window bank, every beam unit, every IQ demodulator and the DMA take it. Each
 discards the remaining work of that tag, and from the next cycle the valid of
 any stream beat of that tag can fall without a transfer. The window bank marks

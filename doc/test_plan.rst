@@ -314,7 +314,9 @@ unless the row names one.
      - ``top_ring_wrap``
    * - software abort
      - ``top_abort``, ``top_abort_after_completion`` (abort next to a
-       descriptor fetch, a known failure)
+       descriptor fetch), ``seq_*`` (abort inside a held fetch, a sweep of
+       aborts from before the commit to the next fetch, abort during the
+       last fetch before the tail, and in a fetch that pays a debt or fails)
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
    * - overrun and a clean next event

@@ -193,6 +193,7 @@ module dwd_seq #(
   wire [4*HDR_W-1:0] hdr_table;
   wire commit;
   wire commit_ok;
+  wire commit_aborted;
   wire [11:0] commit_index;
   wire [28:0] commit_slot;
   wire read_error;
@@ -204,7 +205,11 @@ module dwd_seq #(
   wire ring_start = ctrl_enable && !enable_prev_reg;
   wire ring_stop = !ctrl_enable && enable_prev_reg && !ctrl_abort;
   wire fetch_enable = ctrl_enable && !ring_halted && !read_error && entry_free;
-  wire fetch_cancel = ctrl_abort || ring_stop;
+  wire fetch_cancel = ring_stop;
+
+  // An abort leaves a fetch in flight running, because its event is already
+  // live. The entry is committed aborted and the fire pointer passes it.
+  wire abort_commit = commit && commit_aborted;
 
   dwd_seq_fetch #(
       .LANES(LANES),
@@ -214,6 +219,7 @@ module dwd_seq #(
       .rst_n           (rst_n),
       .fetch_enable    (fetch_enable),
       .fetch_cancel    (fetch_cancel),
+      .fetch_abort     (ctrl_abort),
       .fetch_load      (ring_start),
       .ring_base       (ring_base),
       .ring_size       (ring_size),
@@ -223,6 +229,7 @@ module dwd_seq #(
       .fetch_idle      (fetch_idle),
       .commit          (commit),
       .commit_ok       (commit_ok),
+      .commit_aborted  (commit_aborted),
       .commit_index    (commit_index),
       .commit_slot     (commit_slot),
       .read_error      (read_error),
@@ -497,8 +504,8 @@ module dwd_seq #(
       end else if (commit) begin
         alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
       end
-      if (ctrl_abort) begin
-        fire_ptr_reg <= alloc_ptr_reg;
+      if (ctrl_abort || abort_commit) begin
+        fire_ptr_reg <= alloc_ptr_reg + {{(PTR_W - 1) {1'b0}}, commit};
       end else if (fire_bind || pay_debt) begin
         fire_ptr_reg <= fire_ptr_reg + 1'b1;
       end
@@ -547,7 +554,7 @@ module dwd_seq #(
           cap_open_reg[entry] <= bind_commit && commit_ok;
           offered_reg[entry] <= 1'b0;
           done_reg[entry] <= 1'b0;
-          aborted_reg[entry] <= 1'b0;
+          aborted_reg[entry] <= commit_aborted;
           drop_pending_reg[entry] <= 1'b0;
           dropped_reg[entry] <= 1'b0;
           flags_reg[entry] <= {FLAGS_W{1'b0}};

@@ -2,7 +2,8 @@
 // event table entry named by alloc_tag: the header burst first, then the beam
 // entries once the beam count is known. Fields are checked as the beats arrive
 // and the entry is handed to the sequencer with a one-cycle commit. A read
-// error ends the fetch without a commit and halts the ring.
+// error ends the fetch without a commit and halts the ring. A stop drops the
+// fetch, while an abort lets it finish and marks its commit aborted.
 
 `include "dwd_defs.vh"
 
@@ -16,6 +17,7 @@ module dwd_seq_fetch #(
     // control from the sequencer
     input wire                       fetch_enable,
     input wire                       fetch_cancel,
+    input wire                       fetch_abort,
     input wire                       fetch_load,
     input wire [`DWD_AXI_ADDR_W-1:0] ring_base,
     input wire [               12:0] ring_size,
@@ -27,6 +29,7 @@ module dwd_seq_fetch #(
     output wire        fetch_idle,
     output wire        commit,
     output reg         commit_ok,
+    output wire        commit_aborted,
     output reg  [11:0] commit_index,
     output reg  [28:0] commit_slot,
     output reg         read_error,
@@ -87,6 +90,7 @@ module dwd_seq_fetch #(
   reg [28:0] slot_reg;
   reg [6:0] beat_reg;
   reg cancel_reg;
+  reg abort_reg;
   reg error_reg;
   reg beams_ok_reg;
   reg beam_fields_ok_reg;
@@ -97,6 +101,7 @@ module dwd_seq_fetch #(
 
   assign fetch_idle = state_reg == ST_IDLE;
   assign commit = (state_reg == ST_COMMIT) && !fetch_cancel;
+  assign commit_aborted = abort_reg || fetch_abort;
 
   wire [12:0] index_plus = {1'b0, index_reg} + 13'd1;
   wire [11:0] index_next = (index_plus >= ring_size) ? 12'd0 : index_plus[11:0];
@@ -154,6 +159,7 @@ module dwd_seq_fetch #(
       slot_reg <= 29'd0;
       beat_reg <= 7'd0;
       cancel_reg <= 1'b0;
+      abort_reg <= 1'b0;
       error_reg <= 1'b0;
       beams_ok_reg <= 1'b0;
       beam_fields_ok_reg <= 1'b0;
@@ -172,12 +178,16 @@ module dwd_seq_fetch #(
       if (fetch_cancel && !fetch_idle) begin
         cancel_reg <= 1'b1;
       end
+      if (fetch_abort && !fetch_idle) begin
+        abort_reg <= 1'b1;
+      end
       if (data_beat) begin
         error_reg <= error_reg || desc_rd_err;
       end
       case (state_reg)
         ST_IDLE: begin
           cancel_reg <= 1'b0;
+          abort_reg <= 1'b0;
           error_reg <= 1'b0;
           fetch_bank_valid <= 1'b0;
           if (fetch_load) begin

@@ -28,6 +28,9 @@ module dwd_seq_checker (
     input logic [  2:0] evt_ptr,
     input logic [  2:0] done_ptr,
     input logic         stat_done,
+    input logic         fetch_idle,
+    input logic         commit,
+    input logic         read_error,
     input logic         evt_valid,
     input logic         evt_ready_focus,
     input logic         evt_ready_apod,
@@ -200,6 +203,44 @@ module dwd_seq_checker (
   drop_of_live_entry :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> live_mask[drop_tag]);
 
+  // An abort clears ENABLE in its own cycle, so it never starts a fetch
+  abort_clears_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> !ctrl_enable);
+
+  // The event of a fetch is live from its start, so an abort never ends a
+  // fetch. Only a commit, a read error or a stop does.
+  logic enable_prev;
+  logic stop_in_fetch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_prev   <= 1'b0;
+      stop_in_fetch <= 1'b0;
+    end else begin
+      enable_prev <= ctrl_enable;
+      if (enable_prev && !ctrl_enable && !ctrl_abort && !fetch_idle) stop_in_fetch <= 1'b1;
+      else if (fetch_idle) stop_in_fetch <= 1'b0;
+    end
+  end
+
+  fetch_ends_in_commit_error_or_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fetch_idle
+  ) |-> $past(
+      commit
+  ) || read_error || stop_in_fetch);
+
+  // nothing is offered from an abort to the next start
+  logic aborted_since_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (ctrl_enable && !enable_prev)) aborted_since_start <= 1'b0;
+    else if (ctrl_abort) aborted_since_start <= 1'b1;
+  end
+
+  no_offer_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_since_start |-> !evt_valid);
+
   enable_needs_empty_table :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ctrl_enable) |-> live == 3'd0);
 
@@ -232,6 +273,9 @@ bind dwd_seq dwd_seq_checker u_seq_checker (
     .evt_ptr        (evt_ptr_reg),
     .done_ptr       (done_ptr_reg),
     .stat_done      (stat_done),
+    .fetch_idle     (fetch_idle),
+    .commit         (commit),
+    .read_error     (read_error),
     .evt_valid      (evt_valid),
     .evt_ready_focus(evt_ready_focus),
     .evt_ready_apod (evt_ready_apod),

@@ -473,10 +473,15 @@ module tb_seq;
   );
 
   // ---------------------------------------------------------------------------
-  // Memory model with random handshakes and an error window for reads
+  // Memory model with random handshakes and an error window for reads. A read
+  // beat at read_hold_at is held back until the address changes, and
+  // read_steady sends a beat every cycle.
 
   logic [127:0] mem[longint];
   logic [39:0] read_error_base = 40'hFF_FFFF_F800;
+  logic [39:0] read_hold_at = 40'hFF_FFFF_FFFF;
+  bit read_held = 0;
+  bit read_steady = 0;
   logic write_error = 0;
 
   function automatic logic [127:0] mem_line(input logic [39:0] addr);
@@ -542,13 +547,19 @@ module tb_seq;
           read_beat = 0;
         end
       end
-      if (ar_queue.size() > 0 && (($urandom % 3) != 0 || (rvalid && !rready))) begin
+      read_held = 0;
+      if (ar_queue.size() > 0) begin
         logic [39:0] beat_addr;
+        bit send;
         beat_addr = ar_queue[0].addr + 40'(read_beat * 16);
-        rvalid <= 1;
-        rdata  <= mem_line(beat_addr);
-        rlast  <= (read_beat == ar_queue[0].len - 1);
-        rresp  <= ((ar_queue[0].addr & ~40'h7FF) == read_error_base) ? 2'b10 : 2'b00;
+        read_held = (beat_addr == read_hold_at) && !(rvalid && !rready);
+        send = (rvalid && !rready) || (!read_held && (read_steady || ($urandom % 3) != 0));
+        rvalid <= send;
+        if (send) begin
+          rdata <= mem_line(beat_addr);
+          rlast <= (read_beat == ar_queue[0].len - 1);
+          rresp <= ((ar_queue[0].addr & ~40'h7FF) == read_error_base) ? 2'b10 : 2'b00;
+        end
       end else begin
         rvalid <= 0;
       end
@@ -779,6 +790,7 @@ module tb_seq;
   // Compounding read client: background reads of a scratch region, checked
 
   int comp_reads = 0;
+  bit comp_pause = 0;
 
   initial begin : comp_client
     logic [39:0] addr;
@@ -786,6 +798,7 @@ module tb_seq;
     wait (rst_n);
     forever begin
       repeat ($urandom % 40) @(negedge clk);
+      while (comp_pause) @(negedge clk);
       addr = SCRATCH_BASE + 40'(($urandom % 64) * 16);
       len  = 1 + $urandom % 4;
       @(negedge clk);
@@ -1029,6 +1042,35 @@ module tb_seq;
           "status of slot %0d not written", index));
   endtask
 
+  // Cycles of each commit and abort, and the slots whose fetch began, for the
+  // cases that abort next to a fetch
+  longint cycle_now = 0;
+  longint abort_cycle = -1;
+  longint commit_cycle[int];
+  int fetch_slots[$];
+  bit header_waiting = 0;
+
+  always @(posedge clk) begin
+    cycle_now++;
+    if (rst_n) begin
+      if (ctrl_abort) abort_cycle = cycle_now;
+      if (u_seq.u_fetch.commit) commit_cycle[int'(u_seq.u_fetch.commit_index)] = cycle_now;
+      if (desc_rq_valid && (desc_rq_addr[10:0] == 11'd0) && !header_waiting) begin
+        fetch_slots.push_back(int'((desc_rq_addr - RING_BASE) >> 11));
+      end
+      header_waiting = desc_rq_valid && (desc_rq_addr[10:0] == 11'd0) && !rq_ready[0];
+    end
+  end
+
+  task automatic wait_read_held();
+    int cycles = 0;
+    while (!read_held && cycles < TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(read_held, $sformatf("descriptor read held at %h", read_hold_at));
+  endtask
+
   // event trace with +trace
   always @(posedge clk) begin
     if ($test$plusargs("trace") && rst_n) begin
@@ -1057,6 +1099,11 @@ module tb_seq;
   int ends_before;
   int taken_before;
   int drops_before;
+  logic [31:0] events_before;
+  int abort_before_commit = 0;
+  int abort_at_commit = 0;
+  int abort_after_commit = 0;
+  int abort_in_next_fetch = 0;
   desc_t d;
 
   initial begin
@@ -1521,6 +1568,255 @@ module tb_seq;
     check_status(0);
     check_status(1);
     check(drop_ends == ends_before, "no capture end for the later event");
+
+    // abort while the header read of the second event is held: the fetched
+    // event and the one in flight complete ABORTED, the next slot is left
+    $display("[%0t] %s", $time, "abort inside a fetch");
+    reg_write(IRQ_STATUS, 32'h1F);
+    reg_read(EVENTS_DONE, events_before);
+    drops_before = drops_seen;
+    taken_before = taken_count;
+    d = good_desc();
+    d.irq_bit = 0;
+    put_desc(2, d);
+    d.irq_bit = 1;
+    put_desc(3, d);
+    put_desc(4, d);
+    fetch_slots.delete();
+    read_hold_at = slot_addr(3) + 40'h30;
+    reg_write(RING_TAIL, 5);
+    wait_read_held();
+    idle(5);
+    check(events_live == 2, "a fetch in flight counts as live");
+    reg_write(CTRL, 32'h2);
+    wait_head(3);
+    idle(30);
+    check(ring_head == 3 && events_live == 1, "the head waits for the held fetch");
+    read_hold_at = '1;
+    wait_live(0);
+    idle(50);
+    check(ring_head == 4, "the head passes the event that was being fetched");
+    check(fetch_slots.size() == 2 && fetch_slots[0] == 2 && fetch_slots[1] == 3,
+          "no fetch after the abort");
+    expect_status(2, F_ABORTED, 0, 0, 0);
+    expect_status(3, F_ABORTED, 0, 0, 0);
+    check_status(2);
+    check_status(3);
+    check_unwritten(4);
+    check(drops_seen == drops_before + 1, "a drop for the fetched event only");
+    check(taken_count == taken_before, "nothing offered");
+    reg_expect(IRQ_STATUS, 32'h03);
+    reg_expect(EVENTS_DONE, events_before + 2);
+    reg_expect(STATUS, 0);
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(1);
+    expect_offer(4);
+    fire();
+    fires++;
+    expect_status(4, 0, 0, 20, fires);
+    wait_head(5);
+    check_status(4);
+
+    // the event in flight pays an owed fire, so it reports that fire
+    $display("[%0t] %s", $time, "abort inside a fetch that pays a debt");
+    fire();
+    fires++;
+    idle(4);
+    reg_expect(FIRE_DEBT, 1);
+    d = good_desc();
+    put_desc(5, d);
+    read_hold_at = slot_addr(5) + 40'h10;
+    reg_write(RING_TAIL, 6);
+    wait_read_held();
+    reg_write(CTRL, 32'h2);
+    idle(10);
+    read_hold_at = '1;
+    wait_head(6);
+    wait_live(0);
+    expect_status(5, F_MISSED | F_ABORTED, 0, 0, fires);
+    check_status(5);
+    reg_expect(FIRE_DEBT, 0);
+
+    // an error on the read in flight halts the ring and leaves the slot
+    $display("[%0t] %s", $time, "abort inside a fetch that fails");
+    reg_write(IRQ_STATUS, 32'h1F);
+    reg_write(BUS_ERRORS, 0);
+    d = good_desc();
+    put_desc(6, d);
+    read_error_base = slot_addr(6);
+    read_hold_at = slot_addr(6) + 40'h20;
+    reg_write(RING_TAIL, 7);
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_read_held();
+    reg_write(CTRL, 32'h2);
+    idle(10);
+    read_hold_at = '1;
+    wait_live(0);
+    idle(20);
+    check(ring_head == 6, "a failed fetch is not consumed");
+    check_unwritten(6);
+    reg_expect(STATUS, 32'h2);
+    reg_expect(IRQ_STATUS, 32'h08);
+    reg_expect(BUS_ERRORS, 1);
+    read_error_base = 40'hFF_FFFF_F800;
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(1);
+    reg_expect(STATUS, 32'h5);
+    expect_offer(6);
+    fire();
+    fires++;
+    expect_status(6, 0, 0, 20, fires);
+    wait_head(7);
+    check_status(6);
+
+    // The last beam beat of the fetch is held, and its release is moved
+    // against the abort one cycle per round, so the abort lands before the
+    // commit, in its cycle, in the cycle after and once the next fetch began.
+    // Odd rounds use an invalid descriptor.
+    $display("[%0t] %s", $time, "abort around the end of a fetch");
+    comp_pause = 1;
+    for (int offset = -6; offset <= 8; offset++) begin
+      int first;
+      int second;
+      int fetched;
+      int clean;
+      bit invalid;
+      longint relation;
+      first = int'(ring_head);
+      second = (first + 1) % RING_SIZE;
+      invalid = offset[0];
+      d = good_desc();
+      d.misalign = invalid;
+      put_desc(first, d);
+      d = good_desc();
+      put_desc(second, d);
+      fetch_slots.delete();
+      commit_cycle.delete();
+      read_hold_at = slot_addr(first) + 40'h80 + 40'(16 * (2 * d.beams - 1));
+      reg_write(RING_TAIL, (first + 2) % RING_SIZE);
+      wait_read_held();
+      idle(2);
+      read_steady = 1;
+      fork
+        begin
+          if (offset < 0) idle(-offset);
+          reg_write(CTRL, 32'h2);
+        end
+        begin
+          if (offset > 0) idle(offset);
+          read_hold_at = '1;
+        end
+      join
+      wait_live(0);
+      idle(20);
+      read_steady = 0;
+      check(commit_cycle.exists(first), $sformatf("slot %0d committed", first));
+      relation = abort_cycle - commit_cycle[first];
+      if (relation < 0) abort_before_commit++;
+      else if (relation == 0) abort_at_commit++;
+      else if (relation == 1) abort_after_commit++;
+      else abort_in_next_fetch++;
+      fetched = fetch_slots.size();
+      check(
+          fetched >= 1 && fetched <= 2 && fetch_slots[0] == first &&
+                (fetched == 1 || fetch_slots[1] == second),
+          $sformatf("slots fetched before the abort (%0d)", fetched));
+      check(int'(ring_head) == (first + fetched) % RING_SIZE, $sformatf(
+            "head %0d passes the %0d slots whose fetch began (abort %0d cycles after the commit)",
+            ring_head,
+            fetched,
+            relation
+            ));
+      expect_status(first, F_ABORTED | (invalid ? F_INVALID : 11'd0), 0, 0, 0);
+      check_status(first);
+      if (fetched == 2) begin
+        expect_status(second, F_ABORTED, 0, 0, 0);
+        check_status(second);
+        put_desc((first + 2) % RING_SIZE, d);
+        reg_write(RING_TAIL, (first + 3) % RING_SIZE);
+      end else begin
+        check_unwritten(second);
+      end
+      clean = (first + fetched) % RING_SIZE;
+      reg_write(CTRL, 1);
+      fires = 0;
+      wait_fetched(1);
+      expect_offer(clean);
+      fire();
+      fires++;
+      expect_status(clean, 0, 0, 20, fires);
+      wait_head((clean + 1) % RING_SIZE);
+      check_status(clean);
+    end
+    comp_pause = 0;
+    $display("abort timings: %0d before the commit, %0d at it, %0d after it, %0d later",
+             abort_before_commit, abort_at_commit, abort_after_commit, abort_in_next_fetch);
+    check(
+        abort_before_commit > 0 && abort_at_commit > 0 && abort_after_commit > 0 &&
+              abort_in_next_fetch > 0,
+        $sformatf(
+        "abort timings: %0d before the commit, %0d at it, %0d after it, %0d later",
+        abort_before_commit,
+        abort_at_commit,
+        abort_after_commit,
+        abort_in_next_fetch
+        ));
+
+    // abort with an event in the engine, one fetched and the last one before
+    // the tail in flight: the head reaches the tail, and RING_EMPTY waits for
+    // the restart
+    $display("[%0t] %s", $time, "abort during the last fetch");
+    begin
+      int first;
+      first = int'(ring_head);
+      reg_write(IRQ_STATUS, 32'h1F);
+      d = good_desc();
+      d.irq_bit = 0;
+      put_desc(first, d);
+      put_desc((first + 1) % RING_SIZE, d);
+      d.irq_bit = 1;
+      put_desc((first + 2) % RING_SIZE, d);
+      read_hold_at = slot_addr((first + 2) % RING_SIZE) + 40'h80;
+      drops_before = drops_seen;
+      engine_stall = 1;
+      reg_write(RING_TAIL, (first + 3) % RING_SIZE);
+      wait_read_held();
+      expect_offer(first);
+      fire();
+      fires++;
+      idle(10);
+      reg_write(CTRL, 32'h2);
+      idle(10);
+      read_hold_at = '1;
+      wait_head((first + 3) % RING_SIZE);
+      wait_live(0);
+      engine_stall = 0;
+      check(ring_head == ring_tail, "the head reaches the tail");
+      expect_status(first, F_ABORTED, 0, cap_samples[cap_latest_tag], fires);
+      expect_status((first + 1) % RING_SIZE, F_ABORTED, 0, 0, 0);
+      expect_status((first + 2) % RING_SIZE, F_ABORTED, 0, 0, 0);
+      for (int i = 0; i < 3; i++) check_status((first + i) % RING_SIZE);
+      check(drops_seen == drops_before + 2, "drops for the two fetched events");
+      reg_expect(IRQ_STATUS, 32'h03);
+      reg_expect(STATUS, 0);
+      d = good_desc();
+      put_desc((first + 3) % RING_SIZE, d);
+      reg_write(RING_TAIL, (first + 4) % RING_SIZE);
+      reg_write(IRQ_STATUS, 32'h1F);
+      reg_write(CTRL, 1);
+      fires = 0;
+      wait_fetched(1);
+      expect_offer((first + 3) % RING_SIZE);
+      fire();
+      fires++;
+      expect_status((first + 3) % RING_SIZE, 0, 0, 20, fires);
+      wait_head((first + 4) % RING_SIZE);
+      check_status((first + 3) % RING_SIZE);
+      reg_expect(IRQ_STATUS, 32'h11);
+    end
 
     // a new ring size clears head and tail
     reg_write(CTRL, 0);
