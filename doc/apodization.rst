@@ -291,7 +291,10 @@ of the step. The slot holds the lower half and carry of the second output,
 worked out in the cycles after the beam terms are written. A plain 36-bit
 accumulate is built as a ripple adder by synthesis and missed 480 MHz in the
 flat small top. The anchor offsets ``A16 - C16`` in the pair pipelines are
-also split at bit 18, with the upper half picked by the borrow of the lower.
+also split at bit 18. The lower half, its borrow and both values of the upper
+half are registered, and the next stage picks the upper half by the borrow
+before it normalizes the offset. With the pick in the same cycle as the
+halves, flat synthesis merged them back into one 36-bit ripple chain.
 
 The pairs of a block take ``P/4`` cycles (32 large, 8 small), and the beam
 items of the next block (``3U`` cycles, 24 large and 12 small, and a pipeline

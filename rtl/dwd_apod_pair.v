@@ -181,8 +181,11 @@ module dwd_apod_pair #(
     cos_3_reg <= cos_2_reg;
   end
 
-  // Stage 4: anchor offsets, acceptance vector, aperture bound check
-  reg signed [35:0] offset_4_reg[0:2];
+  // Stage 4: halves of the anchor offsets, acceptance vector, aperture bound check
+  reg [17:0] offset_low_4_reg[0:2];
+  reg offset_borrow_4_reg[0:2];
+  reg [17:0] offset_high_4_reg[0:2];
+  reg [17:0] offset_high_less_4_reg[0:2];
   reg [3*18-1:0] recip_4_reg;
   reg [3*6-1:0] exponent_4_reg;
   reg signed [25:0] aperture_4_reg;
@@ -199,25 +202,24 @@ module dwd_apod_pair #(
 
   // The element terms are the same in all four pair pipelines, so synthesis
   // shares them and their load slows the anchor offsets. Each 36-bit offset
-  // is therefore formed from two 18-bit halves, the upper one picked by the
-  // borrow of the lower.
-  function [35:0] split_difference;
-    input [35:0] minuend;
-    input [35:0] subtrahend;
-    reg [18:0] low;
-    reg [17:0] high;
-    reg [17:0] high_borrow;
-    begin
-      low = {1'b0, minuend[17:0]} - {1'b0, subtrahend[17:0]};
-      high = minuend[35:18] - subtrahend[35:18];
-      high_borrow = minuend[35:18] + ~subtrahend[35:18];
-      split_difference = {low[18] ? high_borrow : high, low[17:0]};
+  // is formed from two 18-bit halves, and the lower half's borrow is
+  // registered with both values of the upper half. Stage 5 picks one. With
+  // the pick in this stage, flat synthesis merged the halves into one ripple
+  // chain that missed the clock.
+  reg [18:0] offset_low[0:2];
+
+  always @(*) begin
+    for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
+      offset_low[anchor] = {1'b0, aperture16[17:0]} - {1'b0, centre16_3_reg[anchor*36+:18]};
     end
-  endfunction
+  end
 
   always @(posedge clk) begin
     for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
-      offset_4_reg[anchor] <= split_difference(aperture16, centre16_3_reg[anchor*36+:36]);
+      offset_low_4_reg[anchor] <= offset_low[anchor][17:0];
+      offset_borrow_4_reg[anchor] <= offset_low[anchor][18];
+      offset_high_4_reg[anchor] <= aperture16[35:18] - centre16_3_reg[anchor*36+18+:18];
+      offset_high_less_4_reg[anchor] <= aperture16[35:18] + ~centre16_3_reg[anchor*36+18+:18];
     end
     recip_4_reg <= recip_3_reg;
     exponent_4_reg <= exponent_3_reg;
@@ -240,7 +242,7 @@ module dwd_apod_pair #(
     turn_4_reg[3] <= turn2_z_3_reg;
   end
 
-  // Stage 5: normalized offsets, acceptance products and steps
+  // Stage 5: anchor offsets and their normalized values, acceptance products and steps
   reg signed [18:0] normal_offset_5_reg[0:2];
   reg above_5_reg[0:2];
   reg below_5_reg[0:2];
@@ -259,7 +261,9 @@ module dwd_apod_pair #(
   generate
     for (slot = 0; slot < 3; slot = slot + 1) begin : g_shift
       wire [5:0] exponent = exponent_4_reg[slot*6+:6];
-      wire signed [53:0] offset_wide = {{18{offset_4_reg[slot][35]}}, offset_4_reg[slot]};
+      wire [17:0] offset_high = offset_borrow_4_reg[slot] ? offset_high_less_4_reg[slot]
+          : offset_high_4_reg[slot];
+      wire signed [53:0] offset_wide = {{18{offset_high[17]}}, offset_high, offset_low_4_reg[slot]};
       assign shifted[slot] = (exponent >= 6'd18) ? (offset_wide >>> (exponent - 6'd18))
           : (offset_wide <<< (6'd18 - exponent));
     end
