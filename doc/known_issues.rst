@@ -46,16 +46,6 @@ that shows it, where there is one.
        probe with the array 31.5 samples below the origins: 94.85 % exact,
        343 steps at n0 = 0). The geometries of the requirements have every
        element at or behind the origins' depth.
-   * - Small top misses 480 MHz by 109.0 ps
-       (``make synth SYN_TOP=dwd_top SYN_BUILD=small``)
-     - On the final tree the flat top builds the apodization pair
-       pipelines' 36-bit anchor offsets as one ripple chain (its carry-select
-       halves are merged), from ``a_conv.samples_reg`` to ``offset_4_reg``.
-       The unit alone meets by 16.1 ps, and the flat top of the tree before
-       the near-skin change met by 34.6 ps. Registering the lower half's
-       borrow would take the offsets off the path but shifts the stage, and
-       was not built. Two attempts. The gate-level tests use this netlist and
-       pass.
    * - Large top timing (``make synth SYN_BUILD=large SYN_HIER=1``)
      - -27.4 ps, on ``dwd_ingest``'s table read data port. Header readers
        now take registered per-tag fields, and the DMA registers the
@@ -99,12 +89,6 @@ that shows it, where there is one.
        estimated 13 to 15 minutes on 8 quiet cores (the large build's
        compile alone over 25 minutes of processor time), so with the other
        checks CI would pass 35 minutes, and coverage stays outside it.
-   * - Abort next to a descriptor fetch (``top_abort_after_completion``)
-     - An abort while a descriptor fetch is in flight cancels the fetch and
-       leaves the head at that slot, which runs normally after the restart.
-       The specification makes an event live from the start of its fetch, so
-       the slot must complete ABORTED with fire number 0 and the head must
-       pass it. The sequencer was not changed.
    * - DMA weaknesses found by reasoning
      - A queued compounding read slot that a drop frees can be allocated
        again while its old read queue entry remains, which either reads the
@@ -154,6 +138,3 @@ that shows it, where there is one.
        and the channel-memory testbench drives a refill in the cycle of the
        fire. The ports do not show whether the first refill of the top-level
        cases came before the new capture began.
-   * - ``dwd_seq.v`` has over 600 lines of logic
-     - Slightly over the guide of about 600. Left as it is to keep mutant
-       rows on their lines.
