@@ -117,6 +117,10 @@ module dwd_dma #(
   reg                          accept_pending_reg;
   reg  [                  1:0] accept_tag_reg;
 
+  // A drop frees slots one cycle late, once the event's words are refused
+  reg                          drop_pending_reg;
+  reg  [                  1:0] drop_pending_tag_reg;
+
   wire [                  3:0] event_delivered;
   wire [                  3:0] event_finished;
 
@@ -506,6 +510,8 @@ module dwd_dma #(
   end
 
   // Slot being read by the sender, freed after its last word
+  integer index;
+
   reg [SLOT_W-1:0] reading_slot_reg;
   always @(posedge clk) begin
     if (send_start) begin
@@ -513,10 +519,23 @@ module dwd_dma #(
     end
   end
 
+  // Slots of dropped events freed where their read leaves or lands
+  reg [SLOTS-1:0] drop_frees;
+  wire skip_frees = read_skip && !slot_complete_reg[read_head];
+  wire             land_frees = m_rd_valid && m_rd_last && in_read_valid && event_dropped_reg[landed_tag] &&
+      !slot_complete_reg[in_read_slot];
+
+  always @(*) begin
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      drop_frees[index] = slot_used_reg[index] && !slot_complete_reg[index] &&
+          (slot_tag_reg[index] == drop_pending_tag_reg) &&
+          ((slot_read_reg[index] == READ_NONE) || (slot_read_reg[index] == READ_LANDED));
+    end
+  end
+
   // ------------------------------------------------------------------
   // Slot table updates
   // ------------------------------------------------------------------
-  integer index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,6 +547,15 @@ module dwd_dma #(
         slot_read_reg[index] <= READ_NONE;
       end
     end else begin
+      // Beams of a dropped event close, ahead of new words that open them
+      if (drop_pending_reg) begin
+        for (index = 0; index < BEAMS_MAX; index = index + 1) begin
+          if (slot_tag_reg[beam_slot_reg[index]] == drop_pending_tag_reg) begin
+            beam_open_reg[index] <= 1'b0;
+          end
+        end
+      end
+
       // Allocate and fill
       if (b_write && b_allocate) begin
         slot_used_reg[b_slot]       <= 1'b1;
@@ -570,19 +598,22 @@ module dwd_dma #(
         slot_used_reg[send_head] <= 1'b0;
       end
 
-      // Drop: open slots of the event that wait for nothing are freed
-      if (drop_valid) begin
+      // Drop: open slots of the event that wait for nothing are freed. A
+      // slot whose read is still queued or issued is freed when the read
+      // leaves the queue or lands, because a freed slot with an entry left in
+      // the queue could be allocated again and read twice.
+      if (drop_pending_reg) begin
         for (index = 0; index < SLOTS; index = index + 1) begin
-          if (slot_used_reg[index] && !slot_complete_reg[index] && (slot_tag_reg[index] == drop_tag) &&
-              (slot_read_reg[index] != READ_ISSUED)) begin
+          if (drop_frees[index]) begin
             slot_used_reg[index] <= 1'b0;
           end
         end
-        for (index = 0; index < BEAMS_MAX; index = index + 1) begin
-          if (slot_tag_reg[beam_slot_reg[index]] == drop_tag) begin
-            beam_open_reg[index] <= 1'b0;
-          end
-        end
+      end
+      if (skip_frees) begin
+        slot_used_reg[read_head] <= 1'b0;
+      end
+      if (land_frees) begin
+        slot_used_reg[in_read_slot] <= 1'b0;
       end
     end
   end
@@ -646,8 +677,7 @@ module dwd_dma #(
   always @(*) begin
     drop_freed = {(SLOT_W + 1) {1'b0}};
     for (index = 0; index < SLOTS; index = index + 1) begin
-      if (drop_valid && slot_used_reg[index] && !slot_complete_reg[index] &&
-          (slot_tag_reg[index] == drop_tag) && (slot_read_reg[index] != READ_ISSUED)) begin
+      if (drop_pending_reg && drop_frees[index]) begin
         drop_freed = drop_freed + 1'b1;
       end
     end
@@ -663,6 +693,8 @@ module dwd_dma #(
       accept_count_reg     <= 3'd0;
       accept_pending_reg   <= 1'b0;
       accept_tag_reg       <= 2'd0;
+      drop_pending_reg     <= 1'b0;
+      drop_pending_tag_reg <= 2'd0;
       lines_done_reg       <= 1'b0;
       lines_done_tag_reg   <= 2'd0;
       lines_done_err_reg   <= 1'b0;
@@ -706,7 +738,10 @@ module dwd_dma #(
             {{SLOT_W{1'b0}}, (b_write && b_allocate && (b_tag == tag_scan[1:0]))} -
             {{SLOT_W{1'b0}}, (send_slot_read && (freed_tag_read == tag_scan[1:0]))} -
             {{SLOT_W{1'b0}}, (send_discard && (send_tag == tag_scan[1:0]))} -
-            ((drop_valid && (drop_tag == tag_scan[1:0])) ? drop_freed : {(SLOT_W + 1) {1'b0}});
+            ((drop_pending_reg && (drop_pending_tag_reg == tag_scan[1:0])) ? drop_freed :
+            {(SLOT_W + 1) {1'b0}}) -
+            {{SLOT_W{1'b0}}, (skip_frees && (read_tag == tag_scan[1:0]))} -
+            {{SLOT_W{1'b0}}, (land_frees && (landed_tag == tag_scan[1:0]))};
         event_writes_reg[tag_scan] <= event_writes_reg[tag_scan] +
             ((aw_accept && (aw_tag_reg == tag_scan[1:0])) ? 4'd1 : 4'd0) -
             ((m_wb_valid && (response_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
@@ -723,8 +758,10 @@ module dwd_dma #(
         event_error_reg[landed_tag] <= 1'b1;
       end
 
+      drop_pending_reg <= drop_valid;
       if (drop_valid) begin
         event_dropped_reg[drop_tag] <= 1'b1;
+        drop_pending_tag_reg        <= drop_tag;
       end
 
       // Completion, one event per cycle

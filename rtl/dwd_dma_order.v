@@ -1,10 +1,11 @@
 // Read-back issue of the output DMA in accumulate mode. Slots queue here for
-// the read of their old frame memory contents, and a read is held back while
-// an older event still owes outputs, or while a staged, pending or outstanding
-// write of an older event touches the same 2 KiB block. We keep the table of
-// outstanding write bursts here for that check, in response order. The queue
-// head sits in a register, and its hazard is registered too, so the request
-// leaves from registers.
+// the read of their old frame memory contents, and a slot stays allocated
+// while its entry is queued, so an entry always names its own allocation. A
+// read is held back while an older event still owes outputs, or while a
+// staged, pending or outstanding write of an older event touches the same
+// 2 KiB block. We keep the table of outstanding write bursts here for that
+// check, in response order. The queue head sits in a register, and its hazard
+// is registered too, so the request leaves from registers.
 
 `include "dwd_defs.vh"
 
@@ -235,15 +236,26 @@ module dwd_dma_order #(
   end
 
   // read issue
+  // A request already shown to the master is held through a drop of its
+  // event, and its words land in the dropped slot, which is freed then.
   wire [3:0] in_reads_level;
   wire       read_head_valid = head_valid_reg && head_checked_reg;
+  reg        request_held_reg;
 
-  assign read_skip = head_valid_reg && event_dropped[head_tag_reg];
-  assign m_rq_valid = read_head_valid && !head_blocked_reg && !event_dropped[head_tag_reg] &&
-      (in_reads_level != 4'd8);
+  assign read_skip = head_valid_reg && event_dropped[head_tag_reg] && !request_held_reg;
+  assign m_rq_valid = read_head_valid && !head_blocked_reg &&
+      (!event_dropped[head_tag_reg] || request_held_reg) && (in_reads_level != 4'd8);
   assign m_rq_addr = {head_address_reg, head_first_reg, 4'd0};
   assign m_rq_len = head_length_reg;
   assign head_done = read_skip || (m_rq_valid && m_rq_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_held_reg <= 1'b0;
+    end else begin
+      request_held_reg <= m_rq_valid && !m_rq_ready;
+    end
+  end
 
   // reads in flight, in order
   wire [6:0] in_read_first;

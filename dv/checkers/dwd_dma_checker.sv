@@ -34,7 +34,8 @@ module dwd_dma_checker #(
     input logic [                         7:0] m_rq_len,
     input logic                                lines_done,
     input logic [                         1:0] lines_done_tag,
-    input logic                                read_blocked
+    input logic                                read_blocked,
+    input logic                                read_head_queued
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -88,6 +89,12 @@ module dwd_dma_checker #(
   rq_without_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) m_rq_valid |-> !read_blocked)
   else $error("read request at %h while an older event still holds its block", m_rq_addr);
+
+  // A read goes out only for a slot that is allocated and waits for it, so
+  // no stale queue entry reads a slot that was freed and allocated again
+  rq_for_queued_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rq_valid |-> read_head_queued)
+  else $error("read request at %h for a slot that does not wait for a read", m_rq_addr);
 
   // burst shape: at most 128 beats, inside one 2 KiB slot, so never across 4 KiB
   wq_shape :
@@ -172,34 +179,35 @@ bind dwd_dma dwd_dma_checker #(
     .LANES(LANES),
     .UNITS(UNITS)
 ) u_dma_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_ot_valid    (s_ot_valid),
-    .s_ot_ready    (s_ot_ready),
-    .s_ot_tag      (s_ot_tag),
-    .s_ot_beam     (s_ot_beam),
-    .s_ot_sample   (s_ot_sample),
-    .s_ot_line_last(s_ot_line_last),
-    .s_ot_data     (s_ot_data),
-    .drop_valid    (drop_valid),
-    .drop_tag      (drop_tag),
-    .evt_accept    (evt_accept),
-    .evt_accept_tag(evt_accept_tag),
-    .m_wq_valid    (m_wq_valid),
-    .m_wq_ready    (m_wq_ready),
-    .m_wq_addr     (m_wq_addr),
-    .m_wq_len      (m_wq_len),
-    .m_wd_valid    (m_wd_valid),
-    .m_wd_ready    (m_wd_ready),
-    .m_wd_data     (m_wd_data),
-    .m_wd_strb     (m_wd_strb),
-    .m_wd_last     (m_wd_last),
-    .m_wb_valid    (m_wb_valid),
-    .m_rq_valid    (m_rq_valid),
-    .m_rq_ready    (m_rq_ready),
-    .m_rq_addr     (m_rq_addr),
-    .m_rq_len      (m_rq_len),
-    .lines_done    (lines_done),
-    .lines_done_tag(lines_done_tag),
-    .read_blocked  (u_order.read_blocked)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_ot_valid      (s_ot_valid),
+    .s_ot_ready      (s_ot_ready),
+    .s_ot_tag        (s_ot_tag),
+    .s_ot_beam       (s_ot_beam),
+    .s_ot_sample     (s_ot_sample),
+    .s_ot_line_last  (s_ot_line_last),
+    .s_ot_data       (s_ot_data),
+    .drop_valid      (drop_valid),
+    .drop_tag        (drop_tag),
+    .evt_accept      (evt_accept),
+    .evt_accept_tag  (evt_accept_tag),
+    .m_wq_valid      (m_wq_valid),
+    .m_wq_ready      (m_wq_ready),
+    .m_wq_addr       (m_wq_addr),
+    .m_wq_len        (m_wq_len),
+    .m_wd_valid      (m_wd_valid),
+    .m_wd_ready      (m_wd_ready),
+    .m_wd_data       (m_wd_data),
+    .m_wd_strb       (m_wd_strb),
+    .m_wd_last       (m_wd_last),
+    .m_wb_valid      (m_wb_valid),
+    .m_rq_valid      (m_rq_valid),
+    .m_rq_ready      (m_rq_ready),
+    .m_rq_addr       (m_rq_addr),
+    .m_rq_len        (m_rq_len),
+    .lines_done      (lines_done),
+    .lines_done_tag  (lines_done_tag),
+    .read_blocked    (u_order.read_blocked),
+    .read_head_queued(slot_used_reg[read_head] && (slot_read_reg[read_head] == 2'd1))
 );

@@ -1,4 +1,5 @@
-// Output DMA testbench: random unit drains, AXI slave with latency, compounding
+// Output DMA testbench: random unit drains, AXI slave with latency, compounding,
+// directed drop and hazard cases chosen by +case
 module tb_dma #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8
@@ -7,55 +8,56 @@ module tb_dma #(
   localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
   localparam integer BEAMS_MAX = UNITS * 4;
   localparam integer EVENTS = 6;
+  localparam integer EVENTS_MAX = 8;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #1 clk = !clk;
 
   // Unit streams
-  reg  [        UNITS-1:0] ot_valid;
-  wire [        UNITS-1:0] ot_ready;
-  reg  [      2*UNITS-1:0] ot_tag;
-  reg  [ BEAM_W*UNITS-1:0] ot_beam;
-  reg  [     14*UNITS-1:0] ot_sample;
-  reg  [        UNITS-1:0] ot_line_last;
-  reg  [     64*UNITS-1:0] ot_data;
+  reg  [       UNITS-1:0] ot_valid;
+  wire [       UNITS-1:0] ot_ready;
+  reg  [     2*UNITS-1:0] ot_tag;
+  reg  [BEAM_W*UNITS-1:0] ot_beam;
+  reg  [    14*UNITS-1:0] ot_sample;
+  reg  [       UNITS-1:0] ot_line_last;
+  reg  [    64*UNITS-1:0] ot_data;
 
-  reg                      evt_accept;
-  reg  [              1:0] evt_accept_tag;
-  wire [              1:0] hdr_tag;
-  reg  [          511:0] hdr_table [0:3];
-  wire [              1:0] line_tag;
-  wire [       BEAM_W-1:0] line_beam;
-  reg  [             39:0] line_table[0:3][0:BEAMS_MAX-1];
-  reg                      drop_valid;
-  reg  [              1:0] drop_tag;
+  reg                     evt_accept;
+  reg  [             1:0] evt_accept_tag;
+  wire [             1:0] hdr_tag;
+  reg  [           511:0] hdr_table      [0:3];
+  wire [             1:0] line_tag;
+  wire [      BEAM_W-1:0] line_beam;
+  reg  [            39:0] line_table     [0:3] [0:BEAMS_MAX-1];
+  reg                     drop_valid;
+  reg  [             1:0] drop_tag;
 
-  wire                     wq_valid;
-  reg                      wq_ready;
-  wire [             39:0] wq_addr;
-  wire [              7:0] wq_len;
-  wire                     wd_valid;
-  reg                      wd_ready;
-  wire [            127:0] wd_data;
-  wire [             15:0] wd_strb;
-  wire                     wd_last;
-  reg                      wb_valid;
-  reg                      wb_err;
-  wire                     rq_valid;
-  reg                      rq_ready;
-  wire [             39:0] rq_addr;
-  wire [              7:0] rq_len;
-  reg                      rd_valid;
-  reg  [            127:0] rd_data;
-  reg                      rd_last;
-  reg                      rd_err;
-  wire                     lines_done;
-  wire [              1:0] lines_done_tag;
-  wire                     lines_done_err;
-  wire                     flag_valid;
-  wire [              1:0] flag_tag;
-  wire [             10:0] flag_bits;
+  wire                    wq_valid;
+  reg                     wq_ready;
+  wire [            39:0] wq_addr;
+  wire [             7:0] wq_len;
+  wire                    wd_valid;
+  reg                     wd_ready;
+  wire [           127:0] wd_data;
+  wire [            15:0] wd_strb;
+  wire                    wd_last;
+  reg                     wb_valid;
+  reg                     wb_err;
+  wire                    rq_valid;
+  reg                     rq_ready;
+  wire [            39:0] rq_addr;
+  wire [             7:0] rq_len;
+  reg                     rd_valid;
+  reg  [           127:0] rd_data;
+  reg                     rd_last;
+  reg                     rd_err;
+  wire                    lines_done;
+  wire [             1:0] lines_done_tag;
+  wire                    lines_done_err;
+  wire                    flag_valid;
+  wire [             1:0] flag_tag;
+  wire [            10:0] flag_bits;
 
   dwd_dma #(
       .LANES(LANES),
@@ -107,10 +109,21 @@ module tb_dma #(
   );
 
   // Frame memory, 32-bit words; writes become visible at their response
-  int unsigned memory [longint unsigned];
-  int unsigned expected [longint unsigned];
+  int unsigned memory[longint unsigned];
+  int unsigned expected[longint unsigned];
   int errors = 0;
   int latency_max = 64;
+  string test_case = "mixed";
+
+  // Directed cases stall one address channel at a time
+  bit read_stall = 1'b0;
+  bit write_stall = 1'b0;
+
+  // Read beats per 16-byte word against what the reference needs
+  int read_beats[longint unsigned];
+  int reads_needed[longint unsigned];
+  bit reads_free[longint unsigned];
+  bit read_marked[longint unsigned];
 
   function automatic int unsigned mem_read(longint unsigned address);
     if (memory.exists(address)) return memory[address];
@@ -168,7 +181,7 @@ module tb_dma #(
       if (wq_valid && wq_ready) begin
         burst_t b;
         b.address = wq_addr;
-        b.beats = wq_len + 1;
+        b.beats   = wq_len + 1;
         if ((wq_addr & 40'hfff) + 16 * (wq_len + 1) > 40'h1000) begin
           $error("write burst crosses 4 KiB at %h len %0d", wq_addr, wq_len);
           errors++;
@@ -180,7 +193,7 @@ module tb_dma #(
         aw_queue.push_back(b);
         outstanding_writes++;
       end
-      wq_ready <= ($urandom % 4 != 0) && (outstanding_writes < 8);
+      wq_ready <= ($urandom % 4 != 0) && (outstanding_writes < 8) && !write_stall;
 
       // Write data
       if (wd_valid && wd_ready) begin
@@ -220,7 +233,7 @@ module tb_dma #(
       if (responses.size() > 0 && responses[0].due <= cycle) begin
         for (int k = 0; k < responses[0].words.size(); k++) begin
           if (responses[0].words[k] != 32'hdead_0000)
-            memory[responses[0].address + 4 * k] = responses[0].words[k];
+            memory[responses[0].address+4*k] = responses[0].words[k];
         end
         void'(responses.pop_front());
         wb_valid <= 1'b1;
@@ -240,11 +253,13 @@ module tb_dma #(
         reads.push_back(r);
         outstanding_reads++;
       end
-      rq_ready <= ($urandom % 3 != 0) && (outstanding_reads < 8);
+      rq_ready <= ($urandom % 3 != 0) && (outstanding_reads < 8) && !read_stall;
       rd_valid <= 1'b0;
       rd_last  <= 1'b0;
       if (reads.size() > 0 && reads[0].due <= cycle) begin
         for (int k = 0; k < 4; k++) rd_data[32*k+:32] <= mem_read(reads[0].address + 4 * k);
+        read_beats[reads[0].address>>4] = read_beats.exists(reads[0].address >> 4) ?
+            read_beats[reads[0].address>>4] + 1 : 1;
         rd_valid <= 1'b1;
         reads[0].address += 16;
         reads[0].beats--;
@@ -267,12 +282,56 @@ module tb_dma #(
     int iq;
     int decimation;
     int compound;
+    bit dropped;
   } event_t;
-  event_t events[EVENTS];
+  event_t events[EVENTS_MAX];
   int done_count = 0;
   int done_seen[4];
+  int drains_left;
 
-  task automatic drain_unit(input int unit, input int ev);
+  // Stage one output of one beam and record what frame memory must hold
+  task automatic drive_output(input int unit, input int ev, input int beam, input int m,
+                              input int outputs);
+    longint unsigned address;
+    longint unsigned key;
+    int unsigned i_value, q_value;
+    i_value = $urandom;
+    i_value = {{8{i_value[23]}}, i_value[23:0]};
+    q_value = $urandom;
+    q_value = {{8{q_value[23]}}, q_value[23:0]};
+    while ($urandom % 3 == 0) @(posedge clk);
+    ot_valid[unit] <= 1'b1;
+    ot_tag[2*unit+:2] <= events[ev].tag;
+    ot_beam[BEAM_W*unit+:BEAM_W] <= beam;
+    ot_sample[14*unit+:14] <= m;
+    ot_line_last[unit] <= (m == outputs - 1);
+    ot_data[64*unit+:64] <= {q_value, i_value};
+    @(posedge clk);
+    while (!ot_ready[unit]) @(posedge clk);
+    ot_valid[unit] <= 1'b0;
+    if (events[ev].dropped) return;
+    address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
+    if (events[ev].compound != 0) begin
+      expected[address] = sat_add(expected.exists(address) ? expected[address] : 0, i_value);
+      if (events[ev].iq)
+        expected[address+4] = sat_add(
+            expected.exists(address + 4) ? expected[address+4] : 0, q_value
+        );
+      key = (longint'(ev) << 48) | (address >> 4);
+      if (!read_marked.exists(key)) begin
+        read_marked[key] = 1'b1;
+        reads_needed[address>>4] = reads_needed.exists(address >> 4) ?
+            reads_needed[address>>4] + 1 : 1;
+      end
+    end else begin
+      expected[address] = i_value;
+      if (events[ev].iq) expected[address+4] = q_value;
+    end
+  endtask
+
+  // One unit's beams of an event, in engine order, for input samples
+  // first to last - 1
+  task automatic drain_unit(input int unit, input int ev, input int first, input int last);
     int beams = events[ev].beams;
     int count = events[ev].count;
     int passes = (beams + UNITS - 1) / UNITS;
@@ -284,37 +343,93 @@ module tb_dma #(
         int beam = pass * UNITS + unit;
         if (beam < beams) begin
           for (int n = 64 * tile; n < 64 * tile + 64 && n < count; n++) begin
-            int m;
-            longint unsigned address;
-            int unsigned i_value, q_value;
+            if (n < first || n >= last) continue;
             if (events[ev].iq && (n % d != 0)) continue;
-            m = events[ev].iq ? n / d : n;
-            i_value = $urandom;
-            i_value = {{8{i_value[23]}}, i_value[23:0]};
-            q_value = $urandom;
-            q_value = {{8{q_value[23]}}, q_value[23:0]};
-            while ($urandom % 3 == 0) @(posedge clk);
-            ot_valid[unit] <= 1'b1;
-            ot_tag[2*unit+:2] <= events[ev].tag;
-            ot_beam[BEAM_W*unit+:BEAM_W] <= beam;
-            ot_sample[14*unit+:14] <= m;
-            ot_line_last[unit] <= (m == outputs - 1);
-            ot_data[64*unit+:64] <= {q_value, i_value};
-            @(posedge clk);
-            while (!ot_ready[unit]) @(posedge clk);
-            ot_valid[unit] <= 1'b0;
-            address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
-            if (events[ev].compound != 0) begin
-              expected[address] = sat_add(expected.exists(address) ? expected[address] : 0, i_value);
-              if (events[ev].iq)
-                expected[address+4] = sat_add(expected.exists(address + 4) ? expected[address+4] : 0, q_value);
-            end else begin
-              expected[address] = i_value;
-              if (events[ev].iq) expected[address+4] = q_value;
-            end
+            drive_output(unit, ev, beam, events[ev].iq ? n / d : n, outputs);
           end
         end
       end
+    end
+  endtask
+
+  // A stuck drain fails the test instead of hanging it
+  localparam int DRAIN_LIMIT = 200000;
+
+  task automatic drain_event(input int ev, input int first, input int last);
+    int watchdog = 0;
+    drains_left = UNITS;
+    for (int u = 0; u < UNITS; u++) begin
+      automatic int unit = u;
+      fork
+        begin
+          drain_unit(unit, ev, first, last);
+          drains_left--;
+        end
+      join_none
+    end
+    while (drains_left != 0 && watchdog < DRAIN_LIMIT) begin
+      @(posedge clk);
+      watchdog++;
+    end
+    if (drains_left != 0)
+      $fatal(1, "event %0d: streams not drained after %0d cycles", ev, DRAIN_LIMIT);
+  endtask
+
+  // Header words used by the DMA, then the hand-off
+  task automatic accept_event(input int ev);
+    int tag = events[ev].tag;
+    hdr_table[tag] = '0;
+    hdr_table[tag][5:0] = events[ev].beams;
+    hdr_table[tag][13] = events[ev].iq;
+    hdr_table[tag][18:16] = events[ev].decimation - 1;
+    hdr_table[tag][31:24] = events[ev].compound;
+    hdr_table[tag][64+:14] = events[ev].count - 1;
+    evt_accept <= 1'b1;
+    evt_accept_tag <= tag;
+    @(posedge clk);
+    evt_accept <= 1'b0;
+  endtask
+
+  task automatic set_event(input int ev, input int tag, input int beams, input int count,
+                           input int iq, input int decimation, input int compound);
+    events[ev].tag = tag;
+    events[ev].beams = beams;
+    events[ev].count = count;
+    events[ev].iq = iq;
+    events[ev].decimation = decimation;
+    events[ev].compound = compound;
+    events[ev].dropped = 1'b0;
+  endtask
+
+  // Old frame memory contents under a line, which accumulate events add to
+  task automatic fill_line(input longint unsigned address, input int bytes);
+    for (longint unsigned a = address; a < address + bytes; a += 4) begin
+      memory[a]   = $urandom;
+      expected[a] = memory[a];
+    end
+  endtask
+
+  // A dropped event's lines are undefined, and its reads may or may not go out
+  task automatic free_line(input longint unsigned address, input int bytes);
+    for (longint unsigned a = address & ~longint'(2047); a < address + bytes; a += 16) begin
+      reads_free[a>>4] = 1'b1;
+      for (int k = 0; k < 16; k += 4) expected.delete(a + k);
+    end
+  endtask
+
+  task automatic drop_event(input int ev);
+    events[ev].dropped = 1'b1;
+    drop_valid <= 1'b1;
+    drop_tag   <= events[ev].tag;
+    @(posedge clk);
+    drop_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int count, input int limit);
+    int watchdog = 0;
+    while (done_count < count && watchdog < limit) begin
+      @(posedge clk);
+      watchdog++;
     end
   endtask
 
@@ -329,13 +444,137 @@ module tb_dma #(
     end
   end
 
-  int watchdog;
-  // A stuck drain fails the test instead of hanging it
-  localparam int DRAIN_LIMIT = 200000;
-  int drains_left;
+  // ---------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------
+
+  // Write, write, compounding onto the first lines, IQ, short, IQ compounding
+  task automatic case_mixed();
+    for (int ev = 0; ev < EVENTS; ev++) begin
+      set_event(ev, ev % 4,
+                (ev == 0) ? BEAMS_MAX : (ev == 1) ? 8 : (ev == 2) ? BEAMS_MAX : (ev == 3) ? 5 :
+                (ev == 4) ? 3 : 5,
+                (ev == 0) ? 700 : (ev == 1) ? 130 : (ev == 2) ? 700 : (ev == 3) ? 301 :
+                (ev == 4) ? 3 : 129,
+                (ev == 3 || ev == 5), (ev == 3) ? 3 : (ev == 5) ? 2 : 1,
+                (ev == 2 || ev == 5) ? 1 : 0);
+    end
+    for (int ev = 0; ev < EVENTS; ev++) begin
+      int tag = events[ev].tag;
+      // Lines of one event must not overlap one another
+      for (int b = 0; b < BEAMS_MAX; b++) begin
+        if (ev == 2) line_table[tag][b] = line_table[0][b];
+        else if (ev == 5) line_table[tag][b] = line_table[3][b%5];
+        else
+          line_table[tag][b] = 40'h10_0000_0000 + 40'h40000 * ev + 40'h1200 * b + 16 * ($urandom % 64);
+      end
+      @(posedge clk);
+      accept_event(ev);
+      @(posedge clk);
+      drain_event(ev, 0, events[ev].count);
+      // Keep at most four events in the DMA
+      if (ev >= 3) wait_done(ev - 2, 20000);
+    end
+    wait_done(EVENTS, 20000);
+    if (done_count != EVENTS) begin
+      $error("only %0d of %0d events completed", done_count, EVENTS);
+      errors++;
+    end
+  endtask
+
+  // An accumulate event is dropped while its reads wait behind a stalled
+  // read channel, and the next accumulate event takes the freed slots at
+  // once. The dropped event's slots were allocated out of index order (its
+  // second segments reuse the slots of an earlier event), so the queue still
+  // holds their entries when the new event allocates them.
+  task automatic case_drop_reuse();
+    set_event(0, 0, UNITS, 64, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 128, 0, 1, 1);
+    set_event(2, 2, BEAMS_MAX, 128, 0, 1, 1);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_0000_0000 + 40'h1000 * b;
+      line_table[1][b] = 40'h10_1000_0000 + 40'h1000 * b + 40'h800 - 64;
+      line_table[2][b] = 40'h10_2000_0000 + 40'h1000 * b + 16 * ($urandom % 64);
+      fill_line(line_table[2][b], 4 * 128);
+    end
+
+    // Complete slots of a plain event wait for a stalled write channel
+    write_stall = 1'b1;
+    read_stall  = 1'b1;
+    accept_event(0);
+    drain_event(0, 0, 64);
+
+    // First segments of the accumulate event, four words each
+    accept_event(1);
+    drain_event(1, 0, 16);
+    repeat (20) @(posedge clk);
+    write_stall = 1'b0;
+    wait_done(1, 20000);
+
+    // Second segments take the plain event's slots, then the drop
+    drain_event(1, 16, 40);
+    repeat (10) @(posedge clk);
+    drop_event(1);
+    accept_event(2);
+    for (int b = 0; b < BEAMS_MAX; b++) free_line(line_table[1][b], 4 * 128);
+    fork
+      begin
+        repeat (300) @(posedge clk);
+        read_stall = 1'b0;
+      end
+    join_none
+    drain_event(2, 0, 128);
+    wait_done(3, 40000);
+    if (done_count != 3) begin
+      $error("only %0d of 3 events completed", done_count);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------
+  // Checks against the reference
+  // ---------------------------------------------------------------
+  task automatic check_memory();
+    int words = 0;
+    foreach (expected[address]) begin
+      if (mem_read(address) !== expected[address]) begin
+        if (errors < 20)
+          $error("word at %h: expected %h, seen %h", address, expected[address], mem_read(address));
+        errors++;
+      end
+    end
+    // Every accumulate segment reads its old words exactly once
+    foreach (reads_needed[word]) begin
+      if (!reads_free.exists(
+              word
+          ) && (!read_beats.exists(
+              word
+          ) || read_beats[word] != reads_needed[word])) begin
+        if (errors < 20)
+          $error(
+              "word at %h read %0d times, expected %0d",
+              word << 4,
+              read_beats.exists(
+                  word
+              ) ? read_beats[word] : 0,
+              reads_needed[word]
+          );
+        errors++;
+      end
+    end
+    foreach (read_beats[word]) begin
+      if (!reads_free.exists(word) && !reads_needed.exists(word)) begin
+        if (errors < 20) $error("word at %h read but never needed", word << 4);
+        errors++;
+      end
+    end
+    $display("checked %0d words and %0d read words, %0d errors", expected.num(),
+             reads_needed.num(), errors);
+  endtask
 
   initial begin
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 64;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "mixed";
     ot_valid = '0;
     ot_tag = '0;
     ot_beam = '0;
@@ -347,91 +586,32 @@ module tb_dma #(
     drop_valid = 1'b0;
     drop_tag = 2'd0;
 
-    // Events: write, write, compounding onto the first lines, IQ, short
-    for (int ev = 0; ev < EVENTS; ev++) begin
-      events[ev].tag = ev % 4;
-      events[ev].iq = (ev == 3 || ev == 5);
-      events[ev].decimation = (ev == 3) ? 3 : (ev == 5) ? 2 : 1;
-      events[ev].beams = (ev == 0) ? BEAMS_MAX : (ev == 1) ? 8 : (ev == 2) ? BEAMS_MAX : (ev == 3) ? 5 :
-          (ev == 4) ? 3 : 5;
-      events[ev].count = (ev == 0) ? 700 : (ev == 1) ? 130 : (ev == 2) ? 700 : (ev == 3) ? 301 : (ev == 4) ? 3 : 129;
-      events[ev].compound = (ev == 2 || ev == 5) ? 1 : 0;
-    end
-
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
 
-    for (int ev = 0; ev < EVENTS; ev++) begin
-      int tag = events[ev].tag;
-      // Header words used by the DMA
-      hdr_table[tag] = '0;
-      hdr_table[tag][5:0] = events[ev].beams;
-      hdr_table[tag][13] = events[ev].iq;
-      hdr_table[tag][18:16] = events[ev].decimation - 1;
-      hdr_table[tag][31:24] = events[ev].compound;
-      hdr_table[tag][64+:14] = events[ev].count - 1;
-      for (int b = 0; b < BEAMS_MAX; b++) begin
-        if (ev == 2) line_table[tag][b] = line_table[0][b];
-        else if (ev == 5) line_table[tag][b] = line_table[3][b % 5];
-        else line_table[tag][b] = 40'h10_0000_0000 + 40'h40000 * ev + 40'h1200 * b + 16 * ($urandom % 64);
-      end
-      // Lines of one event must not overlap one another
-      @(posedge clk);
-      evt_accept <= 1'b1;
-      evt_accept_tag <= tag;
-      @(posedge clk);
-      evt_accept <= 1'b0;
-      @(posedge clk);
-      drains_left = UNITS;
-      for (int u = 0; u < UNITS; u++) begin
-        automatic int unit = u;
-        automatic int event_index = ev;
-        fork
-          begin
-            drain_unit(unit, event_index);
-            drains_left--;
-          end
-        join_none
-      end
-      watchdog = 0;
-      while (drains_left != 0 && watchdog < DRAIN_LIMIT) begin
-        @(posedge clk);
-        watchdog++;
-      end
-      if (drains_left != 0) $fatal(1, "event %0d: streams not drained after %0d cycles", ev, DRAIN_LIMIT);
-      // Keep at most four events in the DMA
-      if (ev >= 3) begin
-        watchdog = 0;
-        while (done_count < ev - 2 && watchdog < 20000) begin
-          @(posedge clk);
-          watchdog++;
-        end
-      end
-    end
+    case (test_case)
+      "mixed": case_mixed();
+      "drop_reuse": case_drop_reuse();
+      default: $fatal(1, "unknown case %s", test_case);
+    endcase
 
-    watchdog = 0;
-    while (done_count < EVENTS && watchdog < 20000) begin
-      @(posedge clk);
-      watchdog++;
-    end
-    if (done_count != EVENTS) begin
+    if (done_count < 4) begin
       for (int t = 0; t < 4; t++)
-        $display("tag %0d open %0d lines %0d beams %0d slots %0d writes %0d reads %0d dropped %0d", t,
-                 dut.event_open_reg[t], dut.event_lines_reg[t], dut.event_beams_reg[t], dut.event_slots_reg[t],
-                 dut.event_writes_reg[t], dut.event_reads_reg[t], dut.event_dropped_reg[t]);
-      $error("only %0d of %0d events completed", done_count, EVENTS);
-      errors++;
+      $display(
+          "tag %0d open %0d lines %0d beams %0d slots %0d writes %0d reads %0d dropped %0d",
+          t,
+          dut.event_open_reg[t],
+          dut.event_lines_reg[t],
+          dut.event_beams_reg[t],
+          dut.event_slots_reg[t],
+          dut.event_writes_reg[t],
+          dut.event_reads_reg[t],
+          dut.event_dropped_reg[t]
+      );
     end
     repeat (10) @(posedge clk);
-
-    foreach (expected[address]) begin
-      if (mem_read(address) !== expected[address]) begin
-        if (errors < 20) $error("word at %h: expected %h, seen %h", address, expected[address], mem_read(address));
-        errors++;
-      end
-    end
-    $display("checked %0d words, %0d errors", expected.num(), errors);
+    check_memory();
     if (errors != 0) $error("dma test failed");
     $finish;
   end

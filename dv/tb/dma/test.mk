@@ -18,3 +18,8 @@ run-dma_small:
 
 run-dma_large_slow:
 	$(call run_test,dma_large_slow,$(call DMA_SIM,large,480))
+
+UNIT_TESTS += dma_drop_reuse_large dma_drop_reuse_small
+
+run-dma_drop_reuse_%:
+	$(call run_test,dma_drop_reuse_$*,$(call DMA_SIM,$*,64) +case=drop_reuse)
