@@ -531,6 +531,31 @@ module tb_dma #(
     end
   endtask
 
+  // A short write sits in the send register while a stalled write channel
+  // keeps its address, its slot already freed, and an accumulate read of the
+  // same block reaches the head of the read queue
+  task automatic case_send_hazard();
+    set_event(0, 0, 1, 3, 0, 1, 0);
+    set_event(1, 1, 1, 3, 0, 1, 1);
+    line_table[0][0] = 40'h10_3000_0000 + 16 * ($urandom % 128);
+    line_table[1][0] = line_table[0][0];
+    fill_line(line_table[0][0], 16);
+
+    write_stall = 1'b1;
+    accept_event(0);
+    drain_event(0, 0, 3);
+    repeat (50) @(posedge clk);
+    accept_event(1);
+    drain_event(1, 0, 3);
+    repeat (400) @(posedge clk);
+    write_stall = 1'b0;
+    wait_done(2, 20000);
+    if (done_count != 2) begin
+      $error("only %0d of 2 events completed", done_count);
+      errors++;
+    end
+  endtask
+
   // ---------------------------------------------------------------
   // Checks against the reference
   // ---------------------------------------------------------------
@@ -593,6 +618,7 @@ module tb_dma #(
     case (test_case)
       "mixed": case_mixed();
       "drop_reuse": case_drop_reuse();
+      "send_hazard": case_send_hazard();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

@@ -19,7 +19,10 @@ run-dma_small:
 run-dma_large_slow:
 	$(call run_test,dma_large_slow,$(call DMA_SIM,large,480))
 
-UNIT_TESTS += dma_drop_reuse_large dma_drop_reuse_small
+UNIT_TESTS += dma_drop_reuse_large dma_drop_reuse_small dma_send_hazard_large dma_send_hazard_small
 
 run-dma_drop_reuse_%:
 	$(call run_test,dma_drop_reuse_$*,$(call DMA_SIM,$*,64) +case=drop_reuse)
+
+run-dma_send_hazard_%:
+	$(call run_test,dma_send_hazard_$*,$(call DMA_SIM,$*,64) +case=send_hazard)
