@@ -22,9 +22,11 @@ module dwd_ram_sp #(
 
   generate
     if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macros
-      localparam integer TILE_DEPTH = (DEPTH >= 2048) ? 2048 : 256;
-      localparam integer TILE_WIDTH = (DEPTH >= 2048) ? 39 : 32;
-      localparam integer TILE_ADDR_W = (DEPTH >= 2048) ? 11 : 8;
+      // 256-bit words go to the wide macro, others to deep or narrow ones
+      localparam integer WIDE = (WIDTH == 256) ? 1 : 0;
+      localparam integer TILE_DEPTH = (!WIDE && (DEPTH >= 2048)) ? 2048 : 256;
+      localparam integer TILE_WIDTH = WIDE ? 256 : (DEPTH >= 2048) ? 39 : 32;
+      localparam integer TILE_ADDR_W = (TILE_DEPTH == 2048) ? 11 : 8;
       localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
       localparam integer COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -50,7 +52,16 @@ module dwd_ram_sp #(
       genvar r, c;
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         for (c = 0; c < COLUMNS; c = c + 1) begin : g_column
-          if (TILE_DEPTH == 2048) begin : g_deep
+          if (WIDE) begin : g_wide
+            fakeram7_256x256 u_tile (
+                .clk    (clk),
+                .ce_in  (en && (row == r)),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+                .rd_out (tile_rdata[r*ROW_DATA_W+c*TILE_WIDTH+:TILE_WIDTH])
+            );
+          end else if (TILE_DEPTH == 2048) begin : g_deep
             fakeram7_2048x39 u_tile (
                 .clk    (clk),
                 .ce_in  (en && (row == r)),
