@@ -44,6 +44,8 @@ dwd_iq_saturate.v
 dwd_sine_table.v
 dwd_iq_fir_table.v
 dwd_iq_demod.v
+dwd_dma_queue.v
+dwd_dma_bank.v
 dwd_dma_stage.v
 dwd_dma_pack.v
 dwd_dma_order.v

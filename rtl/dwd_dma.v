@@ -272,6 +272,7 @@ module dwd_dma #(
   reg     [          6:0] slot_last_reg       [    0:SLOTS-1];
   reg     [         15:0] slot_last_strb_reg  [    0:SLOTS-1];
   reg     [          1:0] slot_read_reg       [    0:SLOTS-1];
+  reg     [          2:0] slot_rotation_reg   [    0:SLOTS-1];
 
   // Current slot of each beam
   reg     [BEAMS_MAX-1:0] beam_open_reg;
@@ -310,13 +311,14 @@ module dwd_dma #(
   wire [SLOT_W-1:0] b_slot = b_hit ? beam_slot_reg[b_beam] : free_slot;
   wire read_queue_ready;
   wire send_queue_ready;
+  wire stage_new_ready;
   // Two 7-bit values sum to 127 exactly when they are complements, so the
   // last word of a block is found without the carry chain of b_word
   wire b_block_last = &(b_line_reg[6:0] ^ b_offset[6:0]);
   wire b_complete = b_line_last || b_block_last;
 
   assign b_advance = b_valid_reg && (b_dropped || ((b_hit || free_found) && read_queue_ready &&
-      send_queue_ready));
+      send_queue_ready && stage_new_ready));
 
   wire                     b_write = b_advance && !b_dropped;
   wire                     b_end_here = (b_line_end[35:7] == b_block);
@@ -436,7 +438,7 @@ module dwd_dma #(
   wire send_slot_read;
 
   wire               send_start = send_head_valid && send_read_ok && !event_dropped_reg[send_tag] &&
-      stage_send_ready && !sending_reg && writes_room;
+      stage_send_ready && (!sending_reg || m_wq_ready) && writes_room;
 
   // The address is latched, because a short burst may free its slot before
   // the address is accepted
@@ -464,27 +466,38 @@ module dwd_dma #(
     end
   end
 
+  wire [SLOT_W-1:0] send_read_slot;
+
   dwd_dma_stage #(
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .BEAMS (BEAMS_MAX),
+      .BEAM_W(BEAM_W)
   ) u_stage (
       .clk            (clk),
       .rst_n          (rst_n),
-      .new_write      (b_write),
+      .new_valid      (b_write),
+      .new_ready      (stage_new_ready),
       .new_slot       (b_slot),
+      .new_beam       (b_beam),
       .new_word       (b_word),
+      .new_line_last  (b_line_last),
       .new_data       (b_data),
-      .old_write      (old_write),
+      .old_valid      (old_write),
       .old_slot       (in_read_slot),
+      .old_rotation   (slot_rotation_reg[in_read_slot]),
       .old_word       (old_word),
+      .old_last       (m_rd_last),
       .old_data       (m_rd_data),
       .send_valid     (send_start),
       .send_ready     (stage_send_ready),
       .send_slot      (send_head),
+      .send_rotation  (slot_rotation_reg[send_head]),
       .send_first     (slot_first_reg[send_head]),
       .send_last      (slot_last_reg[send_head]),
       .send_last_strb (slot_last_strb_reg[send_head]),
       .send_accumulate(slot_accumulate_reg[send_head]),
       .send_slot_read (send_slot_read),
+      .send_read_slot (send_read_slot),
       .m_wd_valid     (stage_wd_valid),
       .m_wd_ready     (stage_wd_ready),
       .m_wd_data      (m_wd_data),
@@ -509,15 +522,7 @@ module dwd_dma #(
     end
   end
 
-  // Slot being read by the sender, freed after its last word
   integer index;
-
-  reg [SLOT_W-1:0] reading_slot_reg;
-  always @(posedge clk) begin
-    if (send_start) begin
-      reading_slot_reg <= send_head;
-    end
-  end
 
   // Slots of dropped events freed where their read leaves or lands
   reg [SLOTS-1:0] drop_frees;
@@ -562,6 +567,7 @@ module dwd_dma #(
         slot_complete_reg[b_slot]   <= 1'b0;
         slot_accumulate_reg[b_slot] <= event_accumulate_reg[b_tag];
         slot_tag_reg[b_slot]        <= b_tag;
+        slot_rotation_reg[b_slot]   <= b_beam[2:0];
         slot_block_reg[b_slot]      <= b_block;
         slot_first_reg[b_slot]      <= b_word;
         slot_end_reg[b_slot]        <= b_end_here ? b_line_end[6:0] : 7'd127;
@@ -592,7 +598,7 @@ module dwd_dma #(
 
       // Free after the last word is read, or when discarded
       if (send_slot_read) begin
-        slot_used_reg[reading_slot_reg] <= 1'b0;
+        slot_used_reg[send_read_slot] <= 1'b0;
       end
       if (send_discard) begin
         slot_used_reg[send_head] <= 1'b0;
@@ -670,7 +676,7 @@ module dwd_dma #(
   assign lines_done_err = lines_done_err_reg;
 
   // Slot counts per event
-  wire [1:0] freed_tag_read = slot_tag_reg[reading_slot_reg];
+  wire [1:0] freed_tag_read = slot_tag_reg[send_read_slot];
   integer    tag_scan;
   reg  [SLOT_W:0] drop_freed;
 

@@ -117,7 +117,9 @@ module dwd_dma_order #(
     end
   end
 
-  assign writes_room  = !write_used_reg[write_tail_reg];
+  // A burst may start as the one in the send register is accepted, and then
+  // needs the entry after it
+  assign writes_room  = sending ? !write_used_reg[write_tail_reg+3'd1] : !write_used_reg[write_tail_reg];
   assign response_tag = write_tag_reg[write_head_reg];
 
   // head register

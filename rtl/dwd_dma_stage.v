@@ -1,39 +1,52 @@
-// Output staging memory and write-data pipeline
+// Output staging of the DMA: eight banks of 256-bit words, interleaved by
+// word index, with the sender that reads them back as 16-byte beats.
 //
-// Staging holds 2 KiB slots of 128 words. New output words land in one
-// bank and, in accumulate mode, the partial sums read back from frame memory
-// land in a second bank at the same place. The sender reads both for each
-// beat of a burst and adds them per 32-bit word with saturation, so the
-// compounding add costs no extra memory pass.
+// A slot holds 64 new words and, in accumulate mode, 64 words read back from
+// frame memory. Word w of a slot sits in bank (w + rotation) mod 8, and its
+// read-back word four banks further on, where the rotation is taken from the
+// slot's beam so that beams draining in step spread over the banks. The RAMs
+// take whole words only, so the lower half of a new word waits in a residue
+// register of its beam until the upper half comes or the line ends. The
+// sender requests words ahead of the bus, up to two per bank, and takes them
+// back in request order, adding the read-back words with saturation.
 module dwd_dma_stage #(
-    parameter integer SLOT_W = 6
+    parameter integer SLOT_W = 6,
+    parameter integer BEAMS  = 32,
+    parameter integer BEAM_W = 5
 ) (
     input wire clk,
     input wire rst_n,
 
-    // New words from the assembly stage
-    input wire              new_write,
-    input wire [SLOT_W-1:0] new_slot,
-    input wire [       6:0] new_word,
-    input wire [     127:0] new_data,
+    // new 16-byte words
+    input  wire              new_valid,
+    output wire              new_ready,
+    input  wire [SLOT_W-1:0] new_slot,
+    input  wire [BEAM_W-1:0] new_beam,
+    input  wire [       6:0] new_word,
+    input  wire              new_line_last,
+    input  wire [     127:0] new_data,
 
-    // Partial sums read back from frame memory
-    input wire              old_write,
+    // beats read back from frame memory
+    input wire              old_valid,
     input wire [SLOT_W-1:0] old_slot,
+    input wire [       2:0] old_rotation,
     input wire [       6:0] old_word,
+    input wire              old_last,
     input wire [     127:0] old_data,
 
-    // Burst to send
+    // burst to send
     input  wire              send_valid,
     output wire              send_ready,
     input  wire [SLOT_W-1:0] send_slot,
+    input  wire [       2:0] send_rotation,
     input  wire [       6:0] send_first,
     input  wire [       6:0] send_last,
     input  wire [      15:0] send_last_strb,
     input  wire              send_accumulate,
     output wire              send_slot_read,
+    output wire [SLOT_W-1:0] send_read_slot,
 
-    // Write data to the AXI master
+    // write data to the AXI master
     output wire         m_wd_valid,
     input  wire         m_wd_ready,
     output wire [127:0] m_wd_data,
@@ -41,73 +54,120 @@ module dwd_dma_stage #(
     output wire         m_wd_last
 );
 
-  localparam integer ADDR_W = SLOT_W + 7;
-  localparam integer DEPTH = 1 << ADDR_W;
+  localparam integer BANKS = 8;
+  localparam integer BANK_ADDR_W = 1 + SLOT_W + 3;
+  localparam integer RETURN_DEPTH = 2;
+  localparam integer WORDS_AHEAD = 16;
+  localparam integer TICKET_W = SLOT_W + 3 + 4 + 16;
   localparam integer BEAT_W = 128 + 16 + 1;
-  localparam integer FIFO_DEPTH = 4;
+  localparam integer BEAT_DEPTH = 4;
 
-  // Sender state
-  reg               busy_reg;
-  reg  [SLOT_W-1:0] slot_reg;
-  reg  [       6:0] word_reg;
-  reg  [       6:0] last_reg;
-  reg  [      15:0] last_strb_reg;
-  reg               accumulate_reg;
+  // Bank ports
+  wire [      BANKS-1:0] bank_new_valid;
+  wire [      BANKS-1:0] bank_new_ready;
+  wire [      BANKS-1:0] bank_old_valid;
+  wire [      BANKS-1:0] bank_read_valid;
+  wire [      BANKS-1:0] bank_return_valid;
+  wire [      BANKS-1:0] bank_return_pop;
+  wire [  256*BANKS-1:0] bank_return_data;
+  wire [BANK_ADDR_W-1:0] new_address;
+  wire [          255:0] new_full_word;
+  wire [BANK_ADDR_W-1:0] old_address;
+  wire [          255:0] old_full_word;
+  wire [BANK_ADDR_W-1:0] read_new_address;
+  wire [BANK_ADDR_W-1:0] read_old_address;
 
-  // Read pipeline
-  reg               read_valid_reg;
-  reg               read_last_reg;
-  reg  [      15:0] read_strb_reg;
-  reg               read_accumulate_reg;
-  reg  [       2:0] in_flight_reg;
+  // ------------------------------------------------------------------
+  // New words
+  // ------------------------------------------------------------------
+  reg  [          127:0] residue_reg                               [0:BEAMS-1];
 
-  wire              read_issue;
-  wire [     127:0] new_rd_data;
-  wire [     127:0] old_rd_data;
-  wire [     127:0] beat_data;
-  wire              fifo_s_ready;
-  wire [       2:0] fifo_level;
-  wire [BEAT_W-1:0] fifo_m_data;
+  // A word is written at its upper half, or at its lower half when the line
+  // ends there
+  wire                   new_writes = new_word[0] || new_line_last;
+  wire [            2:0] new_bank = new_word[3:1] + new_beam[2:0];
 
-  // Staging banks
-  dwd_ram_1r1w #(
-      .WIDTH (128),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
-  ) u_new_bank (
-      .clk    (clk),
-      .rd_en  (read_issue),
-      .rd_addr({slot_reg, word_reg}),
-      .rd_data(new_rd_data),
-      .wr_en  (new_write),
-      .wr_addr({new_slot, new_word}),
-      .wr_data(new_data)
-  );
+  assign new_ready = !new_writes || bank_new_ready[new_bank];
+  assign new_address = {1'b0, new_slot, new_word[6:4]};
+  assign new_full_word = new_word[0] ? {new_data, residue_reg[new_beam]} : {128'd0, new_data};
 
-  dwd_ram_1r1w #(
-      .WIDTH (128),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
-  ) u_old_bank (
-      .clk    (clk),
-      .rd_en  (read_issue),
-      .rd_addr({slot_reg, word_reg}),
-      .rd_data(old_rd_data),
-      .wr_en  (old_write),
-      .wr_addr({old_slot, old_word}),
-      .wr_data(old_data)
-  );
+  always @(posedge clk) begin
+    if (new_valid && !new_writes) begin
+      residue_reg[new_beam] <= new_data;
+    end
+  end
 
-  // Issue one staging read per cycle while the beat FIFO has room
-  assign read_issue = busy_reg && fifo_s_ready &&
-      (({1'b0, fifo_level} + {1'b0, in_flight_reg}) < FIFO_DEPTH[3:0]);
-  assign send_ready = !busy_reg;
-  assign send_slot_read = read_issue && (word_reg == last_reg);
+  // ------------------------------------------------------------------
+  // Read-back words
+  // ------------------------------------------------------------------
+  reg               old_valid_reg;
+  reg  [SLOT_W-1:0] old_slot_reg;
+  reg  [       2:0] old_rotation_reg;
+  reg  [       6:0] old_word_reg;
+  reg               old_last_reg;
+  reg  [     127:0] old_data_reg;
+  reg  [     127:0] old_residue_reg;
+
+  wire              old_writes = old_word_reg[0] || old_last_reg;
+  wire [       2:0] old_bank = old_word_reg[3:1] + old_rotation_reg + 3'd4;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      old_valid_reg <= 1'b0;
+    end else begin
+      old_valid_reg <= old_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (old_valid) begin
+      old_slot_reg     <= old_slot;
+      old_rotation_reg <= old_rotation;
+      old_word_reg     <= old_word;
+      old_last_reg     <= old_last;
+      old_data_reg     <= old_data;
+    end
+    if (old_valid_reg && !old_writes) begin
+      old_residue_reg <= old_data_reg;
+    end
+  end
+
+
+  assign old_address = {1'b1, old_slot_reg, old_word_reg[6:4]};
+  assign old_full_word = old_word_reg[0] ? {old_data_reg, old_residue_reg} : {128'd0, old_data_reg};
+
+  // ------------------------------------------------------------------
+  // Send reads
+  // ------------------------------------------------------------------
+  reg busy_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [2:0] rotation_reg;
+  reg [6:0] word_reg;
+  reg [6:0] last_reg;
+  reg [15:0] last_strb_reg;
+  reg accumulate_reg;
+  reg [1:0] credit_reg[0:BANKS-1];
+
+  wire [2:0] issue_bank = word_reg[3:1] + rotation_reg;
+  wire [2:0] issue_old_bank = issue_bank + 3'd4;
+  wire issue_last = (word_reg[6:1] == last_reg[6:1]);
+  wire issue_lower = !word_reg[0];
+  wire issue_upper = !issue_last || last_reg[0];
+  wire ticket_room;
+  wire              issue = busy_reg && ticket_room &&
+      (credit_reg[issue_bank] != RETURN_DEPTH[1:0]) &&
+      (!accumulate_reg || (credit_reg[issue_old_bank] != RETURN_DEPTH[1:0]));
+
+  // The next burst may start as the last word of this one is requested
+  assign send_ready = !busy_reg || (issue && issue_last);
+  assign read_new_address = {1'b0, slot_reg, word_reg[6:4]};
+  assign read_old_address = {1'b1, slot_reg, word_reg[6:4]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg       <= 1'b0;
       slot_reg       <= {SLOT_W{1'b0}};
+      rotation_reg   <= 3'd0;
       word_reg       <= 7'd0;
       last_reg       <= 7'd0;
       last_strb_reg  <= 16'd0;
@@ -115,73 +175,189 @@ module dwd_dma_stage #(
     end else if (send_valid && send_ready) begin
       busy_reg       <= 1'b1;
       slot_reg       <= send_slot;
+      rotation_reg   <= send_rotation;
       word_reg       <= send_first;
       last_reg       <= send_last;
       last_strb_reg  <= send_last_strb;
       accumulate_reg <= send_accumulate;
-    end else if (read_issue) begin
-      word_reg <= word_reg + 7'd1;
-      if (word_reg == last_reg) begin
+    end else if (issue) begin
+      word_reg <= {word_reg[6:1] + 6'd1, 1'b0};
+      if (issue_last) begin
         busy_reg <= 1'b0;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg      <= 1'b0;
-      read_last_reg       <= 1'b0;
-      read_strb_reg       <= 16'd0;
-      read_accumulate_reg <= 1'b0;
-    end else begin
-      read_valid_reg      <= read_issue;
-      read_last_reg       <= read_issue && (word_reg == last_reg);
-      read_strb_reg       <= (word_reg == last_reg) ? last_strb_reg : 16'hffff;
-      read_accumulate_reg <= accumulate_reg;
-    end
-  end
+  // Tickets of requested words, in request order
+  wire                ticket_valid;
+  wire [TICKET_W-1:0] ticket;
+  wire                take;
 
-  // Beats read but not yet in the FIFO
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_flight_reg <= 3'd0;
-    end else if (read_issue && !read_valid_reg) begin
-      in_flight_reg <= in_flight_reg + 3'd1;
-    end else if (!read_issue && read_valid_reg) begin
-      in_flight_reg <= in_flight_reg - 3'd1;
-    end
-  end
+  dwd_fifo #(
+      .WIDTH  (TICKET_W),
+      .DEPTH  (WORDS_AHEAD),
+      .LEVEL_W(5)
+  ) u_tickets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(issue),
+      .s_ready(ticket_room),
+      .s_data({
+        last_strb_reg, accumulate_reg, issue_last, issue_upper, issue_lower, issue_bank, slot_reg
+      }),
+      .m_valid(ticket_valid),
+      .m_ready(take),
+      .m_data(ticket),
+      .level()
+  );
 
-  // Compounding add, 32-bit saturating per word
-  genvar lane;
+  wire [SLOT_W-1:0] ticket_slot = ticket[SLOT_W-1:0];
+  wire [       2:0] ticket_bank = ticket[SLOT_W+:3];
+  wire [       2:0] ticket_old_bank = ticket_bank + 3'd4;
+  wire              ticket_lower = ticket[SLOT_W+3];
+  wire              ticket_upper = ticket[SLOT_W+4];
+  wire              ticket_last = ticket[SLOT_W+5];
+  wire              ticket_accumulate = ticket[SLOT_W+6];
+  wire [      15:0] ticket_strb = ticket[SLOT_W+7+:16];
+
+  // ------------------------------------------------------------------
+  // Banks
+  // ------------------------------------------------------------------
+  genvar bank;
   generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_add
-      wire [31:0] new_word_value = new_rd_data[32*lane+:32];
-      wire [31:0] old_word_value = old_rd_data[32*lane+:32];
-      wire [32:0] sum = {new_word_value[31], new_word_value} + {old_word_value[31], old_word_value};
-      wire [31:0] saturated = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
-      assign beat_data[32*lane+:32] = read_accumulate_reg ? saturated : new_word_value;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      assign bank_new_valid[bank] = new_valid && new_writes && (new_bank == bank);
+      assign bank_old_valid[bank] = old_valid_reg && old_writes && (old_bank == bank);
+      assign bank_read_valid[bank] = issue && ((issue_bank == bank) ||
+          (accumulate_reg && (issue_old_bank == bank)));
+      assign bank_return_pop[bank] = take && ((ticket_bank == bank) ||
+          (ticket_accumulate && (ticket_old_bank == bank)));
+
+      dwd_dma_bank #(
+          .ADDR_W      (BANK_ADDR_W),
+          .NEW_DEPTH   (2),
+          .RETURN_DEPTH(RETURN_DEPTH)
+      ) u_bank (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .new_valid   (bank_new_valid[bank]),
+          .new_ready   (bank_new_ready[bank]),
+          .new_addr    (new_address),
+          .new_data    (new_full_word),
+          .old_valid   (bank_old_valid[bank]),
+          .old_addr    (old_address),
+          .old_data    (old_full_word),
+          .read_valid  (bank_read_valid[bank]),
+          .read_addr   ((issue_bank == bank) ? read_new_address : read_old_address),
+          .return_valid(bank_return_valid[bank]),
+          .return_pop  (bank_return_pop[bank]),
+          .return_data (bank_return_data[256*bank+:256])
+      );
+
+      // words requested and not yet taken
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          credit_reg[bank] <= 2'd0;
+        end else if (bank_read_valid[bank] && !bank_return_pop[bank]) begin
+          credit_reg[bank] <= credit_reg[bank] + 2'd1;
+        end else if (!bank_read_valid[bank] && bank_return_pop[bank]) begin
+          credit_reg[bank] <= credit_reg[bank] - 2'd1;
+        end
+      end
     end
   endgenerate
 
+  // ------------------------------------------------------------------
+  // Word take and beat split
+  // ------------------------------------------------------------------
+  reg word_valid_reg;
+  reg [255:0] word_new_reg;
+  reg [255:0] word_old_reg;
+  reg word_lower_reg;
+  reg word_upper_reg;
+  reg word_last_reg;
+  reg word_accumulate_reg;
+  reg [15:0] word_strb_reg;
+
+  wire beat_room;
+  wire emit = word_valid_reg && beat_room;
+  wire emit_final = !word_lower_reg || !word_upper_reg;
+  wire word_free = !word_valid_reg || (emit && emit_final);
+  wire         ticket_ready = bank_return_valid[ticket_bank] &&
+      (!ticket_accumulate || bank_return_valid[ticket_old_bank]);
+
+  assign take = ticket_valid && ticket_ready && word_free;
+  assign send_slot_read = take && ticket_last;
+  assign send_read_slot = ticket_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid_reg <= 1'b0;
+      word_lower_reg <= 1'b0;
+      word_upper_reg <= 1'b0;
+    end else if (take) begin
+      word_valid_reg <= 1'b1;
+      word_lower_reg <= ticket_lower;
+      word_upper_reg <= ticket_upper;
+    end else if (emit) begin
+      if (emit_final) begin
+        word_valid_reg <= 1'b0;
+      end
+      if (word_lower_reg) begin
+        word_lower_reg <= 1'b0;
+      end else begin
+        word_upper_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      word_new_reg        <= bank_return_data[256*ticket_bank+:256];
+      word_old_reg        <= bank_return_data[256*ticket_old_bank+:256];
+      word_last_reg       <= ticket_last;
+      word_accumulate_reg <= ticket_accumulate;
+      word_strb_reg       <= ticket_strb;
+    end
+  end
+
+  // Compounding add, 32-bit saturating per sample word
+  wire [127:0] beat_new = word_lower_reg ? word_new_reg[127:0] : word_new_reg[255:128];
+  wire [127:0] beat_old = word_lower_reg ? word_old_reg[127:0] : word_old_reg[255:128];
+  wire [127:0] beat_data;
+  wire         beat_last = word_last_reg && emit_final;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_add
+      wire [31:0] new_value = beat_new[32*lane+:32];
+      wire [31:0] old_value = beat_old[32*lane+:32];
+      wire [32:0] sum = {new_value[31], new_value} + {old_value[31], old_value};
+      wire [31:0] saturated = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
+      assign beat_data[32*lane+:32] = word_accumulate_reg ? saturated : new_value;
+    end
+  endgenerate
+
+  wire [BEAT_W-1:0] beat_out;
+
   dwd_fifo #(
       .WIDTH  (BEAT_W),
-      .DEPTH  (FIFO_DEPTH),
+      .DEPTH  (BEAT_DEPTH),
       .LEVEL_W(3)
-  ) u_beat_fifo (
+  ) u_beats (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(read_valid_reg),
-      .s_ready(fifo_s_ready),
-      .s_data ({read_last_reg, read_strb_reg, beat_data}),
+      .s_valid(emit),
+      .s_ready(beat_room),
+      .s_data ({beat_last, beat_last ? word_strb_reg : 16'hffff, beat_data}),
       .m_valid(m_wd_valid),
       .m_ready(m_wd_ready),
-      .m_data (fifo_m_data),
-      .level  (fifo_level)
+      .m_data (beat_out),
+      .level  ()
   );
 
-  assign m_wd_data = fifo_m_data[127:0];
-  assign m_wd_strb = fifo_m_data[143:128];
-  assign m_wd_last = fifo_m_data[144];
+  assign m_wd_data = beat_out[127:0];
+  assign m_wd_strb = beat_out[143:128];
+  assign m_wd_last = beat_out[144];
 
 endmodule

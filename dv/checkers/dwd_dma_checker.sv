@@ -35,7 +35,10 @@ module dwd_dma_checker #(
     input logic                                lines_done,
     input logic [                         1:0] lines_done_tag,
     input logic                                read_blocked,
-    input logic                                read_head_queued
+    input logic                                read_head_queued,
+    input logic [                         7:0] bank_old_refused,
+    input logic [                         7:0] bank_read_refused,
+    input logic [                         7:0] bank_return_refused
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -95,6 +98,21 @@ module dwd_dma_checker #(
   rq_for_queued_slot :
   assert property (@(posedge clk) disable iff (!rst_n) m_rq_valid |-> read_head_queued)
   else $error("read request at %h for a slot that does not wait for a read", m_rq_addr);
+
+  // The read data channel is never stalled, so a read-back word must always
+  // find room in its bank's queue. Send reads are counted against the
+  // return queues and must never find their read queue full.
+  old_word_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_old_refused == 8'd0)
+  else $error("read-back word refused by bank queue %b", bank_old_refused);
+
+  send_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read_refused == 8'd0)
+  else $error("send read refused by bank queue %b", bank_read_refused);
+
+  read_word_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_return_refused == 8'd0)
+  else $error("read word refused by bank return queue %b", bank_return_refused);
 
   // burst shape: at most 128 beats, inside one 2 KiB slot, so never across 4 KiB
   wq_shape :
@@ -179,35 +197,65 @@ bind dwd_dma dwd_dma_checker #(
     .LANES(LANES),
     .UNITS(UNITS)
 ) u_dma_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_ot_valid      (s_ot_valid),
-    .s_ot_ready      (s_ot_ready),
-    .s_ot_tag        (s_ot_tag),
-    .s_ot_beam       (s_ot_beam),
-    .s_ot_sample     (s_ot_sample),
-    .s_ot_line_last  (s_ot_line_last),
-    .s_ot_data       (s_ot_data),
-    .drop_valid      (drop_valid),
-    .drop_tag        (drop_tag),
-    .evt_accept      (evt_accept),
-    .evt_accept_tag  (evt_accept_tag),
-    .m_wq_valid      (m_wq_valid),
-    .m_wq_ready      (m_wq_ready),
-    .m_wq_addr       (m_wq_addr),
-    .m_wq_len        (m_wq_len),
-    .m_wd_valid      (m_wd_valid),
-    .m_wd_ready      (m_wd_ready),
-    .m_wd_data       (m_wd_data),
-    .m_wd_strb       (m_wd_strb),
-    .m_wd_last       (m_wd_last),
-    .m_wb_valid      (m_wb_valid),
-    .m_rq_valid      (m_rq_valid),
-    .m_rq_ready      (m_rq_ready),
-    .m_rq_addr       (m_rq_addr),
-    .m_rq_len        (m_rq_len),
-    .lines_done      (lines_done),
-    .lines_done_tag  (lines_done_tag),
-    .read_blocked    (u_order.read_blocked),
-    .read_head_queued(slot_used_reg[read_head] && (slot_read_reg[read_head] == 2'd1))
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_ot_valid(s_ot_valid),
+    .s_ot_ready(s_ot_ready),
+    .s_ot_tag(s_ot_tag),
+    .s_ot_beam(s_ot_beam),
+    .s_ot_sample(s_ot_sample),
+    .s_ot_line_last(s_ot_line_last),
+    .s_ot_data(s_ot_data),
+    .drop_valid(drop_valid),
+    .drop_tag(drop_tag),
+    .evt_accept(evt_accept),
+    .evt_accept_tag(evt_accept_tag),
+    .m_wq_valid(m_wq_valid),
+    .m_wq_ready(m_wq_ready),
+    .m_wq_addr(m_wq_addr),
+    .m_wq_len(m_wq_len),
+    .m_wd_valid(m_wd_valid),
+    .m_wd_ready(m_wd_ready),
+    .m_wd_data(m_wd_data),
+    .m_wd_strb(m_wd_strb),
+    .m_wd_last(m_wd_last),
+    .m_wb_valid(m_wb_valid),
+    .m_rq_valid(m_rq_valid),
+    .m_rq_ready(m_rq_ready),
+    .m_rq_addr(m_rq_addr),
+    .m_rq_len(m_rq_len),
+    .lines_done(lines_done),
+    .lines_done_tag(lines_done_tag),
+    .read_blocked(u_order.read_blocked),
+    .read_head_queued(slot_used_reg[read_head] && (slot_read_reg[read_head] == 2'd1)),
+    .bank_old_refused({
+      u_stage.g_bank[7].u_bank.u_old_queue.s_valid && !u_stage.g_bank[7].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[6].u_bank.u_old_queue.s_valid && !u_stage.g_bank[6].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[5].u_bank.u_old_queue.s_valid && !u_stage.g_bank[5].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[4].u_bank.u_old_queue.s_valid && !u_stage.g_bank[4].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[3].u_bank.u_old_queue.s_valid && !u_stage.g_bank[3].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[2].u_bank.u_old_queue.s_valid && !u_stage.g_bank[2].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[1].u_bank.u_old_queue.s_valid && !u_stage.g_bank[1].u_bank.u_old_queue.s_ready,
+      u_stage.g_bank[0].u_bank.u_old_queue.s_valid && !u_stage.g_bank[0].u_bank.u_old_queue.s_ready
+    }),
+    .bank_read_refused({
+      u_stage.g_bank[7].u_bank.u_read_queue.s_valid && !u_stage.g_bank[7].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[6].u_bank.u_read_queue.s_valid && !u_stage.g_bank[6].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[5].u_bank.u_read_queue.s_valid && !u_stage.g_bank[5].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[4].u_bank.u_read_queue.s_valid && !u_stage.g_bank[4].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[3].u_bank.u_read_queue.s_valid && !u_stage.g_bank[3].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[2].u_bank.u_read_queue.s_valid && !u_stage.g_bank[2].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[1].u_bank.u_read_queue.s_valid && !u_stage.g_bank[1].u_bank.u_read_queue.s_ready,
+      u_stage.g_bank[0].u_bank.u_read_queue.s_valid && !u_stage.g_bank[0].u_bank.u_read_queue.s_ready
+    }),
+    .bank_return_refused({
+      u_stage.g_bank[7].u_bank.u_return_queue.s_valid && !u_stage.g_bank[7].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[6].u_bank.u_return_queue.s_valid && !u_stage.g_bank[6].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[5].u_bank.u_return_queue.s_valid && !u_stage.g_bank[5].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[4].u_bank.u_return_queue.s_valid && !u_stage.g_bank[4].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[3].u_bank.u_return_queue.s_valid && !u_stage.g_bank[3].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[2].u_bank.u_return_queue.s_valid && !u_stage.g_bank[2].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[1].u_bank.u_return_queue.s_valid && !u_stage.g_bank[1].u_bank.u_return_queue.s_ready,
+      u_stage.g_bank[0].u_bank.u_return_queue.s_valid && !u_stage.g_bank[0].u_bank.u_return_queue.s_ready
+    })
 );

@@ -119,6 +119,10 @@ module tb_dma #(
   bit read_stall = 1'b0;
   bit write_stall = 1'b0;
 
+  // Rate cases: the slave takes every request and beat at once, and the
+  // units offer an output every cycle
+  bit full_rate = 1'b0;
+
   // Read beats per 16-byte word against what the reference needs
   int read_beats[longint unsigned];
   int reads_needed[longint unsigned];
@@ -193,7 +197,7 @@ module tb_dma #(
         aw_queue.push_back(b);
         outstanding_writes++;
       end
-      wq_ready <= ($urandom % 4 != 0) && (outstanding_writes < 8) && !write_stall;
+      wq_ready <= (full_rate || ($urandom % 4 != 0)) && (outstanding_writes < 8) && !write_stall;
 
       // Write data
       if (wd_valid && wd_ready) begin
@@ -226,7 +230,7 @@ module tb_dma #(
           end
         end
       end
-      wd_ready <= ($urandom % 4 != 0);
+      wd_ready <= full_rate || ($urandom % 4 != 0);
 
       // Write responses in order; data lands now
       wb_valid <= 1'b0;
@@ -253,7 +257,7 @@ module tb_dma #(
         reads.push_back(r);
         outstanding_reads++;
       end
-      rq_ready <= ($urandom % 3 != 0) && (outstanding_reads < 8) && !read_stall;
+      rq_ready <= (full_rate || ($urandom % 3 != 0)) && (outstanding_reads < 8) && !read_stall;
       rd_valid <= 1'b0;
       rd_last  <= 1'b0;
       if (reads.size() > 0 && reads[0].due <= cycle) begin
@@ -299,7 +303,7 @@ module tb_dma #(
     i_value = {{8{i_value[23]}}, i_value[23:0]};
     q_value = $urandom;
     q_value = {{8{q_value[23]}}, q_value[23:0]};
-    while ($urandom % 3 == 0) @(posedge clk);
+    while (!full_rate && ($urandom % 3 == 0)) @(posedge clk);
     ot_valid[unit] <= 1'b1;
     ot_tag[2*unit+:2] <= events[ev].tag;
     ot_beam[BEAM_W*unit+:BEAM_W] <= beam;
@@ -388,6 +392,9 @@ module tb_dma #(
     evt_accept_tag <= tag;
     @(posedge clk);
     evt_accept <= 1'b0;
+    // The header is taken a cycle after the hand-off, and the engine's
+    // first output of the event comes far later than that
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic set_event(input int ev, input int tag, input int beams, input int count,
@@ -556,6 +563,128 @@ module tb_dma #(
     end
   endtask
 
+
+  // Every beam's line crosses a 2 KiB boundary at the same output, so all
+  // beams close a segment in one tile and open the next while the closed
+  // slots wait for the bus. Written once, then summed onto.
+  task automatic case_segments_in_step();
+    full_rate = 1'b1;
+    set_event(0, 0, BEAMS_MAX, 700, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 700, 0, 1, 1);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_4000_0000 + 40'h2000 * b + 40'h800 - 4 * 96;
+      line_table[1][b] = line_table[0][b];
+    end
+    // Twice as many slots as beams carry the plain event without a wait
+    slot_watch = 1'b1;
+    accept_event(0);
+    drain_event(0, 0, events[0].count);
+    wait_done(1, 40000);
+    slot_watch = 1'b0;
+    if (slot_waits != 0) begin
+      $error("new words waited %0d cycles for a free slot", slot_waits);
+      errors++;
+    end
+    accept_event(1);
+    drain_event(1, 0, events[1].count);
+    wait_done(2, 40000);
+    if (done_count != 2) begin
+      $error("only %0d of 2 events completed", done_count);
+      errors++;
+    end
+  endtask
+
+  bit slot_watch = 1'b0;
+  int slot_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot_watch && dut.b_valid_reg && !dut.b_dropped && !dut.b_hit && !dut.free_found)
+      slot_waits++;
+  end
+
+  // Accumulate events at the full bus rate: the units offer more than one
+  // word per cycle, the slave answers at a fixed 480-cycle latency with no
+  // back pressure, and the sender must never idle while a burst is ready
+  task automatic case_full_rate();
+    full_rate  = 1'b1;
+    rate_watch = 1'b1;
+    set_event(0, 0, BEAMS_MAX, 2048, 0, 1, 1);
+    set_event(1, 1, BEAMS_MAX, 2048, 0, 1, 1);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_5000_0000 + 40'h4000 * b + 16 * ($urandom % 128);
+      line_table[1][b] = line_table[0][b];
+      fill_line(line_table[0][b], 4 * 2048);
+    end
+    for (int ev = 0; ev < 2; ev++) begin
+      accept_event(ev);
+      drain_event(ev, 0, events[ev].count);
+    end
+    wait_done(2, 40000);
+    rate_watch = 1'b0;
+    if (done_count != 2) begin
+      $error("only %0d of 2 events completed", done_count);
+      errors++;
+    end
+    $display("bus beats %0d in %0d cycles with a burst ready, sender idle %0d of them", rate_beats,
+             rate_cycles, rate_idle);
+  endtask
+
+  // Lines at 16 mod 32 bytes, and IQ tiles that end inside a 32-byte word
+  task automatic case_half_words();
+    int decimations[4] = '{3, 5, 6, 7};
+    set_event(0, 0, BEAMS_MAX, 300, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 300, 0, 1, 1);
+    for (int k = 0; k < 4; k++)
+      set_event(2 + k, (2 + k) % 4, BEAMS_MAX, 401, 1, decimations[k], k % 2);
+    for (int ev = 0; ev < 6; ev++) begin
+      int tag = events[ev].tag;
+      for (int b = 0; b < BEAMS_MAX; b++) begin
+        if (ev == 1 || ev == 3 || ev == 5) line_table[tag][b] = line_table[events[ev-1].tag][b];
+        else
+          line_table[tag][b] = 40'h10_6000_0000 + 40'h40000 * ev + 40'h1200 * b + 32 * ($urandom % 64) + 16;
+      end
+      accept_event(ev);
+      drain_event(ev, 0, events[ev].count);
+      if (ev >= 3) wait_done(ev - 2, 20000);
+    end
+    wait_done(6, 20000);
+    if (done_count != 6) begin
+      $error("only %0d of 6 events completed", done_count);
+      errors++;
+    end
+  endtask
+
+  // The sender is idle in a cycle without a beat. A burst counts as ready
+  // when the send queue's head may start: its read has landed, its event is
+  // live and a write slot is free. The watch allows the pipeline from the
+  // start of a burst to its first beat.
+  localparam int START_CYCLES = 8;
+  bit rate_watch = 1'b0;
+  int rate_beats = 0;
+  int rate_cycles = 0;
+  int rate_idle = 0;
+  int ready_run = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_watch) begin
+      automatic
+      bit
+      burst_ready = dut.send_head_valid && dut.send_read_ok &&
+          !dut.event_dropped_reg[dut.send_tag] && dut.writes_room;
+      ready_run = burst_ready ? ready_run + 1 : 0;
+      if (ready_run > START_CYCLES) begin
+        rate_cycles++;
+        if (wd_valid && wd_ready) rate_beats++;
+        else begin
+          rate_idle++;
+          if (rate_idle <= 10)
+            $error("sender idle at cycle %0d with a burst ready for %0d cycles", cycle, ready_run);
+          errors++;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------
   // Checks against the reference
   // ---------------------------------------------------------------
@@ -619,6 +748,9 @@ module tb_dma #(
       "mixed": case_mixed();
       "drop_reuse": case_drop_reuse();
       "send_hazard": case_send_hazard();
+      "segments_in_step": case_segments_in_step();
+      "full_rate": case_full_rate();
+      "half_words": case_half_words();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

@@ -2,7 +2,7 @@
 
 RTL_DIR     ?= rtl
 DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_order.v dwd_dma.v dwd_dma_stage.v \
-  dwd_fifo.v dwd_ram_1r1w.v) dv/checkers/dwd_fifo_checker.sv \
+  dwd_dma_bank.v dwd_dma_queue.v dwd_fifo.v dwd_ram_sp.v) dv/checkers/dwd_fifo_checker.sv \
   dv/checkers/dwd_dma_checker.sv dv/tb/dma/tb_dma.sv
 
 UNIT_TESTS += dma_large dma_small dma_large_slow
@@ -26,3 +26,23 @@ run-dma_drop_reuse_%:
 
 run-dma_send_hazard_%:
 	$(call run_test,dma_send_hazard_$*,$(call DMA_SIM,$*,64) +case=send_hazard)
+
+UNIT_TESTS += dma_segments_in_step_large dma_segments_in_step_small dma_full_rate_large dma_full_rate_small \
+  dma_half_words_large dma_half_words_small
+
+run-dma_segments_in_step_%:
+	$(call run_test,dma_segments_in_step_$*,$(call DMA_SIM,$*,480) +case=segments_in_step)
+
+run-dma_full_rate_%:
+	$(call run_test,dma_full_rate_$*,$(call DMA_SIM,$*,480) +case=full_rate)
+
+run-dma_half_words_%:
+	$(call run_test,dma_half_words_$*,$(call DMA_SIM,$*,64) +case=half_words)
+
+# The staging banks as the platform's macros, through the RAM wrapper's
+# tiling and read-data hold, with the macro models of the gate-level tests
+UNIT_TESTS += dma_macros_large dma_macros_small
+
+run-dma_macros_%:
+	$(call run_test,dma_macros_$*,$(call DMA_SIM,$*,64) -DDWD_RAM_MACROS dv/gate/macros/fakeram7_256x256.v \
+	  dv/gate/macros/dwd_gate_ram_sp.v +case=mixed)
