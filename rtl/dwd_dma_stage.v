@@ -235,7 +235,7 @@ module dwd_dma_stage #(
 
       dwd_dma_bank #(
           .ADDR_W      (BANK_ADDR_W),
-          .NEW_DEPTH   (2),
+          .NEW_DEPTH   (4),
           .RETURN_DEPTH(RETURN_DEPTH)
       ) u_bank (
           .clk         (clk),

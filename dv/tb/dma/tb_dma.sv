@@ -627,6 +627,12 @@ module tb_dma #(
     end
     $display("bus beats %0d in %0d cycles with a burst ready, sender idle %0d of them", rate_beats,
              rate_cycles, rate_idle);
+    $display("new words waited %0d cycles for a bank queue", bank_waits);
+    // A wait here would hold the IQ drain
+    if (bank_waits != 0) begin
+      $error("new words waited %0d cycles for a bank queue", bank_waits);
+      errors++;
+    end
   endtask
 
   // Lines at 16 mod 32 bytes, and IQ tiles that end inside a 32-byte word
@@ -664,8 +670,11 @@ module tb_dma #(
   int rate_cycles = 0;
   int rate_idle = 0;
   int ready_run = 0;
+  int bank_waits = 0;
 
   always @(posedge clk) begin
+    if (rst_n && rate_watch && dut.b_valid_reg && !dut.b_dropped && !dut.stage_new_ready)
+      bank_waits++;
     if (rst_n && rate_watch) begin
       automatic
       bit
