@@ -1,7 +1,8 @@
 # Staging macros of dwd_dma in column pairs, read as MACRO_PLACEMENT_TCL
 
 # All signal pins of these macros lie on one long edge. Two columns stand
-# back to back, so every pin edge faces a channel of cell rows.
+# back to back, so every pin edge faces a channel of cell rows. The eight
+# banks are kept in order, so each bank's macros stand together.
 
 # Gaps in um, the one between stacked macros a whole number of M4 tracks
 set channel_min 16.0
@@ -16,27 +17,26 @@ set core_y [expr {double([$core yMin]) / $dbu}]
 set core_w [expr {double([$core dx]) / $dbu}]
 set core_h [expr {double([$core dy]) / $dbu}]
 
-# Staging macros by column half, bank and row
+# Staging macros by bank and row
 set macros {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
   }
   set name [$inst getName]
-  if {![regexp {u_(new|old)_bank\.g_macros\.g_row\\?\[(\d+)\\?\]\.g_column\\?\[(\d+)\\?\]} \
-      $name -> bank row column]} {
+  if {![regexp {g_bank\\?\[(\d+)\\?\]\.u_bank\.u_ram\.g_macros\.g_row\\?\[(\d+)\\?\]} \
+      $name -> bank row]} {
     error "dma_macros: macro $name is not a staging tile"
   }
-  set bank_index [expr {$bank eq "new" ? 0 : 1}]
-  lappend macros [list $column $bank_index $row $name]
+  lappend macros [list $bank $row $name]
 }
-set macros [lsort -index 0 -integer [lsort -index 1 -integer [lsort -index 2 -integer $macros]]]
+set macros [lsort -index 0 -integer [lsort -index 1 -integer $macros]]
 set count [llength $macros]
 if {$count == 0} {
   error "dma_macros: no macros"
 }
 
-set master [[$block findInst [lindex $macros 0 3]] getMaster]
+set master [[$block findInst [lindex $macros 0 2]] getMaster]
 set macro_w [expr {double([$master getWidth]) / $dbu}]
 set macro_h [expr {double([$master getHeight]) / $dbu}]
 
@@ -69,7 +69,7 @@ foreach macro $macros {
     set orientation R0
   }
   set y [expr {$bottom + $level * ($macro_h + $stack_gap)}]
-  place_macro -macro_name [lindex $macro 3] -location [list $x $y] -orientation $orientation
-  [$block findInst [lindex $macro 3]] setPlacementStatus LOCKED
+  place_macro -macro_name [lindex $macro 2] -location [list $x $y] -orientation $orientation
+  [$block findInst [lindex $macro 2]] setPlacementStatus LOCKED
   incr index
 }
