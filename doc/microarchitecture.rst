@@ -31,6 +31,7 @@ square-root units                       8                4
 sample stream width                     256 bits         128 bits
 channel memory bank, per lane           8,192 x 64       4,096 x 64
 DMA staging slots (2 KiB)               64               32
+DMA staging macros (256 x 256)          32               16
 ======================================  ===============  ===============
 
 Build-derived sizes come from ``rtl/include/dwd_build.vh``, which is included
@@ -188,7 +189,9 @@ module                       unit             job
 ``dwd_iq_saturate``          IQ               saturation to 24 bits
 ``dwd_dma``                  DMA              slot allocation, segments, ordering, completion
 ``dwd_dma_pack``             DMA              per-unit packing into 16-byte words
-``dwd_dma_stage``            DMA              staging RAMs, compounding add, write data
+``dwd_dma_stage``            DMA              staging banks, residue registers, sender, compounding add
+``dwd_dma_bank``             DMA              one staging bank, its queues and port arbitration
+``dwd_dma_queue``            DMA              write queue of a bank with an address match
 ``dwd_dma_order``            DMA              read-back issue order against pending writes
 ``dwd_axi_master``           AXI master       two read and two write clients, AXI4 port
 ``dwd_ram_sp``               shared           single-port RAM wrapper
@@ -790,8 +793,11 @@ IQ FIR table        two banks of 16 taps, flops                2 x 16 x 16      
 tile accumulator    two buffers of 64 sums per unit, flops     8 x (28 x 128)        4 x (28 x 128)
 IQ demodulator      FIR history per pass for I and Q, output   per unit              per unit
                     FIFO of 16, flops
-DMA                 staging, new words and read-back,          2 x (128 x 8,192)     2 x (128 x 4,096)
-                    ``dwd_ram_1r1w``
+DMA                 staging, eight banks of new and read-back  8 x (256 x 1,024)     8 x (256 x 512)
+                    words, ``dwd_ram_sp``
+DMA                 residue per beam, flops                    32 x 128              16 x 128
+DMA                 bank queues: 4 new words, 2 read-back      8 banks               8 banks
+                    words, 2 reads, 2 returned words, flops
 DMA                 slot table and slot FIFO, flops            64 slots              32 slots
 ==================  =========================================  ====================  ====================
 
@@ -845,13 +851,74 @@ evaluation carries its event tag, so the pool runs on across events.
 DMA staging
 ~~~~~~~~~~~
 
-Staging holds 64 slots (32 small) of 2 KiB, each 128 words of 16 bytes. A
-slot holds one segment of a line, ending on a 2 KiB address boundary, and goes
-out as one burst once complete. In accumulate mode the slot first reads its
-bytes back from frame memory into the read-back RAM, and the sender adds the
-two as it writes. A read-back waits until every earlier event has delivered
-its last output to staging and no staged or outstanding write of an earlier
-event touches the same 2 KiB block.
+Staging holds 64 slots (32 small) of 2 KiB. A slot holds one segment of a
+line, ending on a 2 KiB address boundary, and goes out as one burst once
+complete. In accumulate mode the slot first reads its bytes back from frame
+memory, and the sender adds the old words to the new ones as it writes. A
+read-back waits until every earlier event has delivered its last output to
+staging and no staged or outstanding write of an earlier event touches the
+same 2 KiB block.
+
+The memory is eight banks of 256-bit words. Each bank is a ``dwd_ram_sp`` of
+1,024 words (512 small), which the wrapper builds from four (two) 256 x 256
+one-port macros. A slot has 64 new words and 64 read-back words. Word ``w`` of
+slot ``s`` lies in bank ``(w + r) mod 8`` at address ``{0, s, w[5:3]}``, and
+its read-back word in bank ``(w + r + 4) mod 8`` at ``{1, s, w[5:3]}``, where
+``r`` is the low three bits of the slot's beam. The rotation spreads beam
+units that drain in step over different banks, and the offset of four puts a
+word's two halves of a compounding add in different banks, so the sender can
+ask for both in one cycle.
+
+The macros have no write mask, so we write whole words only. A 16-byte word
+that falls in the lower half of a 256-bit word waits in its beam's residue
+register and is written together with the upper half when the same beam's
+next word comes. A lower half that ends its line is written at once, with
+zeros above it. A segment that starts in an upper half writes whatever the
+residue holds below it, which is harmless because its burst starts above.
+After a drop the residue is simply left behind. Lines at 16 mod 32 bytes
+start in an upper half, and IQ tiles with decimation 3, 5, 6 or 7 end in a
+lower half. For example, with ``D = 3`` the first tile of a line has 22 IQ
+outputs (176 bytes, five and a half words), and its last half waits while the
+other passes drain. Read-back beats are paired the same way in one register,
+because read bursts arrive one after another.
+
+Each bank has a queue of four new words, two read-back words and two send
+reads. Read-back words take the port first, because the read data channel
+cannot be stalled, then send reads, then new words. A send read waits while a
+queued write holds its address, so it never overtakes the word it reads. A
+new word that finds its bank's queue full holds stage B.
+
+The sender turns a burst into word requests, one per cycle, which is twice
+the bus rate. It may have two words outstanding in each bank, counted until
+it takes them from the bank's return queue, and a ticket FIFO of 16 keeps the
+request order, so words come back in order even though the banks answer at
+different times. A taken word is split into one or two beats, summed with its
+read-back word with 32-bit saturation in accumulate mode, and queued for the
+AXI master. The first beat of a burst leaves six cycles after the burst
+starts. The next burst may start in the cycle that the last word of the
+current one is requested, so the bus stays busy across short segments. A slot
+is freed when the sender takes its last word, which is after every read of
+that slot has been served.
+
+At the full bus rate in accumulate mode the DMA moves 16 bytes per cycle each
+way, which takes these shares of the bank ports:
+
+===================================  ====================  ==================
+access                               words per cycle       share of one
+                                     (all banks)           bank's port
+===================================  ====================  ==================
+new words written                    1/2                   1/16
+read-back words written              1/2                   1/16
+new words read by the sender         1/2                   1/16
+read-back words read by the sender   1/2                   1/16
+total                                2                     1/4
+===================================  ====================  ==================
+
+Without compounding the share is 1/8. Bursts of work on one bank are absorbed
+by the queues. In ``make run-dma_full_rate_large run-dma_full_rate_small``
+(two accumulate events of 32 or 16 beams, lines of 2,048 outputs, the units
+offering a word every cycle, 480 cycles of bus latency) no new word waits for
+a bank queue and the sender is never idle while a burst is ready.
 
 Words reach staging through two stages. Stage A holds the picked word and
 drives ``line_tag`` and ``line_beam`` from its register. The sequencer's line
@@ -881,7 +948,9 @@ Shared leaf modules
 ``dwd_ram_sp #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``en``, ``we``,
 ``addr``, ``wdata`` and ``rdata``. A read (``en`` high, ``we`` low) returns
 data in the next cycle, and ``rdata`` holds until the next read. The contents
-are not reset.
+are not reset. For synthesis and layout an array above 4,096 bits is tiled
+from the platform's one-port macros: 256-bit words from 256 x 256 macros,
+others from 2,048 x 39 or 256 x 32 macros.
 
 ``dwd_ram_1r1w #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``rd_en``,
 ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr`` and ``wr_data``, with a read
