@@ -87,7 +87,9 @@ module dwd_dma_stage #(
   wire                   new_writes = new_word[0] || new_line_last;
   wire [            2:0] new_bank = new_word[3:1] + new_beam[2:0];
 
-  assign new_ready = !new_writes || bank_new_ready[new_bank];
+  // Stage B waits while any bank's queue is full, which keeps the word's bank
+  // select off its ready path
+  assign new_ready = &bank_new_ready;
   assign new_address = {1'b0, new_slot, new_word[6:4]};
   assign new_full_word = new_word[0] ? {new_data, residue_reg[new_beam]} : {128'd0, new_data};
 
