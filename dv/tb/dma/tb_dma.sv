@@ -538,6 +538,29 @@ module tb_dma #(
     end
   endtask
 
+  // An accumulate event is dropped while its reads are out on the bus, and
+  // its open slots must be freed when the reads land, or it never completes
+  task automatic case_drop_in_flight();
+    set_event(0, 0, BEAMS_MAX, 128, 0, 1, 1);
+    set_event(1, 1, BEAMS_MAX, 128, 0, 1, 0);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_7000_0000 + 40'h1000 * b + 16 * ($urandom % 64);
+      line_table[1][b] = 40'h10_7100_0000 + 40'h1000 * b + 16 * ($urandom % 64);
+    end
+    accept_event(0);
+    drain_event(0, 0, 40);
+    repeat (20) @(posedge clk);
+    drop_event(0);
+    for (int b = 0; b < BEAMS_MAX; b++) free_line(line_table[0][b], 4 * 128);
+    accept_event(1);
+    drain_event(1, 0, 128);
+    wait_done(2, 40000);
+    if (done_count != 2) begin
+      $error("only %0d of 2 events completed", done_count);
+      errors++;
+    end
+  endtask
+
   // A short write sits in the send register while a stalled write channel
   // keeps its address, its slot already freed, and an accumulate read of the
   // same block reaches the head of the read queue
@@ -757,6 +780,7 @@ module tb_dma #(
       "mixed": case_mixed();
       "drop_reuse": case_drop_reuse();
       "send_hazard": case_send_hazard();
+      "drop_in_flight": case_drop_in_flight();
       "segments_in_step": case_segments_in_step();
       "full_rate": case_full_rate();
       "half_words": case_half_words();

@@ -46,3 +46,8 @@ UNIT_TESTS += dma_macros_large dma_macros_small
 run-dma_macros_%:
 	$(call run_test,dma_macros_$*,$(call DMA_SIM,$*,64) -DDWD_RAM_MACROS dv/gate/macros/fakeram7_256x256.v \
 	  dv/gate/macros/dwd_gate_ram_sp.v +case=mixed)
+
+UNIT_TESTS += dma_drop_in_flight_large dma_drop_in_flight_small
+
+run-dma_drop_in_flight_%:
+	$(call run_test,dma_drop_in_flight_$*,$(call DMA_SIM,$*,480) +case=drop_in_flight)
