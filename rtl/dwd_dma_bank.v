@@ -15,7 +15,7 @@ module dwd_dma_bank #(
 
     // new words
     input  wire              new_valid,
-    output wire              new_ready,
+    output wire              new_room_two,
     input  wire [ADDR_W-1:0] new_addr,
     input  wire [     255:0] new_data,
 
@@ -60,7 +60,8 @@ module dwd_dma_bank #(
       .clk       (clk),
       .rst_n     (rst_n),
       .s_valid   (new_valid),
-      .s_ready   (new_ready),
+      .s_ready   (),
+      .s_room_two(new_room_two),
       .s_addr    (new_addr),
       .s_data    (new_data),
       .m_valid   (new_queued),
@@ -80,6 +81,7 @@ module dwd_dma_bank #(
       .rst_n     (rst_n),
       .s_valid   (old_valid),
       .s_ready   (),
+      .s_room_two(),
       .s_addr    (old_addr),
       .s_data    (old_data),
       .m_valid   (old_queued),

@@ -11,6 +11,7 @@ module dwd_dma_queue #(
 
     input  wire              s_valid,
     output wire              s_ready,
+    output wire              s_room_two,
     input  wire [ADDR_W-1:0] s_addr,
     input  wire [     255:0] s_data,
 
@@ -34,9 +35,10 @@ module dwd_dma_queue #(
   wire                 pop = m_valid && m_ready;
 
   assign s_ready = !full_reg[write_ptr_reg];
+  assign s_room_two = !full_reg[write_ptr_reg] && !full_reg[write_ptr_reg+1'b1];
   assign m_valid = full_reg[read_ptr_reg];
-  assign m_addr  = addr_reg[read_ptr_reg];
-  assign m_data  = data_reg[read_ptr_reg];
+  assign m_addr = addr_reg[read_ptr_reg];
+  assign m_data = data_reg[read_ptr_reg];
 
   always @(*) begin
     probe_hit = 1'b0;

@@ -64,14 +64,12 @@ module dwd_dma_stage #(
 
   // Bank ports
   wire [      BANKS-1:0] bank_new_valid;
-  wire [      BANKS-1:0] bank_new_ready;
+  wire [      BANKS-1:0] bank_new_room;
   wire [      BANKS-1:0] bank_old_valid;
   wire [      BANKS-1:0] bank_read_valid;
   wire [      BANKS-1:0] bank_return_valid;
   wire [      BANKS-1:0] bank_return_pop;
   wire [  256*BANKS-1:0] bank_return_data;
-  wire [BANK_ADDR_W-1:0] new_address;
-  wire [          255:0] new_full_word;
   wire [BANK_ADDR_W-1:0] old_address;
   wire [          255:0] old_full_word;
   wire [BANK_ADDR_W-1:0] read_new_address;
@@ -87,11 +85,31 @@ module dwd_dma_stage #(
   wire                   new_writes = new_word[0] || new_line_last;
   wire [            2:0] new_bank = new_word[3:1] + new_beam[2:0];
 
-  // Stage B waits while any bank's queue is full, which keeps the word's bank
-  // select off its ready path
-  assign new_ready = &bank_new_ready;
-  assign new_address = {1'b0, new_slot, new_word[6:4]};
-  assign new_full_word = new_word[0] ? {new_data, residue_reg[new_beam]} : {128'd0, new_data};
+  // A whole word is registered on its way to its bank. Stage B waits unless
+  // every bank's queue has room for two words, the registered one and its own,
+  // which keeps the word's bank select off its ready path.
+  reg                    new_push_reg;
+  reg  [            2:0] new_bank_reg;
+  reg  [BANK_ADDR_W-1:0] new_address_reg;
+  reg  [          255:0] new_full_word_reg;
+
+  assign new_ready = &bank_new_room;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      new_push_reg <= 1'b0;
+    end else begin
+      new_push_reg <= new_valid && new_writes;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_valid && new_writes) begin
+      new_bank_reg      <= new_bank;
+      new_address_reg   <= {1'b0, new_slot, new_word[6:4]};
+      new_full_word_reg <= new_word[0] ? {new_data, residue_reg[new_beam]} : {128'd0, new_data};
+    end
+  end
 
   always @(posedge clk) begin
     if (new_valid && !new_writes) begin
@@ -228,7 +246,7 @@ module dwd_dma_stage #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      assign bank_new_valid[bank] = new_valid && new_writes && (new_bank == bank);
+      assign bank_new_valid[bank] = new_push_reg && (new_bank_reg == bank);
       assign bank_old_valid[bank] = old_valid_reg && old_writes && (old_bank == bank);
       assign bank_read_valid[bank] = issue && ((issue_bank == bank) ||
           (accumulate_reg && (issue_old_bank == bank)));
@@ -243,9 +261,9 @@ module dwd_dma_stage #(
           .clk         (clk),
           .rst_n       (rst_n),
           .new_valid   (bank_new_valid[bank]),
-          .new_ready   (bank_new_ready[bank]),
-          .new_addr    (new_address),
-          .new_data    (new_full_word),
+          .new_room_two(bank_new_room[bank]),
+          .new_addr    (new_address_reg),
+          .new_data    (new_full_word_reg),
           .old_valid   (bank_old_valid[bank]),
           .old_addr    (old_address),
           .old_data    (old_full_word),

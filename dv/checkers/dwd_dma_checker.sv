@@ -36,6 +36,7 @@ module dwd_dma_checker #(
     input logic [                         1:0] lines_done_tag,
     input logic                                read_blocked,
     input logic                                read_head_queued,
+    input logic [                         7:0] bank_new_refused,
     input logic [                         7:0] bank_old_refused,
     input logic [                         7:0] bank_read_refused,
     input logic [                         7:0] bank_return_refused
@@ -102,6 +103,10 @@ module dwd_dma_checker #(
   // The read data channel is never stalled, so a read-back word must always
   // find room in its bank's queue. Send reads are counted against the
   // return queues and must never find their read queue full.
+  new_word_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_new_refused == 8'd0)
+  else $error("new word refused by bank queue %b", bank_new_refused);
+
   old_word_taken :
   assert property (@(posedge clk) disable iff (!rst_n) bank_old_refused == 8'd0)
   else $error("read-back word refused by bank queue %b", bank_old_refused);
@@ -228,6 +233,16 @@ bind dwd_dma dwd_dma_checker #(
     .lines_done_tag(lines_done_tag),
     .read_blocked(u_order.read_blocked),
     .read_head_queued(slot_used_reg[read_head] && (slot_read_reg[read_head] == 2'd1)),
+    .bank_new_refused({
+      u_stage.g_bank[7].u_bank.u_new_queue.s_valid && !u_stage.g_bank[7].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[6].u_bank.u_new_queue.s_valid && !u_stage.g_bank[6].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[5].u_bank.u_new_queue.s_valid && !u_stage.g_bank[5].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[4].u_bank.u_new_queue.s_valid && !u_stage.g_bank[4].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[3].u_bank.u_new_queue.s_valid && !u_stage.g_bank[3].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[2].u_bank.u_new_queue.s_valid && !u_stage.g_bank[2].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[1].u_bank.u_new_queue.s_valid && !u_stage.g_bank[1].u_bank.u_new_queue.s_ready,
+      u_stage.g_bank[0].u_bank.u_new_queue.s_valid && !u_stage.g_bank[0].u_bank.u_new_queue.s_ready
+    }),
     .bank_old_refused({
       u_stage.g_bank[7].u_bank.u_old_queue.s_valid && !u_stage.g_bank[7].u_bank.u_old_queue.s_ready,
       u_stage.g_bank[6].u_bank.u_old_queue.s_valid && !u_stage.g_bank[6].u_bank.u_old_queue.s_ready,
