@@ -886,9 +886,11 @@ Each bank has a queue of four new words, two read-back words and two send
 reads. Read-back words take the port first, because the read data channel
 cannot be stalled, then send reads, then new words. A send read waits while a
 queued write holds its address, so it never overtakes the word it reads.
-Stage B waits while any bank's new-word queue is full. That is coarser than
-waiting for the word's own bank, but it keeps the bank select off stage B's
-ready path, and at the full rate no word waits either way.
+A whole new word is registered on its way to its bank, and stage B goes on
+only while every bank's new-word queue has room for two words (the registered
+one and its own). That is coarser than looking at the word's own bank, but it
+keeps the bank select off stage B's ready path, and at the full rate no word
+waits either way.
 
 The sender turns a burst into word requests, one per cycle, which is twice
 the bus rate. It may have two words outstanding in each bank, counted until
