@@ -1,10 +1,8 @@
-// One bank of the DMA's staging memory: a 256-bit single-port RAM with a
-// short queue for each of its three users. Read-back words go first, because
-// the read data channel cannot be stalled, then send reads, then new words.
-// A read waits while a queued write holds its address, so it always sees the
-// word that was queued for it. Read data goes to a return queue that the
-// sender keeps from overflowing by counting its reads. The read-back and read
-// queues are never full when written either, which the DMA checker asserts.
+// One staging bank of the DMA, a 256-bit single-port RAM with a short queue
+// for each of its users. Read-back words take the port first, because the
+// read data channel cannot be stalled, then send reads, then new words. A
+// read waits while a queued write holds its address, and its word goes to a
+// return queue that the sender keeps from overflowing by counting its reads.
 module dwd_dma_bank #(
     parameter integer ADDR_W       = 10,
     parameter integer NEW_DEPTH    = 2,

@@ -1,14 +1,11 @@
-// Output staging of the DMA: eight banks of 256-bit words, interleaved by
-// word index, with the sender that reads them back as 16-byte beats.
-//
-// A slot holds 64 new words and, in accumulate mode, 64 words read back from
-// frame memory. Word w of a slot sits in bank (w + rotation) mod 8, and its
-// read-back word four banks further on, where the rotation is taken from the
-// slot's beam so that beams draining in step spread over the banks. The RAMs
-// take whole words only, so the lower half of a new word waits in a residue
-// register of its beam until the upper half comes or the line ends. The
-// sender requests words ahead of the bus, up to two per bank, and takes them
-// back in request order, adding the read-back words with saturation.
+// Output staging of the DMA in eight banks of 256-bit words, and the sender
+// that reads them back as 16-byte beats. Word w of a slot sits in bank
+// (w + rotation) mod 8 with its read-back word four banks on, the rotation
+// taken from the slot's beam so that beams draining in step use different
+// banks. Only whole words are written, so a lower half waits in its beam's
+// residue register until the upper half comes or the line ends. The sender
+// requests words ahead of the bus, up to two per bank, and takes them back in
+// request order.
 module dwd_dma_stage #(
     parameter integer SLOT_W = 6,
     parameter integer BEAMS  = 32,
