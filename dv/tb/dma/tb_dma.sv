@@ -122,6 +122,7 @@ module tb_dma #(
   // Rate cases: the slave takes every request and beat at once, and the
   // units offer an output every cycle
   bit full_rate = 1'b0;
+  bit fixed_latency = 1'b0;
 
   // Read beats per 16-byte word against what the reference needs
   int read_beats[longint unsigned];
@@ -222,7 +223,7 @@ module tb_dma #(
             pending_write_t p;
             p.address = aw_queue[0].address;
             p.words = w_words;
-            p.due = cycle + ($urandom % latency_max);
+            p.due = cycle + (fixed_latency ? latency_max : $urandom % latency_max);
             responses.push_back(p);
             void'(aw_queue.pop_front());
             w_words.delete();
@@ -249,7 +250,7 @@ module tb_dma #(
         pending_read_t r;
         r.address = rq_addr;
         r.beats = rq_len + 1;
-        r.due = cycle + ($urandom % latency_max);
+        r.due = cycle + (fixed_latency ? latency_max : $urandom % latency_max);
         if ((rq_addr & 40'hfff) + 16 * (rq_len + 1) > 40'h1000) begin
           $error("read burst crosses 4 KiB");
           errors++;
@@ -629,8 +630,9 @@ module tb_dma #(
   // word per cycle, the slave answers at a fixed 480-cycle latency with no
   // back pressure, and the sender must never idle while a burst is ready
   task automatic case_full_rate();
-    full_rate  = 1'b1;
-    rate_watch = 1'b1;
+    full_rate     = 1'b1;
+    fixed_latency = 1'b1;
+    rate_watch    = 1'b1;
     set_event(0, 0, BEAMS_MAX, 2048, 0, 1, 1);
     set_event(1, 1, BEAMS_MAX, 2048, 0, 1, 1);
     for (int b = 0; b < BEAMS_MAX; b++) begin
