@@ -20,7 +20,7 @@ SYN_CELL_LIBS  := $(addprefix $(SYN_LIB_DIR)/, \
                     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYN_MACROS     := fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 \
+SYN_MACROS     := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 \
                   fakeregfile_32x46
 SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
 SYN_TECH_LEF   := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
