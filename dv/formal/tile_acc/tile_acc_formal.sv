@@ -3,23 +3,23 @@
 
 // Internal properties, bound into the accumulator
 module tile_acc_internal (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        opening,
-    input logic        alloc_ok,
-    input logic        acc_free,
-    input logic [ 1:0] state0,
-    input logic [ 1:0] state1,
-    input logic        add_valid_reg,
-    input logic        add_live,
-    input logic        add_first_reg,
-    input logic [ 6:0] add_entry_reg,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  opening,
+    input logic                  alloc_ok,
+    input logic                  acc_free,
+    input logic [           1:0] state0,
+    input logic [           1:0] state1,
+    input logic                  add_valid_reg,
+    input logic                  add_live,
+    input logic                  add_first_reg,
+    input logic [           6:0] add_entry_reg,
     input logic [`DWD_SUM_W-1:0] add_old_reg,
     input logic [`DWD_SUM_W-1:0] add_data_reg,
     input logic [`DWD_SUM_W-1:0] add_result,
-    input logic        drop_valid,
-    input logic [ 1:0] drop_tag,
-    input logic [ 1:0] add_tag_reg
+    input logic                  drop_valid,
+    input logic [           1:0] drop_tag,
+    input logic [           1:0] add_tag_reg
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -39,7 +39,7 @@ module tile_acc_internal (
     if (!rst_n) watched_entry <= entry_seed;
   end
   logic [`DWD_SUM_W-1:0] latest;
-  logic        written;
+  logic                  written;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +84,8 @@ module tile_acc_internal (
 `ifdef ALWAYS_READY
   always_comb begin
     if (rst_n) begin
-      drain_within_bound : assert ((done_cycles[0] < DRAIN_BOUND) && (done_cycles[1] < DRAIN_BOUND));
+      drain_within_bound :
+      assert ((done_cycles[0] < DRAIN_BOUND) && (done_cycles[1] < DRAIN_BOUND));
     end
   end
 `endif
@@ -112,20 +113,20 @@ bind dwd_tile_acc tile_acc_internal u_internal (
 );
 
 module tile_acc_formal (
-    input logic         clk,
-    input logic         front_valid,
-    input logic [  1:0] front_tag,
-    input logic [  7:0] front_tile,
-    input logic [  1:0] front_pass,
-    input logic [  6:0] front_count,
-    input logic         front_first_group,
-    input logic         front_last_group,
-    input logic [  5:0] front_index,
+    input logic                  clk,
+    input logic                  front_valid,
+    input logic [           1:0] front_tag,
+    input logic [           7:0] front_tile,
+    input logic [           1:0] front_pass,
+    input logic [           6:0] front_count,
+    input logic                  front_first_group,
+    input logic                  front_last_group,
+    input logic [           5:0] front_index,
     input logic [`DWD_SUM_W-1:0] front_data,
-    input logic         drop_valid,
-    input logic [  1:0] drop_tag,
-    input logic         sm_ready,
-    input logic [511:0] hdr
+    input logic                  drop_valid,
+    input logic [           1:0] drop_tag,
+    input logic                  sm_ready,
+    input logic [         511:0] hdr
 );
 
   localparam integer UNITS = 4;
@@ -156,8 +157,8 @@ module tile_acc_formal (
   logic [6:0] pass_count;
   logic       acc_free;
 
-  wire front_live = front_valid && !(drop_valid && (drop_tag == front_tag));
-  wire front_last = ({1'b0, front_index} == front_count - 7'd1);
+  wire        front_live = front_valid && !(drop_valid && (drop_tag == front_tag));
+  wire        front_last = ({1'b0, front_index} == front_count - 7'd1);
 
   always_comb begin
     if (rst_n && front_valid) begin
@@ -223,13 +224,13 @@ module tile_acc_formal (
 
   // The beam unit has eight stages between its front and the accumulator. Two
   // are enough for claims in flight and their cancels, and save proof depth.
-  logic              stage_valid[0:STAGES-1];
-  logic [BEAT_W-1:0] stage_beat [0:STAGES-1];
-  logic              stage_killed[0:STAGES-1];
-  logic              stage_claim[0:STAGES-1];
-  logic [       3:0] claim_cancel;
+  logic stage_valid[0:STAGES-1];
+  logic [BEAT_W-1:0] stage_beat[0:STAGES-1];
+  logic stage_killed[0:STAGES-1];
+  logic stage_claim[0:STAGES-1];
+  logic [3:0] claim_cancel;
 
-  wire  [BEAT_W-1:0] front_beat = {
+  wire [BEAT_W-1:0] front_beat = {
     front_data,
     front_index,
     front_last_group,
@@ -264,25 +265,25 @@ module tile_acc_formal (
     for (int stage = 1; stage < STAGES; stage++) stage_beat[stage] <= stage_beat[stage-1];
   end
 
-  wire [BEAT_W-1:0] in_beat = stage_beat[STAGES-1];
-  wire in_valid = stage_valid[STAGES-1];
-  wire [1:0] in_tag = in_beat[1:0];
-  wire [7:0] in_tile = in_beat[9:2];
-  wire [1:0] in_pass = in_beat[11:10];
-  wire [6:0] in_count = in_beat[18:12];
-  wire in_first_group = in_beat[19];
-  wire in_last_group = in_beat[20];
-  wire [5:0] in_index = in_beat[26:21];
-  wire [`DWD_SUM_W-1:0] in_data = in_beat[BEAT_W-1:27];
-  wire in_last = ({1'b0, in_index} == in_count - 7'd1);
+  wire  [    BEAT_W-1:0] in_beat = stage_beat[STAGES-1];
+  wire                   in_valid = stage_valid[STAGES-1];
+  wire  [           1:0] in_tag = in_beat[1:0];
+  wire  [           7:0] in_tile = in_beat[9:2];
+  wire  [           1:0] in_pass = in_beat[11:10];
+  wire  [           6:0] in_count = in_beat[18:12];
+  wire                   in_first_group = in_beat[19];
+  wire                   in_last_group = in_beat[20];
+  wire  [           5:0] in_index = in_beat[26:21];
+  wire  [`DWD_SUM_W-1:0] in_data = in_beat[BEAT_W-1:27];
+  wire                   in_last = ({1'b0, in_index} == in_count - 7'd1);
 
-  logic             sm_valid;
-  logic [      1:0] sm_tag;
-  logic [      3:0] sm_beam;
-  logic [     13:0] sm_sample;
-  logic             sm_line_last;
+  logic                  sm_valid;
+  logic [           1:0] sm_tag;
+  logic [           3:0] sm_beam;
+  logic [          13:0] sm_sample;
+  logic                  sm_line_last;
   logic [`DWD_SUM_W-1:0] sm_data;
-  logic [      1:0] hdr_tag;
+  logic [           1:0] hdr_tag;
 
   dwd_tile_acc #(
       .UNITS(UNITS),
@@ -334,23 +335,23 @@ module tile_acc_formal (
   wire in_opening = in_first_group && (in_index == 6'd0);
 
   logic [`DWD_SUM_W-1:0] fill_sum;
-  logic [ 1:0] fill_tag;
-  logic [ 7:0] fill_tile;
-  logic [ 1:0] fill_pass;
-  logic [ 6:0] fill_count;
-  logic        queue_valid[0:QUEUE-1];
-  logic [ 1:0] queue_tag  [0:QUEUE-1];
-  logic [ 7:0] queue_tile [0:QUEUE-1];
-  logic [ 1:0] queue_pass [0:QUEUE-1];
-  logic [ 6:0] queue_count[0:QUEUE-1];
-  logic [`DWD_SUM_W-1:0] queue_sum  [0:QUEUE-1];
-  logic [ 5:0] out_index;
+  logic [1:0] fill_tag;
+  logic [7:0] fill_tile;
+  logic [1:0] fill_pass;
+  logic [6:0] fill_count;
+  logic queue_valid[0:QUEUE-1];
+  logic [1:0] queue_tag[0:QUEUE-1];
+  logic [7:0] queue_tile[0:QUEUE-1];
+  logic [1:0] queue_pass[0:QUEUE-1];
+  logic [6:0] queue_count[0:QUEUE-1];
+  logic [`DWD_SUM_W-1:0] queue_sum[0:QUEUE-1];
+  logic [5:0] out_index;
 
   wire [`DWD_SUM_W-1:0] sum_now = !in_watched ? fill_sum : in_first_group ? in_data : fill_sum + in_data;
-  wire [ 1:0] tag_now = in_opening ? in_tag : fill_tag;
-  wire [ 7:0] tile_now = in_opening ? in_tile : fill_tile;
-  wire [ 1:0] pass_now = in_opening ? in_pass : fill_pass;
-  wire [ 6:0] count_now = in_opening ? in_count : fill_count;
+  wire [1:0] tag_now = in_opening ? in_tag : fill_tag;
+  wire [7:0] tile_now = in_opening ? in_tile : fill_tile;
+  wire [1:0] pass_now = in_opening ? in_pass : fill_pass;
+  wire [6:0] count_now = in_opening ? in_count : fill_count;
 
   // Drain stream against the head of the queue
   wire out_take = rst_n && sm_valid && sm_ready;
@@ -371,14 +372,14 @@ module tile_acc_formal (
     end
   end
 
-  logic        next_valid[0:QUEUE-1];
-  logic [ 1:0] next_tag  [0:QUEUE-1];
-  logic [ 7:0] next_tile [0:QUEUE-1];
-  logic [ 1:0] next_pass [0:QUEUE-1];
-  logic [ 6:0] next_count[0:QUEUE-1];
-  logic [`DWD_SUM_W-1:0] next_sum  [0:QUEUE-1];
-  logic [ 5:0] next_out_index;
-  logic        placed;
+  logic                  next_valid     [0:QUEUE-1];
+  logic [           1:0] next_tag       [0:QUEUE-1];
+  logic [           7:0] next_tile      [0:QUEUE-1];
+  logic [           1:0] next_pass      [0:QUEUE-1];
+  logic [           6:0] next_count     [0:QUEUE-1];
+  logic [`DWD_SUM_W-1:0] next_sum       [0:QUEUE-1];
+  logic [           5:0] next_out_index;
+  logic                  placed;
 
   always_comb begin
     for (int slot = 0; slot < QUEUE; slot++) begin
@@ -493,32 +494,301 @@ module tile_acc_formal (
       claims_in_flight : assert (dut.pending_reg == {2'd0, stage_claims});
       claims_covered : assert (free_buffers >= stage_claims);
       if (dut.add_valid_reg) begin
-        add_on_busy_buffer : assert ((dut.state_reg[dut.add_entry_reg[6]] != 2'd0) &&
+        add_on_busy_buffer :
+        assert ((dut.state_reg[dut.add_entry_reg[6]] != 2'd0) &&
                                      (dut.tag_reg[dut.add_entry_reg[6]] == dut.add_tag_reg));
       end
       if (dut.state_reg[0] == 2'd1) begin
-        filling_has_pass0 : assert ((pass_open && (pass_tag == dut.tag_reg[0])) ||
-                                    completion_queued(dut.tag_reg[0]));
+        filling_has_pass0 :
+        assert ((pass_open && (pass_tag == dut.tag_reg[0])) || completion_queued(dut.tag_reg[0]));
       end
       if (dut.state_reg[1] == 2'd1) begin
-        filling_has_pass1 : assert ((pass_open && (pass_tag == dut.tag_reg[1])) ||
-                                    completion_queued(dut.tag_reg[1]));
+        filling_has_pass1 :
+        assert ((pass_open && (pass_tag == dut.tag_reg[1])) || completion_queued(dut.tag_reg[1]));
       end
       one_filling : assert (!((dut.state_reg[0] == 2'd1) && (dut.state_reg[1] == 2'd1)));
       if (pass_open && !pass_opening_queued) begin
-        open_pass_has_buffer : assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
+        open_pass_has_buffer :
+        assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
                                        (dut.tag_reg[dut.fill_buffer_reg] == pass_tag));
       end
       if (in_valid && !in_opening) begin
-        beat_on_filling_buffer : assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
+        beat_on_filling_buffer :
+        assert ((dut.state_reg[dut.fill_buffer_reg] == 2'd1) &&
                                          (dut.tag_reg[dut.fill_buffer_reg] == in_tag));
       end
     end
   end
 
 
+  // Strengthening invariants. Every beat in the stages follows the one ahead
+  // of it in its pass, the last beat the accumulator took (last_*) stands at
+  // the head of that chain, and the reference passes match the buffers.
+  localparam logic [1:0] STATE_FREE = 2'd0;
+  localparam logic [1:0] STATE_FILL = 2'd1;
+  localparam logic [1:0] STATE_DONE = 2'd2;
+
+  logic       last_first;
+  logic       last_last_group;
+  logic [5:0] last_index;
+
+  always_ff @(posedge clk) begin
+    if (in_live) begin
+      last_first      <= in_first_group;
+      last_last_group <= in_last_group;
+      last_index      <= in_index;
+    end
+  end
+
+  // Beat fields in the stages
+  function automatic logic [1:0] beat_tag(input logic [BEAT_W-1:0] beat);
+    beat_tag = beat[1:0];
+  endfunction
+  function automatic logic [16:0] beat_context(input logic [BEAT_W-1:0] beat);
+    beat_context = beat[18:2];
+  endfunction
+  function automatic logic beat_end(input logic [BEAT_W-1:0] beat);
+    beat_end = ({1'b0, beat[26:21]} == beat[18:12] - 7'd1);
+  endfunction
+  function automatic logic beat_opens(input logic [BEAT_W-1:0] beat);
+    beat_opens = beat[19] && (beat[26:21] == 6'd0);
+  endfunction
+
+  // A beat that does not open a pass follows the one before it: the next
+  // index of the same block, or index 0 of a later group after a block end.
+  function automatic logic follows(input logic [16:0] previous_context, input logic previous_first,
+                                   input logic previous_last_group,
+                                   input logic [5:0] previous_index, input logic [BEAT_W-1:0] beat);
+    logic previous_end;
+    previous_end = ({1'b0, previous_index} == previous_context[16:10] - 7'd1);
+    follows = (beat_context(beat) == previous_context) &&
+        (previous_end ? (!previous_last_group && !beat[19] && (beat[26:21] == 6'd0)) :
+         ((beat[19] == previous_first) && (beat[20] == previous_last_group) &&
+          (beat[26:21] == previous_index + 6'd1)));
+  endfunction
+
+  wire filling = (dut.state_reg[dut.fill_buffer_reg] == STATE_FILL);
+  wire [1:0] fill_owner = dut.tag_reg[dut.fill_buffer_reg];
+  wire [16:0] fill_context = {
+    dut.count_reg[dut.fill_buffer_reg],
+    dut.pass_reg[dut.fill_buffer_reg],
+    dut.tile_reg[dut.fill_buffer_reg]
+  };
+  wire last_end = ({1'b0, last_index} == dut.count_reg[dut.fill_buffer_reg] - 7'd1);
+  wire last_complete = last_end && last_last_group;
+  wire add_complete = dut.add_valid_reg && dut.add_complete_reg;
+
+  // The watched index was written in this pass, before or by the last beat
+  wire written_before_last = last_first ? (watched_index < last_index) :
+      ({1'b0, watched_index} < fill_count);
+  wire written_with_last = last_first ? (watched_index <= last_index) :
+      ({1'b0, watched_index} < fill_count);
+
+  // The most recent beat of the pass at the front
+  wire stage0_valid = stage_valid[0];
+  wire [BEAT_W-1:0] stage0_beat = stage_beat[0];
+  wire latest_in_stage = stage0_valid || in_valid;
+  wire [BEAT_W-1:0] latest_beat = stage0_valid ? stage0_beat : in_beat;
+  wire latest_exists = latest_in_stage || filling;
+  wire [16:0] latest_context = latest_in_stage ? beat_context(latest_beat) : fill_context;
+  wire [1:0] latest_tag = latest_in_stage ? beat_tag(latest_beat) : fill_owner;
+  wire latest_first = latest_in_stage ? latest_beat[19] : last_first;
+  wire latest_last_group = latest_in_stage ? latest_beat[20] : last_last_group;
+  wire [5:0] latest_index = latest_in_stage ? latest_beat[26:21] : last_index;
+  wire latest_end = latest_in_stage ? beat_end(latest_beat) : last_end;
+  wire [16:0] pass_context = {pass_count, pass_pass, pass_tile};
+  wire [16:0] block_context = {block_count, block_pass, block_tile};
+
+  wire [1:0] stage0_tag = beat_tag(stage0_beat);
+  wire input_follows_last = follows(fill_context, last_first, last_last_group, last_index, in_beat);
+  wire stage0_follows_input = follows(
+      beat_context(in_beat), in_first_group, in_last_group, in_index, stage0_beat
+  );
+  wire stage0_follows_last = follows(
+      fill_context, last_first, last_last_group, last_index, stage0_beat
+  );
+
+  always_comb begin
+    if (rst_n) begin
+      // Buffers: the oldest is busy whenever one is, and only the newer one fills
+      buffer_order :
+      assert (
+          ((dut.state_reg[dut.oldest_reg] == STATE_FREE) &&
+           (dut.state_reg[!dut.oldest_reg] == STATE_FREE)) ||
+          (((dut.state_reg[dut.oldest_reg] == STATE_FILL)) &&
+           (dut.state_reg[!dut.oldest_reg] == STATE_FREE)) ||
+          ((dut.state_reg[dut.oldest_reg] == STATE_DONE) &&
+           (dut.state_reg[!dut.oldest_reg] != 2'd3)));
+      fill_buffer_fills :
+      assert (((dut.state_reg[0] != STATE_FILL) || !dut.fill_buffer_reg) &&
+              ((dut.state_reg[1] != STATE_FILL) || dut.fill_buffer_reg));
+      acc_free_matches : assert (acc_free == ({2'd0, free_buffers} > dut.pending_reg));
+
+      // The add stage holds the last beat taken, on the filling buffer
+      if (dut.add_valid_reg) begin
+        add_holds_last :
+        assert (filling && (dut.add_entry_reg == {dut.fill_buffer_reg, last_index}) &&
+                (dut.add_tag_reg == fill_owner) && (dut.add_first_reg == last_first) &&
+                (dut.add_complete_reg == last_complete));
+      end
+      if (filling) begin
+        fill_matches_reference :
+        assert ((fill_tag == fill_owner) && ({fill_count, fill_pass, fill_tile} == fill_context) &&
+                ({1'b0, last_index} < fill_count) && (!last_complete || add_complete));
+      end
+
+      // Pass order through the stages
+      if (in_valid && !in_opening) begin
+        beat_follows_last : assert (filling && (fill_owner == in_tag) && input_follows_last);
+      end
+      if (in_valid && in_opening) begin
+        opening_after_complete : assert (!filling || last_complete);
+      end
+      if (stage0_valid && !beat_opens(stage0_beat)) begin
+        if (in_valid) begin
+          stage_follows_stage : assert ((stage0_tag == in_tag) && stage0_follows_input);
+        end else begin
+          stage_follows_last :
+          assert (filling && (fill_owner == stage0_tag) && stage0_follows_last);
+        end
+      end
+      if (stage0_valid && beat_opens(stage0_beat)) begin
+        stage_opening_after_complete :
+        assert (in_valid ? (in_last_group && in_last) : (!filling || last_complete));
+      end
+      if (pass_open) begin
+        front_follows_latest :
+        assert (latest_exists && (latest_tag == pass_tag) && (latest_context == pass_context) &&
+                !(latest_end && latest_last_group));
+        if (block_open) begin
+          block_follows_latest :
+          assert ((block_tag == pass_tag) && (block_context == pass_context) && !latest_end &&
+                  (latest_index + 6'd1 == next_index) && (latest_first == block_first_group) &&
+                  (latest_last_group == block_last_group));
+        end else begin
+          between_blocks : assert (latest_end);
+        end
+      end else begin
+        closed_pass_complete :
+        assert (!block_open && (!latest_exists || (latest_end && latest_last_group)));
+      end
+    end
+  end
+
+  // Block sizes stay as the front sent them
+`ifdef COUNT_MAX
+  localparam logic [6:0] COUNT_LIMIT = 7'(`COUNT_MAX);
+`else
+  localparam logic [6:0] COUNT_LIMIT = 7'd64;
+`endif
+
+  function automatic logic count_fits(input logic [6:0] count);
+    count_fits = (count != 7'd0) && (count <= COUNT_LIMIT);
+  endfunction
+
+  wire buffer0_fits = (dut.state_reg[0] == STATE_FREE) || count_fits(dut.count_reg[0]);
+  wire buffer1_fits = (dut.state_reg[1] == STATE_FREE) || count_fits(dut.count_reg[1]);
+  wire [6:0] stage0_count = stage0_beat[18:12];
+  wire [5:0] stage0_index = stage0_beat[26:21];
+  wire stage0_fits = count_fits(stage0_count) && ({1'b0, stage0_index} < stage0_count);
+
+  always_comb begin
+    if (rst_n) begin
+      buffer_count_fits : assert (buffer0_fits && buffer1_fits);
+      if (stage0_valid) begin
+        stage_count_fits : assert (stage0_fits);
+      end
+      if (in_valid) begin
+        input_count_fits : assert (count_fits(in_count) && ({1'b0, in_index} < in_count));
+      end
+      if (pass_open) begin
+        pass_count_fits : assert (count_fits(pass_count));
+      end
+    end
+  end
+
+  // Reference passes against the buffers. The head can have left its buffer
+  // with its last output still in the drain register (tail). The others sit
+  // in complete buffers, oldest first, and the newest may still be filling
+  // with its last add in flight.
+  wire [1:0] done_buffers = {1'b0, dut.state_reg[0] == STATE_DONE} +
+      {1'b0, dut.state_reg[1] == STATE_DONE};
+  wire [1:0] queued = {1'b0, queue_valid[0]} + {1'b0, queue_valid[1]} + {1'b0, queue_valid[2]};
+  wire tail = sm_valid && queue_valid[0] && ({1'b0, out_index} == queue_count[0] - 7'd1);
+
+  function automatic logic [`DWD_SUM_W-1:0] committed(input logic buffer);
+    if (dut.add_valid_reg && (dut.add_entry_reg == {buffer, watched_index})) begin
+      committed = dut.add_result;
+    end else begin
+      committed = dut.entry_mem[{buffer, watched_index}];
+    end
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      queue_packed :
+      assert ((!queue_valid[1] || queue_valid[0]) && (!queue_valid[2] || queue_valid[1]));
+      queue_length : assert (queued == {1'b0, tail} + done_buffers + {1'b0, add_complete});
+      if (queue_valid[0]) begin
+        out_index_in_pass : assert ({1'b0, out_index} < queue_count[0]);
+        drain_index_matches :
+        assert (dut.drain_index_reg == (tail ? 6'd0 : out_index + {5'd0, sm_valid}));
+      end else begin
+        queue_empty_idle :
+        assert ((out_index == 6'd0) && !sm_valid && (dut.drain_index_reg == 6'd0));
+      end
+      if (sm_valid) begin
+        drain_register_holds_head :
+        assert (
+            (sm_tag == queue_tag[0]) && (sm_beam == {queue_pass[0], 2'b00}) &&
+            (sm_sample == {queue_tile[0], out_index}) &&
+            ((out_index != watched_index) || (sm_data == queue_sum[0])));
+      end
+      // The filling pass's sum once its first group has passed the index
+      if (filling && written_with_last) begin
+        fill_sum_matches : assert (fill_sum == committed(dut.fill_buffer_reg));
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < QUEUE; slot++) begin : g_slot
+    wire position = (slot != 0) && !(tail && (slot == 1));
+    wire buffer = position ? !dut.oldest_reg : dut.oldest_reg;
+
+    always_comb begin
+      if (rst_n && queue_valid[slot] && !(tail && (slot == 0))) begin
+        queued_in_buffer :
+        assert ((dut.tag_reg[buffer] == queue_tag[slot]) &&
+                (dut.tile_reg[buffer] == queue_tile[slot]) &&
+                (dut.pass_reg[buffer] == queue_pass[slot]) &&
+                (dut.count_reg[buffer] == queue_count[slot]) &&
+                ((dut.state_reg[buffer] == STATE_DONE) ||
+                 ((dut.state_reg[buffer] == STATE_FILL) && add_complete)));
+        if ({1'b0, watched_index} < queue_count[slot]) begin
+          queued_sum : assert (queue_sum[slot] == committed(buffer));
+        end
+      end
+    end
+  end
+
+  // The forwarding checker's entry is the watched index of a free buffer
+  wire [6:0] checked_entry = dut.u_internal.watched_entry;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (checked_entry[5:0] == watched_index);
+      if (dut.u_internal.written) begin
+        latest_in_memory : assert (dut.u_internal.latest == dut.entry_mem[checked_entry]);
+      end
+      if (filling && (dut.fill_buffer_reg == checked_entry[6]) &&
+          (written_before_last || (written_with_last && !dut.add_valid_reg))) begin
+        first_group_wrote : assert (dut.u_internal.written);
+      end
+    end
+  end
+
   // Drain handshake
-  logic        past_stall;
+  logic past_stall;
   localparam integer PAYLOAD_W = 2 + 4 + 14 + 1 + `DWD_SUM_W;
 
   logic [PAYLOAD_W-1:0] past_payload;
@@ -541,9 +811,11 @@ module tile_acc_formal (
   // draining pass included
   always_comb begin
     if (rst_n) begin
-      cover_forwarded_read : cover (dut.forward && dut.take && !in_first_group &&
+      cover_forwarded_read :
+      cover (dut.forward && dut.take && !in_first_group &&
                                     (dut.read_entry == dut.u_internal.watched_entry));
-      cover_later_group : cover (dut.add_valid_reg && !dut.add_first_reg &&
+      cover_later_group :
+      cover (dut.add_valid_reg && !dut.add_first_reg &&
                                  (dut.add_entry_reg == dut.u_internal.watched_entry));
       cover_first_group : cover (dut.add_valid_reg && dut.add_first_reg);
       cover_acc_free : cover (acc_free && (free_buffers == 2'd1));
@@ -551,12 +823,41 @@ module tile_acc_formal (
       cover_complete_two_groups : cover (in_complete && !in_first_group);
       cover_drain_watched : cover (out_take && (out_index == watched_index) && (out_index != 6'd0));
       cover_third_pass_waits : cover (queue_valid[QUEUE-1]);
-      cover_drop_in_drain : cover (drop_valid && queue_valid[0] && (queue_tag[0] == drop_tag) &&
-                                   (out_index != 6'd0));
+      cover_drop_in_drain :
+      cover (drop_valid && queue_valid[0] && (queue_tag[0] == drop_tag) && (out_index != 6'd0));
       cover_stall : cover (past_stall);
       cover_open_pass : cover (pass_open && !pass_opening_queued);
       cover_fill_state1 : cover (dut.state_reg[1] == 2'd1);
       cover_later_beat : cover (in_valid && !in_opening);
+
+      // and those of the induction invariants
+      cover_tail_waits : cover (tail && queue_valid[1]);
+      cover_tail_slot1_filling : cover (tail && queue_valid[1] && add_complete);
+      cover_head_filling :
+      cover (queue_valid[0] && !tail && add_complete && ({1'b0, watched_index} < queue_count[0]));
+      cover_drain_register_mid_pass :
+      cover (sm_valid && !tail && (out_index == watched_index) && (out_index != 6'd0));
+      cover_third_pass_sum : cover (queue_valid[2] && ({1'b0, watched_index} < queue_count[2]));
+      cover_fill_sum : cover (filling && written_with_last && !last_first && !dut.add_valid_reg);
+      cover_first_group_wrote :
+      cover (filling && (dut.fill_buffer_reg == checked_entry[6]) &&
+                                       written_before_last && dut.add_valid_reg);
+      cover_stage_follows_stage :
+      cover (stage0_valid && !beat_opens(
+          stage0_beat
+      ) && in_valid && !in_opening && !in_first_group);
+      cover_stage_follows_last :
+      cover (stage0_valid && !beat_opens(
+          stage0_beat
+      ) && !in_valid && beat_end(
+          stage0_beat
+      ) && !stage0_beat[19]);
+      cover_stage_opening_behind : cover (stage0_valid && beat_opens(stage0_beat) && in_valid);
+      cover_opening_on_completing : cover (in_valid && in_opening && filling && last_complete);
+      cover_between_blocks : cover (pass_open && !block_open && latest_exists && !latest_in_stage);
+      cover_block_in_later_group : cover (pass_open && block_open && !block_first_group);
+      cover_closed_behind_complete : cover (!pass_open && latest_in_stage);
+      cover_two_claims : cover (stage_claims == 2'd2);
     end
   end
 `endif
