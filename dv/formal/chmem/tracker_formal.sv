@@ -1,25 +1,30 @@
-// Formal harness of the arrival tracker, small build, requests on lane 0
+// Formal harness of the arrival tracker, small build, requests on a free lane
 `include "dwd_defs.vh"
 
 module tracker_formal (
-    input logic        clk,
-    input logic        fire_valid,
-    input logic        fire_start,
-    input logic [ 1:0] fire_tag,
-    input logic        wr_valid,
-    input logic [ 2:0] wr_group,
-    input logic [ 1:0] wr_tag,
-    input logic        cap_begin,
-    input logic        cap_end,
-    input logic [ 1:0] cap_report_tag,
-    input logic [ 4:0] cap_report_groups,
-    input logic [15:0] cap_end_samples,
-    input logic        request_valid,
-    input logic [ 1:0] request_tag,
-    input logic [ 2:0] request_group,
-    input logic [15:0] request_word,
-    input logic [ 1:0] tag_seed,
-    input logic [ 2:0] group_seed
+    input logic         clk,
+    input logic         fire_valid,
+    input logic         fire_start,
+    input logic [  1:0] fire_tag,
+    input logic         wr_valid,
+    input logic [  2:0] wr_group,
+    input logic [  1:0] wr_tag,
+    input logic         cap_begin,
+    input logic         cap_end,
+    input logic [  1:0] cap_report_tag,
+    input logic [  4:0] cap_report_groups,
+    input logic [ 15:0] cap_end_samples,
+    input logic         request_valid,
+    input logic [  1:0] request_tag,
+    input logic [  2:0] request_group,
+    input logic [ 15:0] request_word,
+    input logic [  1:0] tag_seed,
+    input logic [  2:0] group_seed,
+    input logic [  2:0] lane_seed,
+    input logic [  7:0] other_valid,
+    input logic [ 15:0] other_tag,
+    input logic [ 23:0] other_group,
+    input logic [127:0] other_word
 );
 
   localparam integer LANES = 8;
@@ -42,9 +47,41 @@ module tracker_formal (
     end
   end
 
-  // Lanes 1 to 7 are the same logic as lane 0 and only read the shared
-  // tables, so they stay idle.
+  // The watched lane is chosen in reset, as the capture and group are, so one
+  // proof holds for every lane. The other lanes only read the shared tables
+  // and take free requests.
+`ifdef COVER_LANE
+  // Covers look at one lane other than 0, which keeps them short
+  wire [2:0] watched_lane = 3'(`COVER_LANE);
+`else
+  logic [2:0] watched_lane;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watched_lane <= lane_seed;
+  end
+`endif
+
+  wire [LANES-1:0] lane_mask = 8'd1 << watched_lane;
+  logic [LANES-1:0] rq_valid;
+  logic [2*LANES-1:0] rq_tag;
+  logic [3*LANES-1:0] rq_group;
+  logic [16*LANES-1:0] rq_word;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+`ifdef LANDED
+      rq_valid[lane] = 1'b0;
+`else
+      rq_valid[lane] = lane_mask[lane] ? request_valid : other_valid[lane];
+`endif
+      rq_tag[2*lane+:2] = lane_mask[lane] ? request_tag : other_tag[2*lane+:2];
+      rq_group[3*lane+:3] = lane_mask[lane] ? request_group : other_group[3*lane+:3];
+      rq_word[16*lane+:16] = lane_mask[lane] ? request_word : other_word[16*lane+:16];
+    end
+  end
+
   logic [LANES-1:0] rq_ready;
+  logic request_ready;
   logic [1:0] status;
   logic [12*LANES-1:0] read_address;
   logic [2*LANES-1:0] read_status;
@@ -69,11 +106,11 @@ module tracker_formal (
       .cap_report_tag   (cap_report_tag),
       .cap_report_groups(cap_report_groups),
       .cap_end_samples  (cap_end_samples),
-      .rq_valid         ({7'd0, request_valid}),
+      .rq_valid         (rq_valid),
       .rq_ready         (rq_ready),
-      .rq_tag           ({14'd0, request_tag}),
-      .rq_group         ({21'd0, request_group}),
-      .rq_word          ({112'd0, request_word}),
+      .rq_tag           (rq_tag),
+      .rq_group         (rq_group),
+      .rq_word          (rq_word),
       .read_address     (read_address),
       .read_status      (read_status),
       .landed_samples   (landed_samples),
@@ -81,33 +118,34 @@ module tracker_formal (
       .capture_open     (capture_open)
   );
 
-  assign status = read_status[1:0];
+  assign status = read_status[2*watched_lane+:2];
+  assign request_ready = rq_ready[watched_lane];
 
   // Captures as the ingest reports them
-  logic [3:0] open;
-  logic [3:0] begun;
-  logic [3:0] newer;
-  logic [4:0] watched_groups;
-  logic       watched_ended;
-  logic       ended_before;
-  logic       known;
-  logic       final_words;
-  logic       handed_over;
-  logic       passed;
-  logic       any_begun;
-  logic [1:0] last_begun;
-  wire        watched_begin = cap_begin && (cap_report_tag == watched_tag);
-  wire        arm = fire_valid && fire_start;
-  wire        watched_arm = arm && (fire_tag == watched_tag);
-  logic       retired;
+  logic [ 3:0] open;
+  logic [ 3:0] begun;
+  logic [ 3:0] newer;
+  logic [ 4:0] watched_groups;
+  logic        watched_ended;
+  logic        ended_before;
+  logic        known;
+  logic        final_words;
+  logic        handed_over;
+  logic        passed;
+  logic        any_begun;
+  logic [ 1:0] last_begun;
+  wire         watched_begin = cap_begin && (cap_report_tag == watched_tag);
+  wire         arm = fire_valid && fire_start;
+  wire         watched_arm = arm && (fire_tag == watched_tag);
+  logic        retired;
   logic [15:0] written;
   logic [15:0] age;
 
-  wire watched_write = wr_valid && (wr_group == watched_group);
-  wire [15:0] last_samples = cap_end_samples - 16'd1;
-  wire [17:0] phase = {16'd0, ~watched_group[1:0]};
-  wire [17:0] last_word = ({2'b00, last_samples} + phase) >> 2;
-  wire [15:0] words_at_end = (cap_end_samples == 16'd0) ? 16'd0 : last_word[15:0] + 16'd1;
+  wire         watched_write = wr_valid && (wr_group == watched_group);
+  wire  [15:0] last_samples = cap_end_samples - 16'd1;
+  wire  [17:0] phase = {16'd0, ~watched_group[1:0]};
+  wire  [17:0] last_word = ({2'b00, last_samples} + phase) >> 2;
+  wire  [15:0] words_at_end = (cap_end_samples == 16'd0) ? 16'd0 : last_word[15:0] + 16'd1;
 
   always_comb begin
     if (rst_n) begin
@@ -274,12 +312,14 @@ module tracker_formal (
         written_within_age : assert ((written != 16'd0) && (written <= age) && group_active);
       end
       if (known && !passed) begin
-        sole_writer : assert ((age == written) && dut.writer_valid_reg[watched_group] &&
+        sole_writer :
+        assert ((age == written) && dut.writer_valid_reg[watched_group] &&
                               (dut.writer_reg[2*watched_group+:2] == watched_tag) &&
                               !dut.closed_reg[entry]);
       end
       if (known && passed) begin
-        closed_at_written : assert (dut.closed_reg[entry] && (closed_words_now == written) &&
+        closed_at_written :
+        assert (dut.closed_reg[entry] && (closed_words_now == written) &&
                                     dut.writer_valid_reg[watched_group] &&
                                     (dut.writer_reg[2*watched_group+:2] != watched_tag));
       end
@@ -287,18 +327,21 @@ module tracker_formal (
         newer_wrote_passed : assert (passed);
       end
       if (watched_ended) begin
-        ended_samples : assert (!open[watched_tag] && (dut.samples_reg[watched_tag] == watched_samples) &&
+        ended_samples :
+        assert (!open[watched_tag] && (dut.samples_reg[watched_tag] == watched_samples) &&
                                 (written == (group_active ? end_words : 16'd0)));
       end
 `ifdef LANDED
       // One capture of one group, so the current capture is the watched one
       if (any_begun) begin
-        one_capture : assert ((dut.current_tag_reg == watched_tag) &&
+        one_capture :
+        assert ((dut.current_tag_reg == watched_tag) &&
                               (dut.current_groups_reg == 5'd1) && dut.skip_last_word_reg &&
                               (watched_groups == 5'd1) && !passed && (newer == 4'd0) &&
                               ((open & ~(4'd1 << watched_tag)) == 4'd0));
       end else begin
-        none_begun : assert ((dut.current_groups_reg == 5'd0) && !known && (open == 4'd0) &&
+        none_begun :
+        assert ((dut.current_groups_reg == 5'd0) && !known && (open == 4'd0) &&
                              (dut.ended_reg == 4'd0));
       end
       if (dut.u_counts.fresh[watched_tag]) begin
@@ -318,7 +361,7 @@ module tracker_formal (
   logic        held_quiet;
 
   always_ff @(posedge clk) begin
-    held_valid <= rst_n && request_valid && !rq_ready[0];
+    held_valid <= rst_n && request_valid && !request_ready;
     held_tag   <= request_tag;
     held_group <= request_group;
     held_word  <= request_word;
@@ -336,15 +379,17 @@ module tracker_formal (
   end
 
   // Answers for the watched capture and group
-  wire accept = rst_n && request_valid && rq_ready[0];
+  wire accept = rst_n && request_valid && request_ready;
   wire watched_request = (request_tag == watched_tag) && (request_group == watched_group);
   wire negative = request_word[15];
   wire landed = !negative && (request_word < written);
   wire [16:0] reuse_limit = {1'b0, request_word} + {1'b0, RING_WORDS};
   wire rewritten = {1'b0, age} > reuse_limit;
 
+`ifndef LANDED
+  // The landed task makes no requests, and leaves the answers to the others
   always_comb begin
-    if (accept) begin
+    if (rst_n && ((rq_valid & rq_ready) != '0)) begin
       accept_without_write : assert (!wr_valid);
     end
     if (accept && watched_request) begin
@@ -355,20 +400,22 @@ module tracker_formal (
       if (status == `DWD_RD_OVERWRITTEN) begin
         overwritten_only_rewritten : assert (landed && rewritten);
       end
-      outside_exact : assert ((status == `DWD_RD_OUTSIDE) == (negative || (final_words && !landed)));
+      outside_exact :
+      assert ((status == `DWD_RD_OUTSIDE) == (negative || (final_words && !landed)));
     end
 
     // Once the end is registered, a held request goes at the first quiet cycle
     if (rst_n && ended_before && held_valid && held_quiet && !wr_valid && watched_request) begin
-      ended_never_waits : assert (rq_ready[0]);
+      ended_never_waits : assert (request_ready);
     end
   end
+`endif
 
 `ifdef COVER
 `ifndef LANDED
   // Every antecedent above is reached, each answer for the watched capture
   // included, so no assertion passes only because its case never comes.
-  wire past_end = accept && watched_request && !negative && !landed && final_words;
+  wire  past_end = accept && watched_request && !negative && !landed && final_words;
 
   // An acceptance right after one, through the lookup of the next word
   logic accept_before;
@@ -378,18 +425,19 @@ module tracker_formal (
   always_comb begin
     if (rst_n) begin
       cover_accept : cover (accept);
+      cover_other_lane_accept : cover ((rq_valid & rq_ready & ~lane_mask) != '0);
       cover_arrived : cover (accept && watched_request && (status == `DWD_RD_ARRIVED));
       cover_overwritten : cover (accept && watched_request && (status == `DWD_RD_OVERWRITTEN));
       cover_outside_negative : cover (accept && watched_request && negative);
       cover_outside_ended : cover (past_end && watched_ended);
       cover_outside_handed_over : cover (past_end && !watched_ended && handed_over);
-      cover_ended_held : cover (ended_before && held_valid && held_quiet && !wr_valid &&
-                                watched_request);
+      cover_ended_held :
+      cover (ended_before && held_valid && held_quiet && !wr_valid && watched_request);
       cover_retired_answered : cover (retired && accept && watched_request);
       cover_following_arrived : cover (following && (status == `DWD_RD_ARRIVED));
       cover_following_outside_ended : cover (following && past_end && watched_ended);
-      cover_following_outside_handed_over : cover (following && past_end && !watched_ended &&
-                                                   handed_over);
+      cover_following_outside_handed_over :
+      cover (following && past_end && !watched_ended && handed_over);
       cover_following_retired : cover (following && retired);
     end
   end
@@ -468,11 +516,12 @@ module tracker_counts (
 `ifdef LANDED
   always_comb begin
     if (rst_n && checked) begin
-      cover_landed_grows : cover ((since_begin == 2'd3) && !cap_begin && !arm &&
+      cover_landed_grows :
+      cover ((since_begin == 2'd3) && !cap_begin && !arm &&
                                   (landed_tag == landed_tag_before) &&
                                   (landed_samples > landed_before));
-      cover_landed_after_fire : cover (fresh[landed_tag] && (landed_before != 16'd0) &&
-                                       wrote_before[landed_tag]);
+      cover_landed_after_fire :
+      cover (fresh[landed_tag] && (landed_before != 16'd0) && wrote_before[landed_tag]);
     end
   end
 `endif
