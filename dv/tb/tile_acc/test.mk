@@ -2,6 +2,7 @@
 
 RTL_DIR ?= rtl
 TILE_ACC_SOURCES = $(RTL_DIR)/dwd_tile_acc.v dv/checkers/dwd_tile_acc_checker.sv \
+  dv/checkers/dwd_tile_acc_properties.sv \
   dv/tb/tile_acc/tb_tile_acc.sv
 
 UNIT_TESTS += tile_acc_large tile_acc_small
