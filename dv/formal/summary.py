@@ -66,7 +66,9 @@ def task_line(folder, name):
     for answer, part in returned:
         results.setdefault(part or "proof", set()).add(answer.lower())
     needed = NEEDED.get(row["mode"])
-    if code != "0":
+    if code == "124":
+        problems.append("stopped at the time limit")
+    elif code != "0":
         problems.append("exit code " + (code or "empty"))
     if verdict is None:
         problems.append("no final result in the log")
@@ -82,7 +84,7 @@ def task_line(folder, name):
                 problems.append("{} {}".format(
                     part, "/".join(sorted(results[part])) if part in results else "missing"))
 
-    undecided = verdict in ("UNKNOWN", "TIMEOUT") or "unknown" in {
+    undecided = code == "124" or verdict in ("UNKNOWN", "TIMEOUT") or "unknown" in {
         a for answers in results.values() for a in answers}
     if not problems:
         row["status"] = "pass"
