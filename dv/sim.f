@@ -14,3 +14,5 @@ checkers/dwd_iq_demod_checker.sv
 checkers/dwd_axi_master_checker.sv
 checkers/dwd_top_checker.sv
 checkers/dwd_perf_monitor.sv
+checkers/dwd_planner_perf_monitor.sv
+checkers/dwd_stepper_perf_monitor.sv

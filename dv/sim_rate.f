@@ -1,1 +1,3 @@
 checkers/dwd_perf_monitor.sv
+checkers/dwd_planner_perf_monitor.sv
+checkers/dwd_stepper_perf_monitor.sv

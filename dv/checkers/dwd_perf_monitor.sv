@@ -1,4 +1,4 @@
-// Engine utilization per event, bound into dwd_window_bank
+// Engine utilization per event and per block, bound into dwd_window_bank
 
 module dwd_perf_monitor #(
     parameter integer MIN_UTILIZATION = 0
@@ -36,52 +36,79 @@ module dwd_perf_monitor #(
     input logic hdr_take
 );
 
-  localparam integer CAUSES = 7;
+  // Causes of an idle cycle, in the order the decision is read: the first
+  // condition that held the engine takes the cycle
+  localparam integer CAUSES = 6;
   localparam integer CAUSE_DELAYS = 0;
   localparam integer CAUSE_WEIGHTS = 1;
   localparam integer CAUSE_PREFETCH = 2;
   localparam integer CAUSE_REFILL = 3;
   localparam integer CAUSE_ACCUMULATOR = 4;
   localparam integer CAUSE_HOLD = 5;
-  localparam integer CAUSE_DROPPED = 6;
+  localparam integer CAUSE_NONE = -1;
+
+  // Context fields of a beat
+  localparam integer CTX_TILE = 2;
+  localparam integer CTX_PASS = 10;
+  localparam integer CTX_GROUP = 12;
+  localparam integer CTX_COUNT = 16;
+  localparam integer CTX_EVENT_LAST = 25;
 
   integer minimum;
+  bit     blocks_shown;
 
   initial begin
     minimum = MIN_UTILIZATION;
-    if ($value$plusargs("min_utilization=%d", minimum) && minimum > 0)
+    blocks_shown = 1'b0;
+    if ($value$plusargs("min_utilization=%d", minimum) && minimum > 0) begin
       $display("utilization: events below %0d%% fail", minimum);
+      blocks_shown = 1'b1;
+    end
   end
 
-  // Why the decision held the engine
+  // Cause of the decision. A delay output that reached the last front stage
+  // without its weights is a weights wait, any other empty decision a delays
+  // wait.
   integer cause_now;
 
   always_comb begin
-    if (go_next) cause_now = -1;
+    if (go_next) cause_now = CAUSE_NONE;
     else if (!x_valid) cause_now = (c_take && r3_live && !ac_pairs) ? CAUSE_WEIGHTS : CAUSE_DELAYS;
     else if (!cover_ok) cause_now = x_first ? CAUSE_PREFETCH : CAUSE_REFILL;
     else if (!acc_ok) cause_now = CAUSE_ACCUMULATOR;
     else if (!hold_ok) cause_now = CAUSE_HOLD;
-    else cause_now = CAUSE_DROPPED;
+    else cause_now = CAUSE_NONE;
   end
 
-  // The beat leaves two cycles after its decision
+  // The beat leaves two cycles after its decision, so an idle cycle whose
+  // decision went is one that no cause explains
   integer cause_reg;
   integer cause_beat;
 
   always_ff @(posedge clk) begin
-    cause_reg  <= cause_now;
-    cause_beat <= (cause_reg < 0) ? CAUSE_DROPPED : cause_reg;
+    if (!rst_n) begin
+      cause_reg  <= CAUSE_NONE;
+      cause_beat <= CAUSE_NONE;
+    end else begin
+      cause_reg  <= cause_now;
+      cause_beat <= cause_reg;
+    end
   end
 
-  // Event window from the first beat to the last beat of the last block
-  logic         open;
-  logic   [1:0] open_tag;
-  longint       span;
-  longint       busy;
-  longint       waits      [CAUSES];
-  integer       event_seen;
-  integer       events_below;
+  function automatic string cause_list(longint delays, longint weights, longint prefetch,
+                                       longint refill, longint accumulator, longint hold,
+                                       longint unexplained);
+    return $sformatf(
+        "delays %0d, weights %0d, prefetch %0d, refill %0d, accumulator %0d, hold %0d, unexplained %0d",
+        delays,
+        weights,
+        prefetch,
+        refill,
+        accumulator,
+        hold,
+        unexplained
+    );
+  endfunction
 
   function automatic string percent(longint part, longint whole);
     longint hundredths;
@@ -89,31 +116,41 @@ module dwd_perf_monitor #(
     return $sformatf("%0d.%02d%%", hundredths / 100, hundredths % 100);
   endfunction
 
-  function automatic string wait_list();
-    return $sformatf(
-        "waits: delays %0d, weights %0d, prefetch %0d, refill %0d, accumulator %0d, hold %0d, dropped %0d",
-        waits[CAUSE_DELAYS],
-        waits[CAUSE_WEIGHTS],
-        waits[CAUSE_PREFETCH],
-        waits[CAUSE_REFILL],
-        waits[CAUSE_ACCUMULATOR],
-        waits[CAUSE_HOLD],
-        waits[CAUSE_DROPPED]
-    );
-  endfunction
+  // Event window from the first beat to the last beat of the last block.
+  // Idle cycles are charged to the block of the beat that ends them.
+  logic         open;
+  logic   [1:0] open_tag;
+  longint       span;
+  longint       busy;
+  longint       waits                                                         [CAUSES];
+  longint       unexplained;
+  longint       pending                                                       [CAUSES];
+  longint       pending_unexplained;
+  longint       block_waits                                                   [CAUSES];
+  longint       block_unexplained;
+  longint       block_beats;
+  longint       block_sum                                                     [CAUSES];
+  longint       block_sum_beats;
+  integer       event_seen;
+  integer       events_below;
+  integer       events_unbalanced;
 
-  wire [1:0] beat_tag = ln_context[1:0];
-  wire       beat_ends = ln_valid && ln_last && ln_context[25];
+  wire    [1:0] beat_tag = ln_context[1:0];
+  wire          beat_ends = ln_valid && ln_last && ln_context[CTX_EVENT_LAST];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open <= 1'b0;
       event_seen <= 0;
       events_below <= 0;
+      events_unbalanced <= 0;
     end else begin
       logic   now_open;
       longint now_span;
       longint now_busy;
+      longint idle;
+      longint explained;
+      logic   blocks_differ;
 
       now_open = open;
       now_span = span;
@@ -121,8 +158,9 @@ module dwd_perf_monitor #(
 
       // A drop ends the window without a verdict
       if (now_open && drop_valid && drop_tag == open_tag) begin
-        $display("utilization tag %0d: dropped after %0d of %0d cycles, %s", open_tag, now_busy,
-                 now_span, wait_list());
+        $display("utilization tag %0d: dropped after %0d of %0d cycles, waits: %s", open_tag,
+                 now_busy, now_span, cause_list(waits[0], waits[1], waits[2], waits[3], waits[4],
+                                                waits[5], unexplained));
         now_open = 1'b0;
       end
 
@@ -137,24 +175,97 @@ module dwd_perf_monitor #(
         now_open = 1'b1;
         now_span = 0;
         now_busy = 0;
-        for (int k = 0; k < CAUSES; k++) waits[k] = 0;
+        for (int k = 0; k < CAUSES; k++) begin
+          waits[k] = 0;
+          pending[k] = 0;
+          block_waits[k] = 0;
+          block_sum[k] = 0;
+        end
+        unexplained = 0;
+        pending_unexplained = 0;
+        block_unexplained = 0;
+        block_beats = 0;
+        block_sum_beats = 0;
         open_tag   <= beat_tag;
         event_seen <= event_seen + 1;
       end
 
       if (now_open) begin
         now_span = now_span + 1;
-        if (ln_valid) now_busy = now_busy + 1;
-        else if (cause_beat >= 0) waits[cause_beat] = waits[cause_beat] + 1;
+        if (ln_valid) begin
+          now_busy = now_busy + 1;
+        end else if (cause_beat == CAUSE_NONE) begin
+          unexplained = unexplained + 1;
+          pending_unexplained = pending_unexplained + 1;
+        end else begin
+          waits[cause_beat]   = waits[cause_beat] + 1;
+          pending[cause_beat] = pending[cause_beat] + 1;
+        end
       end
 
+      // Block lines
+      if (now_open && ln_valid) begin
+        for (int k = 0; k < CAUSES; k++) begin
+          block_waits[k] = block_waits[k] + pending[k];
+          pending[k] = 0;
+        end
+        block_unexplained = block_unexplained + pending_unexplained;
+        pending_unexplained = 0;
+        block_beats = block_beats + 1;
+        if (ln_last) begin
+          if (blocks_shown)
+            $display(
+                "utilization tag %0d block tile %0d pass %0d group %0d: %0d outputs, %0d beats, waits: %s",
+                beat_tag,
+                ln_context[CTX_TILE+:8],
+                ln_context[CTX_PASS+:2],
+                ln_context[CTX_GROUP+:4],
+                ln_context[CTX_COUNT+:7],
+                block_beats,
+                cause_list(
+                    block_waits[0],
+                    block_waits[1],
+                    block_waits[2],
+                    block_waits[3],
+                    block_waits[4],
+                    block_waits[5],
+                    block_unexplained
+                )
+            );
+          for (int k = 0; k < CAUSES; k++) begin
+            block_sum[k]   = block_sum[k] + block_waits[k];
+            block_waits[k] = 0;
+          end
+          block_sum_beats = block_sum_beats + block_beats;
+          block_beats = 0;
+          block_unexplained = 0;
+        end
+      end
+
+      // Verdict, and the check that the causes and the blocks account for
+      // every idle cycle
       if (now_open && beat_ends) begin
-        $display("utilization tag %0d: %0d of %0d cycles, %s (%s)", beat_tag, now_busy, now_span,
-                 percent(now_busy, now_span), wait_list());
+        idle = now_span - now_busy;
+        explained = 0;
+        blocks_differ = 1'b0;
+        for (int k = 0; k < CAUSES; k++) begin
+          explained = explained + waits[k];
+          if (block_sum[k] != waits[k]) blocks_differ = 1'b1;
+        end
+        $display("utilization tag %0d: %0d of %0d cycles, %s (waits: %s)", beat_tag, now_busy,
+                 now_span, percent(now_busy, now_span), cause_list(
+                 waits[0], waits[1], waits[2], waits[3], waits[4], waits[5], unexplained));
         if (now_busy * 100 < longint'(minimum) * now_span) begin
           $display("utilization tag %0d: %s is below %0d%%", beat_tag, percent(now_busy, now_span),
                    minimum);
           events_below <= events_below + 1;
+        end
+        if (unexplained != 0 || explained != idle || block_sum_beats != now_busy || blocks_differ)
+        begin
+          $display(
+              "utilization tag %0d: causes give %0d of %0d idle cycles, %0d unexplained, blocks give %0d of %0d beats",
+              beat_tag, explained, idle, unexplained, block_sum_beats, now_busy);
+          events_unbalanced <= events_unbalanced + 1;
         end
         now_open = 1'b0;
       end
@@ -178,17 +289,18 @@ module dwd_perf_monitor #(
 
   // Timeline points of every tag, in cycles since reset
   longint now;
-  longint fire_at         [4];
-  longint fire_after_end  [4];
+  longint fire_at         [            4];
+  longint fire_after_end  [            4];
   longint capture_end_at;
-  longint focus_header_at [4];
-  longint apod_header_at  [4];
-  longint taken_at        [4];
-  longint delays_at       [4];
-  longint weights_at      [4];
+  longint focus_header_at [            4];
+  longint apod_header_at  [            4];
+  longint taken_at        [            4];
+  longint delays_at       [            4];
+  longint weights_at      [            4];
   longint last_beat_at;
   integer last_beat_tag;
-  longint gap_waits       [CAUSES];
+  longint gap_waits       [       CAUSES];
+  longint gap_unexplained;
   logic   gap_open;
 
   function automatic string since(longint at, longint origin);
@@ -263,7 +375,7 @@ module dwd_perf_monitor #(
         else if (!ac_valid) apod_missing = apod_missing + 1;
       end
       if (ln_valid) begin
-        tile_waits[(int'(beat_tile) < TILES_SHOWN) ? int'(beat_tile) : TILES_SHOWN] += pending_waits;
+        tile_waits[(int'(beat_tile)<TILES_SHOWN)?int'(beat_tile) : TILES_SHOWN] += pending_waits;
         pending_waits = 0;
       end
       if ((open || window_starts) && beat_ends)
@@ -277,38 +389,37 @@ module dwd_perf_monitor #(
         );
 
       // Between the last beat of one event and the first beat of the next
-      if (gap_open && !ln_valid && cause_beat >= 0) gap_waits[cause_beat] = gap_waits[cause_beat] + 1;
+      if (gap_open && !ln_valid) begin
+        if (cause_beat == CAUSE_NONE) gap_unexplained = gap_unexplained + 1;
+        else gap_waits[cause_beat] = gap_waits[cause_beat] + 1;
+      end
       if (window_starts) begin
         $display(
             "utilization tag %0d timeline: fire %s cycles after the previous capture ended, then cycles to focus header %s, apod header %s, header taken %s, delays %s, weights %s, first beat %s",
-            beat_tag,
-            fire_after_end[beat_tag] < 0 ? "none" : $sformatf("%0d", fire_after_end[beat_tag]),
-            since(focus_header_at[beat_tag], fire_at[beat_tag]),
-            since(apod_header_at[beat_tag], fire_at[beat_tag]),
-            since(taken_at[beat_tag], fire_at[beat_tag]),
-            since(delays_at[beat_tag], fire_at[beat_tag]),
-            since(weights_at[beat_tag], fire_at[beat_tag]),
-            since(now, fire_at[beat_tag])
-        );
+            beat_tag, fire_after_end[beat_tag] < 0 ? "none" : $sformatf
+            ("%0d", fire_after_end[beat_tag]), since(focus_header_at[beat_tag], fire_at[beat_tag]),
+            since(apod_header_at[beat_tag], fire_at[beat_tag]), since(
+            taken_at[beat_tag], fire_at[beat_tag]), since(delays_at[beat_tag], fire_at[beat_tag]),
+            since(weights_at[beat_tag], fire_at[beat_tag]), since(now, fire_at[beat_tag]));
         if (last_beat_at >= 0)
           $display(
-              "utilization gap tag %0d to %0d: %0d cycles, fire at %s cycles from the last beat (%s)",
+              "utilization gap tag %0d to %0d: %0d cycles, fire at %s cycles from the last beat (waits: %s)",
               last_beat_tag,
               beat_tag,
               now - last_beat_at - 1,
               since(
-              fire_at[beat_tag], last_beat_at
-          ),
-              $sformatf(
-                  "waits: delays %0d, weights %0d, prefetch %0d, refill %0d, accumulator %0d, hold %0d, dropped %0d",
-                  gap_waits[CAUSE_DELAYS],
-                  gap_waits[CAUSE_WEIGHTS],
-                  gap_waits[CAUSE_PREFETCH],
-                  gap_waits[CAUSE_REFILL],
-                  gap_waits[CAUSE_ACCUMULATOR],
-                  gap_waits[CAUSE_HOLD],
-                  gap_waits[CAUSE_DROPPED]
-              ));
+                  fire_at[beat_tag], last_beat_at
+              ),
+              cause_list(
+                  gap_waits[0],
+                  gap_waits[1],
+                  gap_waits[2],
+                  gap_waits[3],
+                  gap_waits[4],
+                  gap_waits[5],
+                  gap_unexplained
+              )
+          );
         gap_open <= 1'b0;
       end
       if ((open || window_starts) && beat_ends) begin
@@ -316,6 +427,7 @@ module dwd_perf_monitor #(
         last_beat_tag <= int'(beat_tag);
         gap_open      <= 1'b1;
         for (int k = 0; k < CAUSES; k++) gap_waits[k] = 0;
+        gap_unexplained = 0;
       end
     end
   end
@@ -323,6 +435,11 @@ module dwd_perf_monitor #(
   // Fail at the end rather than at the first slow event, so every event is measured
   final begin
     if (events_below > 0) $error("utilization: %0d events below %0d%%", events_below, minimum);
+    if (events_unbalanced > 0)
+      $error(
+          "utilization: %0d events whose idle cycles the causes do not account for",
+          events_unbalanced
+      );
   end
 
 endmodule

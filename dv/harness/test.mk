@@ -93,6 +93,7 @@ TOP_TESTS     += $(filter $(RATE_CI_TESTS),$(RATE_TESTS))
 test-rate:
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(RATE_TESTS))
 	python3 dv/scripts/utilization.py report $(addprefix $(BUILD_DIR)/logs/,$(addsuffix .log,$(RATE_TESTS)))
+	python3 dv/scripts/utilization.py blocks $(addprefix $(BUILD_DIR)/logs/,$(addsuffix .log,$(RATE_TESTS)))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(RATE_TESTS)
 
 # Every large-build case of make test with every checker bound, the DMA and

@@ -1,0 +1,160 @@
+// Planner time of the focusing generator per event and per block, bound into dwd_block_planner
+
+module dwd_planner_perf_monitor (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       event_start,
+    input logic [1:0] event_tag,
+    input logic       event_active,
+    input logic       idle,
+    input logic       hold_pass,
+    input logic       block_state,
+    input logic       block_offered,
+    input logic       block_taken,
+    input logic       loading,
+    input logic       round_state,
+    input logic       round_issue,
+    input logic       round_full,
+    input logic       block_done,
+    input logic [1:0] tag,
+    input logic [7:0] tile,
+    input logic [1:0] pass,
+    input logic [3:0] group,
+    input logic       skin,
+    input logic [4:0] near_lanes
+);
+
+  // Where a planner cycle goes, first match wins
+  localparam integer KINDS = 8;
+  localparam integer KIND_LOADS = 0;
+  localparam integer KIND_FULL = 1;
+  localparam integer KIND_NEAR = 2;
+  localparam integer KIND_STORE = 3;
+  localparam integer KIND_HANDOFF = 4;
+  localparam integer KIND_STEPPERS = 5;
+  localparam integer KIND_NEAR_ROW = 6;
+  localparam integer KIND_IDLE = 7;
+
+  bit shown;
+
+  initial begin
+    int minimum;
+    shown = $value$plusargs("min_utilization=%d", minimum) && minimum > 0;
+  end
+
+  integer kind;
+
+  always_comb begin
+    if (idle || !event_active) kind = KIND_IDLE;
+    else if (block_state && block_taken) kind = KIND_HANDOFF;
+    else if (block_state) kind = block_offered ? KIND_STEPPERS : KIND_NEAR_ROW;
+    else if (loading) kind = KIND_LOADS;
+    else if (round_state && !round_issue) kind = KIND_STORE;
+    else if (round_state && round_full) kind = KIND_FULL;
+    else if (round_state) kind = KIND_NEAR;
+    else kind = KIND_IDLE;
+  end
+
+  function automatic string kind_list(longint loads, longint full, longint near, longint store,
+                                      longint handoff, longint steppers, longint near_row);
+    return $sformatf(
+        "loads %0d, full rounds %0d, near rounds %0d, store full %0d, handoff %0d, steppers busy %0d, near row %0d",
+        loads,
+        full,
+        near,
+        store,
+        handoff,
+        steppers,
+        near_row
+    );
+  endfunction
+
+  longint now;
+  longint start_at;
+  longint idle_before;
+  longint cycles      [KINDS];
+  logic   in_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      start_at <= -1;
+      idle_before = 0;
+      in_hold <= 1'b0;
+      for (int k = 0; k < KINDS; k++) cycles[k] = 0;
+    end else begin
+      now <= now + 1;
+
+      // The hold pass of an event, then its blocks
+      if (in_hold && !(hold_pass && event_active)) begin
+        if (shown)
+          $display(
+              "focus tag %0d planner hold pass: %0d cycles, %s",
+              tag,
+              now - start_at,
+              kind_list(
+                  cycles[0], cycles[1], cycles[2], cycles[3], cycles[4], cycles[5], cycles[6]
+              )
+          );
+        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
+      end
+
+      if (event_start) begin
+        start_at <= now;
+        if (shown)
+          $display(
+              "focus tag %0d planner: event taken after %0d idle cycles", event_tag, idle_before
+          );
+        idle_before = 0;
+        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
+      end else if (kind == KIND_IDLE) begin
+        idle_before = idle_before + 1;
+      end else begin
+        cycles[kind] = cycles[kind] + 1;
+      end
+      in_hold <= hold_pass && event_active;
+
+      if (block_done && !hold_pass) begin
+        if (shown)
+          $display(
+              "focus tag %0d planner block tile %0d pass %0d group %0d: %0s, %0d near lanes, %s",
+              tag,
+              tile,
+              pass,
+              group,
+              skin ? "near skin" : "normal",
+              near_lanes,
+              kind_list(
+                  cycles[0], cycles[1], cycles[2], cycles[3], cycles[4], cycles[5], cycles[6]
+              )
+          );
+        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
+      end
+    end
+  end
+
+endmodule
+
+bind dwd_block_planner dwd_planner_perf_monitor u_planner_perf_monitor (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .event_start  ((state_reg == S_IDLE) && evt_valid),
+    .event_tag    (evt_tag),
+    .event_active (event_active),
+    .idle         (state_reg == S_IDLE),
+    .hold_pass    (hold_pass_reg),
+    .block_state  (state_reg == S_BLOCK),
+    .block_offered(blk_valid),
+    .block_taken  (blk_valid && blk_ready),
+    .loading      ((state_reg == S_BEAMS) || (state_reg == S_ELEMS) || (state_reg == S_SOURCE)),
+    .round_state  (state_reg == S_ROUND),
+    .round_issue  (round_issue),
+    .round_full   (round_full),
+    .block_done   (round_issue && lane_step_last && (round_reg == rounds_m1)),
+    .tag          (tag_reg),
+    .tile         (tile_reg),
+    .pass         (pass_reg),
+    .group        (group_reg),
+    .skin         (skin),
+    .near_lanes   ($countones(near_lanes_reg))
+);
