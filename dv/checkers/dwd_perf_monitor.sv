@@ -122,24 +122,45 @@ module dwd_perf_monitor #(
   logic   [1:0] open_tag;
   longint       span;
   longint       busy;
-  longint       waits                                                         [CAUSES];
+  longint       waits               [CAUSES];
   longint       unexplained;
-  longint       pending                                                       [CAUSES];
+  longint       pending             [CAUSES];
   longint       pending_unexplained;
-  longint       block_waits                                                   [CAUSES];
+  longint       block_waits         [CAUSES];
   longint       block_unexplained;
   longint       block_beats;
-  longint       block_sum                                                     [CAUSES];
+  longint       block_sum           [CAUSES];
   longint       block_sum_beats;
   integer       event_seen;
   integer       events_below;
   integer       events_unbalanced;
+
+  // Headers taken, in block order, with the cycles when the focusing and
+  // apodization headers were first offered and when the pair was taken
+  localparam integer HEADERS = 4;
+
+  longint       now_cycle;
+  longint       focus_offer_at;
+  longint       apod_offer_at;
+  longint       header_focus_at                                               [HEADERS];
+  longint       header_apod_at                                                [HEADERS];
+  longint       header_taken_at                                               [HEADERS];
+  integer       header_write;
+  integer       header_read;
+  longint       lead_focus;
+  longint       lead_apod;
+  longint       lead_taken;
 
   wire    [1:0] beat_tag = ln_context[1:0];
   wire          beat_ends = ln_valid && ln_last && ln_context[CTX_EVENT_LAST];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      now_cycle <= 0;
+      focus_offer_at = -1;
+      apod_offer_at = -1;
+      header_write = 0;
+      header_read = 0;
       open <= 1'b0;
       event_seen <= 0;
       events_below <= 0;
@@ -155,6 +176,26 @@ module dwd_perf_monitor #(
       now_open = open;
       now_span = span;
       now_busy = busy;
+
+      // Header record
+      now_cycle <= now_cycle + 1;
+      if (fb_valid && focus_offer_at < 0) focus_offer_at = now_cycle;
+      if (ab_valid && apod_offer_at < 0) apod_offer_at = now_cycle;
+      if (hdr_take) begin
+        header_focus_at[header_write%HEADERS] = focus_offer_at;
+        header_apod_at[header_write%HEADERS] = apod_offer_at;
+        header_taken_at[header_write%HEADERS] = now_cycle;
+        header_write = header_write + 1;
+        focus_offer_at = -1;
+        apod_offer_at = -1;
+      end
+
+      // A drop can leave headers that no beat follows
+      if (drop_valid) begin
+        header_read = header_write;
+        focus_offer_at = -1;
+        apod_offer_at = -1;
+      end
 
       // A drop ends the window without a verdict
       if (now_open && drop_valid && drop_tag == open_tag) begin
@@ -212,16 +253,31 @@ module dwd_perf_monitor #(
         block_unexplained = block_unexplained + pending_unexplained;
         pending_unexplained = 0;
         block_beats = block_beats + 1;
+        if (block_beats == 1) begin
+          if (header_read != header_write) begin
+            lead_focus  = now_cycle - header_focus_at[header_read%HEADERS];
+            lead_apod   = now_cycle - header_apod_at[header_read%HEADERS];
+            lead_taken  = now_cycle - header_taken_at[header_read%HEADERS];
+            header_read = header_read + 1;
+          end else begin
+            lead_focus = -1;
+            lead_apod  = -1;
+            lead_taken = -1;
+          end
+        end
         if (ln_last) begin
           if (blocks_shown)
             $display(
-                "utilization tag %0d block tile %0d pass %0d group %0d: %0d outputs, %0d beats, waits: %s",
+                "utilization tag %0d block tile %0d pass %0d group %0d: %0d outputs, %0d beats, header leads: focus %0d, apod %0d, taken %0d, waits: %s",
                 beat_tag,
                 ln_context[CTX_TILE+:8],
                 ln_context[CTX_PASS+:2],
                 ln_context[CTX_GROUP+:4],
                 ln_context[CTX_COUNT+:7],
                 block_beats,
+                lead_focus,
+                lead_apod,
+                lead_taken,
                 cause_list(
                     block_waits[0],
                     block_waits[1],

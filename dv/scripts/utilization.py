@@ -24,7 +24,7 @@ WALL = re.compile(r"^wall time: (\d+) s$")
 GAP = re.compile(r"utilization gap tag (\d+) to (\d+): (\d+) cycles,")
 UNBALANCED = re.compile(r"utilization tag (\d+): causes give")
 BLOCK = re.compile(r"utilization tag (\d+) block tile (\d+) pass (\d+) group (\d+): (\d+) outputs, (\d+) beats, "
-                   r"waits: (.*)$")
+                   r"header leads: focus (-?\d+), apod (-?\d+), taken (-?\d+), waits: (.*)$")
 PLANNER_EVENT = re.compile(r"focus tag (\d+) planner: event taken")
 PLANNER_HOLD = re.compile(r"focus tag (\d+) planner hold pass: (\d+) cycles, (.*)$")
 PLANNER_BLOCK = re.compile(r"focus tag (\d+) planner block tile (\d+) pass (\d+) group (\d+): ([a-z ]+), "
@@ -179,9 +179,11 @@ def breakdown(lines):
 
     for line in lines:
         if (found := BLOCK.search(line)):
-            waits = counts(found.group(7))
+            waits = counts(found.group(10))
             pending.append({"tile": int(found.group(2)), "pass": int(found.group(3)), "group": int(found.group(4)),
-                            "outputs": int(found.group(5)), "beats": int(found.group(6)), "waits": waits})
+                            "outputs": int(found.group(5)), "beats": int(found.group(6)), "waits": waits,
+                            "focus lead": int(found.group(7)), "apod lead": int(found.group(8)),
+                            "taken lead": int(found.group(9))})
         elif (found := VERDICT.search(line)):
             tag = int(found.group(1))
             event = current("engine", tag, advance=True)
@@ -264,15 +266,18 @@ def blocks(args):
                   ", ".join(f"{name} {idle[name]}" for name in CLASSES if name in idle))
 
         # Median block of each class over every event of the log, column by column
-        print("  median block by class, engine outputs and idle cycles, planner and stepper cycles")
+        print("  median block by class: engine outputs, header leads (cycles from the header's offer or take to the "
+              "block's first beat)")
+        print("  and idle cycles; planner and stepper cycles")
         for name in CLASSES:
             engine = [b for e in events for b in e["blocks"] if b["class"] == name]
             planner = [b for e in events for b in e["planner"] if b.get("class") == name]
             stepper = [b for e in events for b in e["stepper"] if b.get("class") == name]
             if engine:
-                row = median_row(engine, ["outputs"]) + median_row([b["waits"] for b in engine], CAUSES)
+                leads = ["focus lead", "apod lead", "taken lead"]
+                row = median_row(engine, ["outputs"] + leads) + median_row([b["waits"] for b in engine], CAUSES)
                 print(f"  {name:22} engine  ({len(engine)} blocks) outputs {row[0]:g}, " +
-                      ", ".join(f"{c} {v:g}" for c, v in zip(CAUSES, row[1:])))
+                      ", ".join(f"{c} {v:g}" for c, v in zip(leads + CAUSES, row[1:])))
             if planner:
                 row = median_row(planner, PLANNER_KINDS)
                 print(f"  {name:22} planner ({len(planner)} blocks) " +
