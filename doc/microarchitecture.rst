@@ -848,6 +848,113 @@ lane per cycle into two shadow copies per pair. The planner starts on the
 next event as soon as the last round of the previous one is issued, and every
 evaluation carries its event tag, so the pool runs on across events.
 
+Measured lane utilization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rated case binds three monitors, and ``dv/README.rst`` gives their
+rules. The one in the window bank charges every idle engine cycle between an
+event's first and last beat to exactly one cause, and to the block of the beat
+that ends it. The ones in the block planner and the delay stepper account for
+every cycle of each block. The figures below are from ``make test-rate`` on
+this tree, whose last table (``dv/scripts/utilization.py blocks``) gives the
+idle cycles of every event by class of block and the median block of each
+class. One case runs alone as ``make run-<case>_<build>``.
+
+At 98 % an event of 1,032 outputs at 128 x 8 (8,256 beats) may idle for 168
+cycles, and one of 128 outputs (1,024 beats) for 20. These are the events of
+the four tests that miss the target, all from ``make test-rate``:
+
+======================================  ======  =======  ======  ======  ========  ======  =====================
+test                                    events  outputs  util %  delays  prefetch  refill  idle cycles by class
+======================================  ======  =======  ======  ======  ========  ======  =====================
+``top_rate_128x8_60_tail_large``        0, 1    1,032    95.40   252     144       2       first tile 6,
+                                                                                           middle 48, last 344
+``top_rate_128x8_60_tail_large``        2       1,032    95.40   286     110       2       first tile 6,
+                                                                                           middle 40, last 352
+``top_rate_64x4_60_small_tail_small``   0, 1    1,032    95.47   248     136       8       middle 41, last 351
+``top_rate_64x4_60_small_tail_small``   2       1,032    95.49   266     118       6       middle 40, last 350
+``top_rate_back_to_back_large``         0       128      97.99   6       15        0       first tile 6, last 15
+``top_rate_back_to_back_large``         1, 3    256      98.23   6       30        1       first tile 6,
+                                                                                           middle 22, last 9
+``top_rate_back_to_back_large``         2, 4    128      87.52   104     42        0       first tile 9, near
+                                                                                           skin 123, last 14
+``top_rate_back_to_back_large``         5       256      98.75   6       20        0       first tile 6,
+                                                                                           middle 16, last 4
+``top_rate_back_to_back_long_large``    0-22    128      97.99   6       15        0       first tile 6, last 15
+``top_rate_back_to_back_long_large``    23      128      98.27   6       12        0       first tile 6, last 12
+======================================  ======  =======  ======  ======  ========  ======  =====================
+
+No event of these tests waited for weights, the accumulators or the
+first-tile hold. The median blocks of each class, from the same runs, show
+where the focusing generator spends its time (the near-skin blocks are in the
+first tile). Planner cycles are beam and
+element loads, anchor rounds and the hand-off to the steppers. Stepper cycles
+are outputs put out, steps past the block's last output, and waits for a span
+conversion under way.
+
+===========================  ===============  ====================  ===============  ====================================
+block                        engine idle      planner               stepper          test
+===========================  ===============  ====================  ===============  ====================================
+normal, 64 outputs           0                4 loads, 51 rounds,   64 outputs       ``top_rate_128x8_60_tail_large``
+                                              1 hand-off, then 8
+                                              waiting
+normal, 64 outputs           0                4, 27, 1, then 32     64 outputs       ``top_rate_64x4_60_small_tail_small``
+                                              waiting
+last tile, 8 outputs         40 delays,       as normal             8 outputs,       ``top_rate_128x8_60_tail_large``
+                             14 prefetch                            56 past the end
+last tile, 8 outputs         41.5 delays,     as normal             8 outputs,       ``top_rate_64x4_60_small_tail_small``
+                             14 prefetch                            56 past the end
+near skin, groups 3 and 4    49 and 46        4 loads, 51 rounds,   64 outputs,      ``top_rate_back_to_back_large``,
+                             delays,          30 near-lane rounds,  60 conversion    events 2 and 4
+                             14 prefetch      1 hand-off            waits
+near skin, groups 3 and 4    0                4, 27 and 30, 1       64 outputs,      ``top_rate_random_small_small``
+                                                                    52 conversion
+                                                                    waits
+===========================  ===============  ====================  ===============  ====================================
+
+The hold pass of every event takes the planner 316 cycles (43 loads and 16
+rounds of 17) in the large build and 184 (39 loads and 16 rounds of 9) in the
+small one, before the event's first block.
+
+We read these figures as follows.
+
+* The stepper sets the pace. It takes exactly 64 cycles for a block of 64
+  outputs, while the planner is busy for 56 (32 small) and then waits for the
+  steppers. In long lines the focusing header reaches the window bank a median
+  55 to 69 cycles before the block's first beat (60 to 64 small).
+* A last tile of ``c`` outputs still takes the stepper 64 steps, so it costs up
+  to ``64 - c`` engine cycles per (pass, group) once the lead is used up. This
+  is 344 to 352 of the 398 idle cycles of each large ``_tail`` event and 350 to
+  351 of 392 in the small one. It is also most of the loss in the random-length
+  cases, for example 402 of 420 idle cycles in event 3 of
+  ``top_rate_random_short_small_small`` (194 outputs, a last tile of 2).
+* Each block of 8 outputs also waits 14 cycles for its window, because the
+  window bank takes a block's header only when the block before it starts, and
+  the next window cannot fill within 8 outputs. Over the 8 blocks of a last
+  tile that is 112 cycles, against the 168 that a 1,032-output event may lose
+  in all. A stepper that stopped at the last output would therefore leave the
+  ``_tail`` cases close to the target, and the window bank's prefetch becomes
+  the next limit. This is an estimate from the figures above, not a run. The
+  planner's three rounds per block (51 cycles, 27 small) would come next for a
+  run of short blocks.
+* A first-tile block near the skin needs 12 spans. The pool delivers its rounds
+  in time (no anchor waits), but the stepper waits 60 cycles per block (52
+  small) for span conversions. The waits fall on the span starts between
+  outputs 2 and 32, where spans of 1 to 8 outputs come faster than the span
+  controller converts them through its two shadows. The engine sees these waits
+  when the focusing lead is short, which happens when an event starts as soon as
+  the previous one ends. The planner takes an event, and starts its 316-cycle
+  hold pass, only once the previous event's last round has been issued. In
+  ``top_rate_back_to_back_large`` the first-tile headers reach the window bank
+  a median 15 cycles before the block's first beat (71 in the ``_tail`` case),
+  and the near-skin blocks of events 2 and 4 only 29. This costs 123 of the 146
+  idle cycles of those events, and 123 of 370 in event 1 of
+  ``top_rate_random_large_large`` (158 outputs).
+* With the lead restored, as in ``top_rate_back_to_back_long`` (whose events
+  are spaced by their captures), an event of 128 outputs idles for 21 cycles:
+  6 for delays in the block right after the near-skin blocks, and 15 for one
+  prefetch in the second tile. That is one cycle over its budget of 20.
+
 DMA staging
 ~~~~~~~~~~~
 
