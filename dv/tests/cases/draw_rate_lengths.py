@@ -66,7 +66,10 @@ def start_hold(point, count):
     lead = 0
     for beam in range(ev.beams):
         delays = geo.reference(ev, beam, outputs) >> 4
-        # Zero flags are kept per tile, so a pair counts over its whole tile
+        # Zero flags are kept per tile, so a pair counts over its whole tile.
+        # This takes a pair as active wherever the aperture reaches it in the
+        # tile, which can put the hold up to 8 samples above the other rated
+        # cases' for the same line.
         active = geo.active(ev, beam, outputs)
         for first in range(0, count, 64):
             active[:, first:first + 64] = active[:, first:first + 64].any(axis=1, keepdims=True)
