@@ -212,7 +212,8 @@ module dwd_perf_monitor #(
         now_open = 1'b0;
       end
 
-      if (ln_valid && !now_open) begin
+      // A beat that leaves in the cycle of its event's drop opens no window
+      if (ln_valid && !now_open && !(drop_valid && drop_tag == beat_tag)) begin
         now_open = 1'b1;
         now_span = 0;
         now_busy = 0;
