@@ -127,40 +127,84 @@ Anchor placement
 
 Anchors sit at local output indices of a block (the output of the line is
 ``64*tile + index``, and an anchor at index 64 lies on the first output of the
-next tile). Every pair of a block of tile ``k`` has the anchors ``0, 32, 64``,
-with one exception near the skin. When ``k = 0`` and ``n0 < 64``, a *near*
-pair has the anchors
+next tile). A pair keeps the anchors ``0, 32, 64`` in every block where the
+line stays 16 samples or more from its element. Where it comes closer, the
+pair is *near* in that block and gets dense anchors around its closest
+approach. The decision is made per pair and per tile, from the pair at the
+first output of the block, ``ma = n0 + 64*tile``:
 
 .. code-block:: text
 
-   0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 28, 32, 64
+   vx = sx + ma*ds                     as in the evaluation, 16 fraction bits
+   vz = sz + ma*dc
+   R  = isqrt(vx*vx + vz*vz)           distance, 16 fraction bits
+   g  = vx*ds + vz*dc                  projection on the beam, 31 fraction bits
+   X  = vx*dc - vz*ds                  cross term, 31 fraction bits
+   a  = (-g) >> 30                     outputs ahead to the closest approach
 
-A pair (element ``e``, beam ``b``) is near when its receive distance at the
-first output of the line is below 16 samples, that is when ``R < 2^20`` in the
-pair evaluation above with ``m = n0`` (``R`` has 16 fraction bits). The rule
-depends on the pair alone, not on the build or on the other pairs of its
-block. Tiles after the first, and lines with ``n0 >= 64``, use
-``0, 32, 64`` for every pair.
+``(Dx, Dz) = O_b - E_e`` and ``(ds, dc) = d_b``, so ``R`` and ``g`` are those of
+the pair evaluation at ``m = ma``. The line comes closest to the element ``-g /
+|d|^2`` outputs after ``ma``, and ``|X|`` is ``2^31`` times ``|d|`` times the
+distance of the element from the line. With ``|d|^2`` taken as ``2^30``, ``a``
+is that number of outputs rounded down. The pair's *centre* ``c`` in the block
+and its nearness follow:
 
-The near anchors are needed because a point close to an element bends the
+==============  ==========================================  ===============
+case            near when                                   centre ``c``
+==============  ==========================================  ===============
+``g >= 0``      ``R < 2^20``                                0
+``g < 0``       ``a < 96`` and ``|X| < 2^35``               ``min(a, 64)``
+==============  ==========================================  ===============
+
+In the first case the closest approach lies at or before the block's first
+output, and the pair is near when it starts within 16 samples of its element.
+In the second it lies ahead, and the pair is near when the line passes within
+16 samples (``16/|d|``, to be exact) and the closest approach is no more than
+32 outputs past the block's end. A near pair has the anchors
+
+.. code-block:: text
+
+   A(c) = { i in 0..64 : i mod s(|i - c|) = 0 }
+   s(k) = 1 for k < 4, else 2^(floor(log2 k) - 1)
+
+so the spacing is one output within three of the centre and at most half the
+distance to the centre beyond. Every ``A(c)`` holds 0, 32 and 64, every span
+between two of its anchors is a power of two long, and it has 13 anchors at
+either end of the block and up to 21 in the middle:
+
+=========  =====================================================================
+``c``      ``A(c)``
+=========  =====================================================================
+0          0 1 2 3 4 6 8 12 16 24 32 48 64
+5          0 2 3 4 5 6 7 8 10 12 16 20 24 32 48 64
+37         0 8 16 24 28 30 32 34 35 36 37 38 39 40 42 44 48 52 56 64
+64         0 16 32 40 48 52 56 58 60 61 62 63 64
+=========  =====================================================================
+
+The rule depends on the pair and the tile alone, not on the build or on the
+other pairs of its block. Anchors are placed up to index 64 even when the
+block has fewer outputs.
+
+The dense anchors are needed because a point close to an element bends the
 receive distance far more sharply than a quintic over 32 outputs can follow.
 In the requirement's example (line from depth 0 at 10 MSPS, element 2 sample
 lengths off the beam origin) anchors at 0 and 32 give ``R`` = 8.56 at output
-16 where 8.25 is exact, about five steps off. The near anchors give 8.250.
-Pairs that start 16 samples or more from their element bend gently enough for
-anchors 32 apart. Every span between anchors is a power of two long, and
-anchors are placed up to index 64 even when the block has fewer outputs.
-
-The rule takes the first output as the point of a line closest to each
-element, which holds when every element lies at or behind the depth of the
-beam origins, as in every geometry of the study. A line that passes within 16
-samples of an element only later (an element table in front of the origins)
-gets anchors 32 apart there, and its delays can be off by hundreds of steps.
+16 where 8.25 is exact, about five steps off. The dense anchors give 8.250.
+A line that passes an element closely in the middle of a block needs anchors
+on both sides of the closest approach, which is why the centre moves with it.
+This happens in ordinary scans: lines from a virtual apex behind a linear
+array cross the elements after their first output, steered lines pass the
+elements ahead of their origin, and an element table may lie in front of the
+line origins. A pair that starts near its element, the common case of lines
+from the skin, has ``c = 0`` on the first tile.
 
 For example, in a linear array of 0.3 mm pitch at 60 MSPS and 1,540 m/s
-(39 samples per mm), a line from ``n0 = 0`` has near pairs only for the
-elements within 0.41 mm of its origin, about three per beam. At 10 MSPS the
-distance is 2.5 mm, or about 17 elements per beam.
+(39 samples per mm), a line straight down from ``n0 = 0`` has near pairs only
+for the elements within 0.41 mm of its origin, about three per beam, all on
+the first tile with ``c = 0``. At 10 MSPS the distance is 2.5 mm, or about 17
+elements per beam. With the array 31.5 samples in front of the origins
+instead, the same line reaches the elements at output 63. Its near pairs get
+``c = 63`` on the first tile and ``c = 0`` on the second.
 
 Forward differences
 -------------------
@@ -308,8 +352,9 @@ of these ends. With ``Vmax`` the largest ``AV`` found:
 The 6 covers the last tap (``floor(d) + 4``), the count versus index of one
 sample, and one sample of rounding and interpolation margin.
 
-The same evaluations at ``m = n0`` tell which pairs are near (see "Anchor
-placement"). A unit that carries no beam has no near pairs.
+The same evaluations at ``m = n0`` give the near pairs of the first tile and
+their centres (see "Anchor placement"). A unit that carries no beam has no
+near pairs.
 
 Hardware organization
 ---------------------
