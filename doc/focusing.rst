@@ -577,62 +577,73 @@ Accuracy study
 
 ``dv/scripts/focus_study.py`` implements this chapter in NumPy integer
 arithmetic next to the exact reference of ``dv/scripts/dwd_geometry.py``, and
-runs in about 45 seconds:
+runs in about 25 seconds:
 
 .. code-block:: text
 
    python3 dv/scripts/focus_study.py
 
-It exits with 1 unless at least 99.9 % of counted delays equal the reference,
-none is off by more than one step, and the near-skin example lands within one
-step. We count the pairs with a non-zero weight, that is inside the aperture
-and the acceptance angle (the study follows the aperture rule of the
-apodization chapter in double precision). These are the delays that reach the
-beam sum. A pair outside the acceptance angle can see its exact delay fall
-with depth (a steered line passing an element ahead of it), and there the
-clamp must hold the delay above the reference by design. The all-pairs figure
-is reported as well.
+It exits with 1 unless every geometry has at least 99.9 % of its counted
+delays equal to the reference and none off by more than one step, and the
+near-skin example lands within one step. We count the pairs with a non-zero
+weight, that is inside the aperture and the acceptance angle (the study
+follows the aperture rule of the apodization chapter in double precision).
+These are the delays that reach the beam sum. A pair outside the acceptance
+angle can see its exact delay fall with depth (a steered line passing an
+element ahead of it, or a point behind an element), and there the clamp must
+hold the delay above the reference by design. The all-pairs figure is
+reported as well.
 
 Each line has 8 beams and every element of its array. Lines are 4,096 or
 16,384 outputs long, except the two short near-skin cases (256). The last
-column gives the near pairs of the 8 beams (lines with ``n0 < 64`` only).
+column counts the (pair, tile) blocks with dense anchors over the 8 beams.
 
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
 geometry                                            counted    equal    > 1     all pairs   equal    > 1     near
-                                                               %        step                %        step    pairs
+                                                               %        step                %        step    blocks
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
-linear plane 0, 10 MSPS, c 1540                     3896077    99.987   0       4194304     99.986   0       130
-linear plane 20, beams 20, 60 MSPS, c 1350          4305906    99.987   0       16777216    99.913   0       20
+linear plane 0, 10 MSPS, c 1540                     3896077    99.987   0       4194304     99.987   0       130
+linear plane 20, beams 20, 60 MSPS, c 1350          4305906    99.987   0       16777216    99.914   0       21
 linear plane -45, beams 0, 40 MSPS, c 1700          2629192    99.989   0       4194304     99.988   0       37
 linear focused 30 mm, 8 lines off axis, 20 MSPS     3677042    99.989   0       4194304     99.988   0       64
-phased focused 40, lines 36..44, 60 MSPS, c 1480    8080528    99.986   0       8388608     99.986   0       32
-phased focused -45, lines -45..-39, 50 MSPS         1240558    99.983   0       2097152     99.983   0       32
-phased diverging, source 8 mm, 10 MSPS, c 1700      2060560    99.969   0       2097152     99.964   0       224
+phased focused 40, lines 36..44, 60 MSPS, c 1480    8080528    99.987   0       8388608     99.986   0       38
+phased focused -45, lines -45..-39, 50 MSPS         1240558    99.985   0       2097152     99.985   0       40
+phased diverging, source 8 mm, 10 MSPS, c 1700      2060560    99.972   0       2097152     99.969   0       238
 linear diverging, source 20 mm, 30 MSPS             2806870    99.982   0       4194304     99.980   0       46
 convex focused along normals, 60 MSPS, f# 4         6592086    99.989   0       16777216    99.988   0       14
-convex diverging from centre, 10 MSPS               2523992    99.958   0       4194304     99.958   0       72
-skin, origins 2 samples off elements, 10 MSPS       127464     99.969   0       262144      99.977   0       136
-short lines n0 = 0, random origins, 60 MSPS         34992      99.929   0       131072      99.964   0       32
-all geometries (counted pairs)                      37975267   99.984   0
+convex diverging from centre, 10 MSPS               2523992    99.958   0       4194304     99.959   0       72
+skin, origins 2 samples off elements, 10 MSPS       127464     99.991   0       262144      99.988   0       136
+short lines n0 = 0, random origins, 60 MSPS         34992      99.969   0       131072      99.975   0       34
+linear plane 45, beams 45 from the skin, 10 MSPS    328973     99.979   0       4194304     99.984   0       159
+linear plane -45, beams -45 from the skin, 60 MSPS  1236015    99.986   0       4194304     99.986   0       26
+virtual apex 10 mm behind, lines -30..30, 40 MSPS   2896804    99.973   0       4194304     99.972   0       50
+array 31.5 samples in front of origins, 60 MSPS     2620995    99.992   0       4194304     99.991   0       42
+array 1.5 mm in front, lines -20..20, 20 MSPS       3544000    99.994   0       4194304     99.987   165     108
+all geometries (counted pairs)                      48602054   99.985   0
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
 
-The near-skin geometries (the skin and short-line cases and the two phased
-cases at -45 degrees and with a diverging wave) were also run with lines
-starting at ``n0`` from 1 to 130, 512 outputs long. The worst of them has
-99.926 % of its delays exact, and none is off by more than one step:
+The last five geometries are those where the line comes closest to some
+elements after its first output. With near pairs decided at the first output
+only, and on the first tile only, three of them fail: the virtual apex reaches
+99.684 % with 8,284 delays off by more than one step (up to 77), the array
+31.5 samples in front 72 delays off by up to 8 steps, and the array 1.5 mm in
+front 1,089 off by up to 23. In the last geometry the 165 delays off by more
+than one step among all pairs lie before the line crosses the array, outside
+every element's acceptance angle.
+
+The near-skin geometries (the skin and short-line cases, the two phased cases
+at -45 degrees and with a diverging wave, the lines steered to 45 degrees and
+the array in front of the origins) were also run with lines starting at
+``n0`` from 1 to 130, 512 outputs long. The worst of them has 99.958 % of its
+delays exact, and none is off by more than one step:
 
 .. code-block:: text
 
    python3 dv/scripts/focus_study.py --sweep
 
 With anchors 32 apart for every pair of the first tile, the near-skin cases
-fall to 90.8 % to 98.6 % and are off by up to 107 steps. We set the near limit
-at 16 samples because lower limits already let delays slip by two steps: with
-the shorter lines of ``--quick``, a limit of 12 samples leaves 13 such delays
-(phased focused at 40 degrees and phased diverging) and 8 samples leave 121.
-The near anchors put 28 between 24 and 32 and join 32 to 64 in one span, so
-that the far span from 0 to 32 reads two anchors of opposite parity in the
-store. Giving every pair of the first tile the anchors ``0, 1, 2, 3, 4, 6,
-8, 12, 16, 24, 32, 48, 64`` keeps the two short near-skin cases at 99.994 % and
-99.986 % exact (against 99.969 % and 99.929 % here), at about 3.4 times the
-engine's cycles for every first-tile block.
+fall to 90.8 % to 98.6 % and are off by up to 107 steps. The near limit of 16
+samples keeps a margin. With the shorter lines of ``--quick``, a limit of 12
+samples still keeps every delay within one step, but 8 samples leave 27
+delays two steps off (phased focused at 40 degrees, phased diverging, the
+short lines and the lines steered to 45 degrees).

@@ -17,10 +17,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import dwd_geometry as geo  # noqa: E402
 
 TILE = 64
-SKIN_START = 64
 NORMAL_ANCHORS = (0, 32, 64)
-SKIN_ANCHORS = (0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 28, 32, 64)
+FAR = -1
 NEAR_LIMIT = 16
+NEAR_AHEAD = 96
+DIR_SQUARE_SHIFT = 30
 
 VALUE_FRAC = 27
 SLOPE_FRAC = 24
@@ -36,9 +37,20 @@ HOLD_MARGIN = 6
 MASK64 = (1 << 64) - 1
 
 
-def anchors_for(tile, n0, near=True):
-    skin = tile == 0 and n0 < SKIN_START and near
-    return SKIN_ANCHORS if skin else NORMAL_ANCHORS
+def dense_spacing(distance):
+    """Largest anchor spacing allowed at this many outputs from the centre."""
+    if distance < 4:
+        return 1
+    return 1 << (distance.bit_length() - 2)
+
+
+def dense_anchors(centre):
+    """Anchors of a near pair whose closest approach lies at block index centre."""
+    return tuple(i for i in range(TILE + 1) if i % dense_spacing(abs(i - centre)) == 0)
+
+
+def anchors_for(code):
+    return NORMAL_ANCHORS if code == FAR else dense_anchors(code)
 
 
 def wrap(value, width):
@@ -79,6 +91,24 @@ def evaluate(dx, dz, m, dsin, dcos, ksin, kcos, scale):
     r2 = np.minimum((k << 16) // safe, R2_MAX)
     r2 = np.where(r == 0, 0, r2)
     return r, g, r1, r2
+
+
+def approach(dx, dz, m, dsin, dcos, scale):
+    """Distance R, projection g on the beam and cross term X of the pair at m."""
+    vx = to_samples(dx, scale) + m * dsin
+    vz = to_samples(dz, scale) + m * dcos
+    r = isqrt(vx * vx + vz * vz)
+    return r, vx * dsin + vz * dcos, vx * dcos - vz * dsin
+
+
+def block_code(r, g, x):
+    """FAR, or the block index of the closest approach of a near pair."""
+    r, g, x = (np.asarray(v, dtype=np.int64) for v in (r, g, x))
+    ahead = (-g) >> DIR_SQUARE_SHIFT
+    behind_near = (g >= 0) & (r < (NEAR_LIMIT << 16))
+    ahead_near = (g < 0) & (ahead < NEAR_AHEAD) & (np.abs(x) < (NEAR_LIMIT << 31))
+    centre = np.where(g >= 0, 0, np.minimum(ahead, TILE))
+    return np.where(behind_near | ahead_near, centre, FAR)
 
 
 class Plan:
@@ -125,6 +155,30 @@ class Plan:
         value = (r << 11) + tv[None, :] + self.const
         return value, r1 + t1[None, :], r2 + t2[None, :]
 
+    def anchor_at(self, beam, elements, m):
+        """Anchor data of pairs at depth indices m, elements and m of one shape."""
+        ev = self.ev
+        m = np.asarray(m, dtype=np.int64)
+        elements = np.asarray(elements)
+        ds = np.int64(ev.beam_sin[beam])
+        dc = np.int64(ev.beam_cos[beam])
+        dx = np.int64(ev.beam_x[beam]) - ev.element_x[elements].astype(np.int64)
+        dz = np.int64(ev.beam_z[beam]) - ev.element_z[elements].astype(np.int64)
+        r, _, r1, r2 = evaluate(dx, dz, m, ds, dc, ds, dc, ev.scale)
+        tv, t1, t2 = self.beam_terms(beam, m)
+        return (r << 11) + tv + self.const, r1 + t1, r2 + t2
+
+    def block_codes(self, beam, elements, tiles):
+        """Anchor code of every pair and tile, shape (elements, tiles)."""
+        ev = self.ev
+        elements = np.asarray(elements)
+        m = (ev.n0 + TILE * np.arange(tiles, dtype=np.int64))[None, :]
+        dx = (np.int64(ev.beam_x[beam]) - ev.element_x[elements].astype(np.int64))[:, None]
+        dz = (np.int64(ev.beam_z[beam]) - ev.element_z[elements].astype(np.int64))[:, None]
+        r, g, x = approach(dx, dz, m, np.int64(ev.beam_sin[beam]), np.int64(ev.beam_cos[beam]),
+                           ev.scale)
+        return block_code(r, g, x)
+
 
 def convert(a, b, h):
     """Forward differences of the quintic between anchors a and b, span 2^h."""
@@ -165,57 +219,70 @@ def round_delay(d0):
     return np.clip((d0 + (1 << 31)) >> 32, 0, DELAY_MAX)
 
 
-def near_pairs(plan, beam, elements):
-    """Pairs whose receive distance at the first output is below NEAR_LIMIT samples."""
-    ev = plan.ev
-    elements = np.asarray(elements)
-    dx = np.int64(ev.beam_x[beam]) - ev.element_x[elements].astype(np.int64)
-    dz = np.int64(ev.beam_z[beam]) - ev.element_z[elements].astype(np.int64)
-    ds = np.int64(ev.beam_sin[beam])
-    dc = np.int64(ev.beam_cos[beam])
-    r, _, _, _ = evaluate(dx, dz, np.int64(ev.n0), ds, dc, ds, dc, ev.scale)
-    return r < (NEAR_LIMIT << 16)
-
-
-def _line_raw(plan, beam, elements, near):
-    ev = plan.ev
-    tiles = (ev.count + TILE - 1) // TILE
-    starts, lengths, firsts = [], [], []
-    m = []
-    for tile in range(tiles):
-        local = anchors_for(tile, ev.n0, near)
-        for s in range(len(local) - 1):
-            starts.append(TILE * tile + local[s])
-            lengths.append(local[s + 1] - local[s])
-            firsts.append(len(m) + s)
-        m.extend(ev.n0 + TILE * tile + a for a in local)
-    data = plan.anchor(beam, elements, np.array(m, dtype=np.int64))
-    starts = np.array(starts)
-    lengths = np.array(lengths)
-    firsts = np.array(firsts)
-    raw = np.zeros((len(elements), tiles * TILE), dtype=np.int64)
+def _spans(raw, data, starts, lengths, firsts, rows=None):
+    """Step spans into raw. Without rows, data has one column per anchor and
+    every element steps each span; with rows, data has one entry per anchor
+    and a span belongs to raw row rows[i]."""
     for length in np.unique(lengths):
         pick = lengths == length
         h = int(length).bit_length() - 1
         a = firsts[pick]
-        diffs = convert([x[:, a] for x in data], [x[:, a + 1] for x in data], h)
+        if rows is None:
+            diffs = convert([x[:, a] for x in data], [x[:, a + 1] for x in data], h)
+        else:
+            diffs = convert([x[a] for x in data], [x[a + 1] for x in data], h)
         for i in range(int(length)):
-            raw[:, starts[pick] + i] = round_delay(diffs[0])
+            if rows is None:
+                raw[:, starts[pick] + i] = round_delay(diffs[0])
+            else:
+                raw[rows[pick], starts[pick] + i] = round_delay(diffs[0])
             diffs = step(diffs)
-    return raw[:, :ev.count]
 
 
-def line_raw(plan, beam, elements):
+def line_raw(plan, beam, elements, dense=True):
     """Rounded, unclamped delays of a whole line, shape (elements, count)."""
     ev = plan.ev
     elements = np.asarray(elements)
-    near = near_pairs(plan, beam, elements)
-    raw = np.zeros((len(elements), ev.count), dtype=np.int64)
-    for flag in (False, True):
-        pick = near == flag
-        if np.any(pick):
-            raw[pick] = _line_raw(plan, beam, elements[pick], flag)
-    return raw
+    tiles = (ev.count + TILE - 1) // TILE
+    raw = np.zeros((len(elements), tiles * TILE), dtype=np.int64)
+
+    # Every block with the normal anchors first
+    m = ev.n0 + np.array([TILE * k + a for k in range(tiles) for a in NORMAL_ANCHORS],
+                         dtype=np.int64)
+    data = plan.anchor(beam, elements, m)
+    spans = len(NORMAL_ANCHORS) - 1
+    starts = np.array([TILE * k + NORMAL_ANCHORS[s] for k in range(tiles) for s in range(spans)])
+    lengths = np.array([NORMAL_ANCHORS[s + 1] - NORMAL_ANCHORS[s]
+                        for k in range(tiles) for s in range(spans)])
+    firsts = np.array([len(NORMAL_ANCHORS) * k + s for k in range(tiles) for s in range(spans)])
+    _spans(raw, data, starts, lengths, firsts)
+
+    # Then the blocks of near pairs again with their dense anchors
+    codes = plan.block_codes(beam, elements, tiles)
+    rows, blocks = np.nonzero(codes != FAR)
+    if dense and len(rows):
+        pair_m, pair_rows, starts, lengths, firsts = [], [], [], [], []
+        for row, tile in zip(rows, blocks):
+            local = anchors_for(int(codes[row, tile]))
+            for s in range(len(local) - 1):
+                starts.append(TILE * tile + local[s])
+                lengths.append(local[s + 1] - local[s])
+                firsts.append(len(pair_m) + s)
+                pair_rows.append(row)
+            pair_m.extend((ev.n0 + TILE * tile + a, row) for a in local)
+        m = np.array([x[0] for x in pair_m], dtype=np.int64)
+        which = np.array([x[1] for x in pair_m])
+        data = plan.anchor_at(beam, elements[which], m)
+        _spans(raw, data, np.array(starts), np.array(lengths), np.array(firsts),
+               np.array(pair_rows))
+    return raw[:, :ev.count]
+
+
+def near_blocks(plan, beam, elements):
+    """Blocks of the line in which each pair has dense anchors."""
+    ev = plan.ev
+    tiles = (ev.count + TILE - 1) // TILE
+    return plan.block_codes(beam, np.asarray(elements), tiles) != FAR
 
 
 def clamp_line(raw):
@@ -341,6 +408,59 @@ def geometries(quick=False):
     cases.append(("short lines n0 = 0, random origins, 60 MSPS", _event(
         60e6, 1600, geo.TX_PLANE, 0, 256, pha, geo.beams_sector(np.linspace(-40, 40, 8), 0.0),
         **_tx(10), **_aperture(0.5, 60, 0.4))))
+
+    # Lines steered far from the skin pass close to the elements ahead of them
+    x = rng.uniform(-6, 6, 8)
+    cases.append(("linear plane 45, beams 45 from the skin, 10 MSPS", _event(
+        10e6, 1540, geo.TX_PLANE, 0, short, lin, geo.beams_linear(x, 45.0), **_tx(45),
+        **_aperture(1.0, 60, 0.5))))
+
+    x = rng.uniform(-6, 6, 8)
+    cases.append(("linear plane -45, beams -45 from the skin, 60 MSPS", _event(
+        60e6, 1540, geo.TX_PLANE, 0, short, lin, geo.beams_linear(x, -45.0), **_tx(-45),
+        **_aperture(1.0, 60, 0.3), offset=20)))
+
+    # Virtual apex 10 mm behind a linear array, the first output at the skin
+    # on the centre line, so the outer lines cross the array later
+    fs = 40e6
+    apex = 10.0
+    angles = np.radians(np.linspace(-30, 30, 8))
+    beams = dict(
+        beam_x=np.zeros(8, dtype=np.int64),
+        beam_z=np.full(8, geo.to_pos(-apex), dtype=np.int64),
+        beam_sin=np.array([geo.to_dir(v) for v in np.sin(angles)], dtype=np.int64),
+        beam_cos=np.array([geo.to_dir(v) for v in np.cos(angles)], dtype=np.int64),
+        beam_ap=np.zeros(8, dtype=np.int64),
+        beam_drift=np.array([geo.to_dir(v) for v in np.sin(angles)], dtype=np.int64))
+    n0 = int(2 * apex * fs / 1.54e6)
+    cases.append(("virtual apex 10 mm behind, lines -30..30, 40 MSPS", _event(
+        fs, 1540, geo.TX_DIVERGING, n0, short, lin, beams, **_tx(0),
+        src_z=geo.to_pos(-apex), **_aperture(1.0, 60, 0.5))))
+
+    # Element table in front of the line origins
+    fs = 60e6
+    front = dict(lin)
+    front["element_z"] = np.full(128, geo.to_pos(31.5 * 1.54e6 / fs), dtype=np.int64)
+    x = rng.uniform(-6, 6, 8)
+    cases.append(("array 31.5 samples in front of origins, 60 MSPS", _event(
+        fs, 1540, geo.TX_PLANE, 0, short, front, geo.beams_linear(x), **_tx(0),
+        **_aperture(1.0, 45, 0.5))))
+
+    fs = 20e6
+    front = dict(lin)
+    front["element_z"] = np.full(128, geo.to_pos(1.5), dtype=np.int64)
+    angles = np.radians(rng.uniform(-20, 20, 8))
+    x = rng.uniform(-6, 6, 8)
+    beams = dict(
+        beam_x=np.array([geo.to_pos(v) for v in x], dtype=np.int64),
+        beam_z=np.zeros(8, dtype=np.int64),
+        beam_sin=np.array([geo.to_dir(v) for v in np.sin(angles)], dtype=np.int64),
+        beam_cos=np.array([geo.to_dir(v) for v in np.cos(angles)], dtype=np.int64),
+        beam_ap=np.array([geo.to_pos(v) for v in x], dtype=np.int64),
+        beam_drift=np.array([geo.to_dir(v) for v in np.sin(angles)], dtype=np.int64))
+    cases.append(("array 1.5 mm in front, lines -20..20, 20 MSPS", _event(
+        fs, 1480, geo.TX_PLANE, 0, short, front, beams, **_tx(0),
+        **_aperture(1.0, 50, 0.5), adjust=-40)))
     return cases
 
 
@@ -354,8 +474,7 @@ def study(quick=False, lanes=16, units=8):
         total = dict(count=0, equal=0, over=0, pairs=0, pairs_equal=0, pairs_over=0, near=0)
         worst = 0
         for beam in range(ev.beams):
-            if ev.n0 < SKIN_START:
-                total["near"] += int(np.count_nonzero(near_pairs(plan, beam, elements)))
+            total["near"] += int(np.count_nonzero(near_blocks(plan, beam, elements)))
             got = line_delays(plan, beam, elements)
             ref = geo.reference(ev, beam, outputs)
             weight = geo.active(ev, beam, outputs)
@@ -374,7 +493,8 @@ def study(quick=False, lanes=16, units=8):
 
 def skin_sweep():
     """Near-skin geometries again with lines starting at n0 = 1 to 130."""
-    picks = ("skin", "short", "phased diverging", "phased focused -45")
+    picks = ("skin", "short", "phased diverging", "phased focused -45", "linear plane 45",
+             "array 31.5")
     rows = []
     for n0 in (1, 2, 3, 5, 8, 13, 20, 31, 40, 50, 63, 64, 70, 100, 130):
         for name, ev in geometries(quick=True):
@@ -405,11 +525,7 @@ def skin_example():
                    **lin, **geo.beams_linear([x0]))
     plan = Plan(ev)
     exact = geo.receive_distance(ev, 0, np.array([16]), np.array([8]))[0, 0]
-    global SKIN_ANCHORS
-    saved = SKIN_ANCHORS
-    SKIN_ANCHORS = NORMAL_ANCHORS
-    coarse = line_raw(plan, 0, np.array([8]))[0, 16] / 16.0
-    SKIN_ANCHORS = saved
+    coarse = line_raw(plan, 0, np.array([8]), dense=False)[0, 16] / 16.0
     fine = line_raw(plan, 0, np.array([8]))[0, 16] / 16.0
     t16 = geo.transmit_distance(ev, 0, np.array([16]))[0]
     return exact, coarse - t16, fine - t16
@@ -435,7 +551,7 @@ def main():
         print("PASS" if ok else "FAIL")
         return 0 if ok else 1
     rows = study(args.quick)
-    print(f"near pairs: receive distance below {NEAR_LIMIT} samples at the first output")
+    print(f"near blocks: pair within {NEAR_LIMIT} samples of its element over the block")
     print(f"{'geometry':52s} {'counted':>10s} {'equal %':>8s} {'>1 step':>7s} {'worst':>5s}"
           f" {'all pairs':>10s} {'equal %':>8s} {'>1 step':>7s} {'near':>6s}")
     ok = True
@@ -445,6 +561,8 @@ def main():
         eqa = 100.0 * t["pairs_equal"] / t["pairs"]
         print(f"{name:52s} {t['count']:10d} {eq:8.3f} {t['over']:7d} {worst:5d}"
               f" {t['pairs']:10d} {eqa:8.3f} {t['pairs_over']:7d} {t['near']:6d}")
+        if eq < 99.9 or t["over"]:
+            ok = False
         for key in grand:
             grand[key] += t[key]
     eq = 100.0 * grand["equal"] / grand["count"]
