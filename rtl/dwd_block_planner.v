@@ -1,12 +1,15 @@
 // Block planner of the focusing generator. It takes an event, first runs the
 // first-tile hold pass (the pair delays at both ends of tile 0 for every pass
 // and group), then walks the blocks tile, then pass, then group. For every
-// block it loads the beams and elements it needs and issues one anchor round
-// per anchor to the square-root pool, as long as the anchor store has room.
-// The hold pass also marks the pairs near the skin, and a first-tile block
-// near the skin evaluates only their lanes at its extra anchors. The planner
-// takes the next event as soon as the last round is issued, so the next event
-// is planned while the steppers finish this one.
+// block it loads the beams and elements it needs and issues anchor rounds to
+// the square-root pool, as long as the anchor store has room. Every block
+// first evaluates all pairs at 0, 32 and 64. Near pairs then get their dense
+// anchors in further rounds, each unit at its own pair's position, with a new
+// beam term wherever a unit's position changes. The anchor codes of a tile
+// come from the evaluations at its first output: the hold pass for tile 0,
+// and a block's round at 64 for the next tile. The planner takes the next
+// event as soon as the last round is issued, so the next event is planned
+// while the steppers finish this one.
 module dwd_block_planner #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -44,7 +47,8 @@ module dwd_block_planner #(
     output reg         [  SLOT_W-1:0] issue_slot,
     output reg                        issue_hold,
     output reg                        issue_last,
-    output reg         [        16:0] issue_m,
+    output reg                        issue_decide,
+    output reg         [17*UNITS-1:0] issue_m,
     output reg         [   UNITS-1:0] issue_present,
     output reg         [21*UNITS-1:0] issue_dx,
     output reg         [21*UNITS-1:0] issue_dz,
@@ -55,23 +59,25 @@ module dwd_block_planner #(
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
     input  wire signed [        20:0] hold_done_samples,
-    input  wire        [         1:0] slot_release,
+    input  wire        [         4:0] slot_release,
     input  wire                       near_valid,
     input  wire        [         1:0] near_tag,
     input  wire        [         3:0] near_lane,
-    input  wire        [   UNITS-1:0] near_bits,
+    input  wire        [ 7*UNITS-1:0] near_codes,
 
     // Blocks to the steppers
-    output wire                   blk_valid,
-    input  wire                   blk_ready,
-    output wire [           33:0] blk_context,
-    output wire                   blk_skin,
-    output wire [LANES*UNITS-1:0] blk_near,
-    output wire [           63:0] hold_values
+    output wire                     blk_valid,
+    input  wire                     blk_ready,
+    output wire [             33:0] blk_context,
+    output wire [              4:0] blk_last_round,
+    output wire [             64:0] blk_union,
+    output wire [7*LANES*UNITS-1:0] blk_codes,
+    output wire [             63:0] hold_values
 );
 
   `include "dwd_defs.vh"
   `include "dwd_build.vh"
+  `include "dwd_focus_anchors.vh"
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SOURCE = 4'd1;
@@ -92,6 +98,10 @@ module dwd_block_planner #(
   localparam integer NEAR_ADDR_W = GROUP_W + 2;
   localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
   localparam [3:0] BEAMS_DONE = UNITS[3:0] + 4'd2;
+  localparam integer PAIRS_ALL = LANES * UNITS;
+  localparam integer ROW_W = 7 * PAIRS_ALL + 5 * LANES + 65 + 5;
+  localparam [4:0] NORMAL_LAST = 5'd2;
+  localparam [6:0] TILE_INDEX = 7'd64;
 
   reg [3:0] state_reg;
 
@@ -134,7 +144,7 @@ module dwd_block_planner #(
   reg [1:0] pass_reg;
   reg [3:0] group_reg;
   reg hold_pass_reg;
-  reg [3:0] round_reg;
+  reg [4:0] round_reg;
   reg [4:0] step_reg;
   reg [3:0] lane_reg;
   reg [LANES-1:0] lanes_left_reg;
@@ -155,23 +165,30 @@ module dwd_block_planner #(
   wire last_group = (group_reg == groups_reg[3:0] - 4'd1);
   wire last_pass = ({1'b0, pass_reg} == passes_m1);
   wire last_tile = (tile_reg == tiles_m1);
-  wire skin_line = (tile_reg == 8'd0) && (n0_reg < 16'd64);
 
-  // Near pairs of the block, from its row of the hold pass
-  reg [LANES*UNITS-1:0] near_reg;
-  reg [LANES-1:0] near_lanes_reg;
+  // Anchor codes of the block's pairs, from its row
+  reg [7*PAIRS_ALL-1:0] codes_reg;
+  reg [5*LANES-1:0] lane_last_reg;
+  reg [64:0] union_reg;
+  reg [4:0] block_last_reg;
   reg near_loaded_reg;
-  wire skin = skin_line && (near_lanes_reg != {LANES{1'b0}});
-  wire [3:0] rounds_m1 = hold_pass_reg ? 4'd1 : (skin ? 4'd12 : 4'd2);
+  wire [4:0] rounds_m1 = hold_pass_reg ? 5'd1 : block_last_reg;
 
-  // Rounds at 0, 32 and 64 evaluate every lane, the others near lanes only
-  wire round_full = hold_pass_reg || !skin || (round_reg == 4'd0) || (round_reg >= 4'd11);
-  wire [LANES-1:0] round_lanes = round_full ? {LANES{1'b1}} : near_lanes_reg;
+  // Rounds 0 to 2 evaluate every lane at 0, 32 and 64. Round r after them
+  // evaluates the lanes with a near pair of r - 1 anchors or more, each at
+  // its anchor of rank r - 2.
+  wire dense_round = !hold_pass_reg && (round_reg > NORMAL_LAST);
+  reg [LANES-1:0] round_lanes;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      round_lanes[k] = !dense_round || (lane_last_reg[5*k+:5] >= round_reg);
+    end
+  end
   wire [LANES-1:0] lane_pick = (step_reg == 5'd0) ? round_lanes : lanes_left_reg;
   wire [LANES-1:0] lane_rest = lane_pick & (lane_pick - 1'b1);
-  wire lane_step_last = (step_reg != 5'd0) && (lanes_left_reg == {LANES{1'b0}});
   reg [3:0] lane_first;
-  integer k;
 
   always @* begin
     lane_first = 4'd0;
@@ -201,43 +218,43 @@ module dwd_block_planner #(
     end
   end
 
-  // Anchor positions within a block
-  function [6:0] anchor_position;
-    input skin_block;
-    input [3:0] index;
-    begin
-      if (!skin_block) begin
-        anchor_position = {index[1:0], 5'd0};
-      end else begin
-        case (index)
-          4'd0: anchor_position = 7'd0;
-          4'd1: anchor_position = 7'd1;
-          4'd2: anchor_position = 7'd2;
-          4'd3: anchor_position = 7'd3;
-          4'd4: anchor_position = 7'd4;
-          4'd5: anchor_position = 7'd6;
-          4'd6: anchor_position = 7'd8;
-          4'd7: anchor_position = 7'd12;
-          4'd8: anchor_position = 7'd16;
-          4'd9: anchor_position = 7'd24;
-          4'd10: anchor_position = 7'd28;
-          4'd11: anchor_position = 7'd32;
-          default: anchor_position = 7'd64;
-        endcase
+  // Positions of the round. A unit whose pair takes no part in a dense round
+  // keeps the position of its beam term, so it never asks for a new one.
+  wire [LANE_W-1:0] target_lane = (step_reg == 5'd0) ? lane_first[LANE_W-1:0] : lane_reg[LANE_W-1:0];
+  wire [6:0] normal_position = {round_reg[1:0], 5'd0};
+  reg [6:0] beam_position_reg[0:UNITS-1];
+  reg [6:0] position[0:UNITS-1];
+  reg [UNITS-1:0] position_moved;
+
+  always @* begin
+    for (u = 0; u < UNITS; u = u + 1) begin
+      position[u] = normal_position;
+      position_moved[u] = 1'b0;
+      if (dense_round) begin
+        position[u] = beam_position_reg[u];
+        if (codes_reg[7*(UNITS*target_lane+u)+:7] <= TILE_INDEX && anchor_count(
+                codes_reg[7*(UNITS*target_lane+u)+:7]
+            ) + 5'd1 >= round_reg) begin
+          position[u] = anchor_position(codes_reg[7*(UNITS*target_lane+u)+:7], round_reg - 5'd2);
+          position_moved[u] = (position[u] != beam_position_reg[u]);
+        end
       end
     end
-  endfunction
+  end
 
   wire [6:0] hold_end = (count_m1_reg > 14'd63) ? 7'd63 : {1'b0, count_m1_reg[5:0]};
-  wire [16:0] round_m = hold_pass_reg ?
-      ({1'b0, n0_reg} + ((round_reg == 4'd0) ? 17'd0 : {10'd0, hold_end})) :
-      ({1'b0, n0_reg} + {3'd0, tile_reg, 6'd0} + {10'd0, anchor_position(
-      skin, round_reg
-  )});
+  wire [16:0] hold_m = {1'b0, n0_reg} + ((round_reg == 5'd0) ? 17'd0 : {10'd0, hold_end});
+  wire [16:0] block_m = {1'b0, n0_reg} + {3'd0, tile_reg, 6'd0};
 
   wire round_credit = hold_pass_reg || (outstanding_reg != STORE_ROUNDS[SLOT_W:0]);
   wire round_issue = (state_reg == S_ROUND) && ((step_reg != 5'd0) || round_credit);
   wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit && !hold_pass_reg;
+
+  // A beam term opens every round and comes again before a lane whose units
+  // moved. Pairs issue otherwise.
+  wire beam_issue = round_issue && ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
+  wire pair_issue = round_issue && !beam_issue;
+  wire lane_step_last = pair_issue && (lanes_left_reg == {LANES{1'b0}});
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
   wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
 
@@ -256,9 +273,10 @@ module dwd_block_planner #(
   // rounds and would wait for the missing ones.
   wire stop = abandon || abandon_reg;
 
-  assign blk_valid = (state_reg == S_BLOCK) && !stop && (!skin_line || near_loaded_reg);
-  assign blk_skin = skin;
-  assign blk_near = near_reg;
+  assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
+  assign blk_last_round = block_last_reg;
+  assign blk_union = union_reg;
+  assign blk_codes = codes_reg;
   assign blk_context = {
     present,
     last_tile && last_pass && last_group,
@@ -290,7 +308,7 @@ module dwd_block_planner #(
       beam_req <= 1'b0;
       elem_read <= 1'b0;
       outstanding_reg <= outstanding_reg + {{SLOT_W{1'b0}}, round_open} -
-          {{(SLOT_W - 1) {1'b0}}, slot_release};
+          {{(SLOT_W - 4) {1'b0}}, slot_release};
       if (round_open) begin
         slot_reg <= slot_reg + 1'b1;
       end
@@ -319,7 +337,7 @@ module dwd_block_planner #(
             state_reg <= S_IDLE;
           end else if (blk_valid && blk_ready) begin
             load_reg  <= 4'd0;
-            round_reg <= 4'd0;
+            round_reg <= 5'd0;
             step_reg  <= 5'd0;
             state_reg <= need_beams ? S_BEAMS : (need_elems ? S_ELEMS : S_ROUND);
           end
@@ -333,7 +351,7 @@ module dwd_block_planner #(
             beams_loaded_reg <= 1'b1;
             loaded_pass_reg  <= pass_reg;
             load_reg         <= 4'd0;
-            round_reg        <= 4'd0;
+            round_reg        <= 5'd0;
             step_reg         <= 5'd0;
             state_reg        <= need_elems ? S_ELEMS : S_ROUND;
           end else begin
@@ -346,7 +364,7 @@ module dwd_block_planner #(
           if (load_reg == 4'd3) begin
             elems_loaded_reg <= 1'b1;
             loaded_group_reg <= group_reg;
-            round_reg        <= 4'd0;
+            round_reg        <= 5'd0;
             step_reg         <= 5'd0;
             state_reg        <= S_ROUND;
           end else begin
@@ -354,18 +372,21 @@ module dwd_block_planner #(
           end
         end
         S_ROUND: begin
-          if (round_issue) begin
+          if (step_reg == 5'd0 && round_issue) begin
             lane_reg       <= lane_first;
             lanes_left_reg <= lane_rest;
-            if (!lane_step_last) begin
-              step_reg <= 5'd1;
-            end else if (round_reg != rounds_m1) begin
+            step_reg       <= 5'd1;
+          end else if (pair_issue && !lane_step_last) begin
+            lane_reg       <= lane_first;
+            lanes_left_reg <= lane_rest;
+          end else if (lane_step_last) begin
+            if (round_reg != rounds_m1) begin
               step_reg  <= 5'd0;
-              round_reg <= round_reg + 4'd1;
+              round_reg <= round_reg + 5'd1;
             end else begin
               // Next (pass, group) of the hold pass or the next block
               step_reg  <= 5'd0;
-              round_reg <= 4'd0;
+              round_reg <= 5'd0;
               load_reg  <= 4'd0;
               if (!last_group) begin
                 group_reg <= group_reg + 4'd1;
@@ -487,17 +508,27 @@ module dwd_block_planner #(
     issue_tag  <= tag_reg;
     scale      <= scale_reg;
     if (hold_pass_reg) begin
-      // Bit 1 marks the evaluations at m = n0, which also tell the near pairs
-      issue_slot <= {{(SLOT_W - 2) {1'b0}}, round_reg == 4'd0, start_pending_reg};
+      issue_slot <= {{(SLOT_W - 1) {1'b0}}, start_pending_reg};
     end else if (step_reg == 5'd0) begin
       issue_slot <= slot_reg;
     end
-    issue_hold    <= hold_pass_reg;
-    issue_m       <= (state_reg == S_SOURCE) ? 17'd0 : round_m;
+    issue_hold <= hold_pass_reg;
+
+    // The pairs at a tile's first output give the codes of that tile
+    issue_decide <= hold_pass_reg ? (round_reg == 5'd0) : (round_reg == NORMAL_LAST);
     issue_present <= present[UNITS-1:0];
+    for (u = 0; u < UNITS; u = u + 1) begin
+      if (state_reg == S_SOURCE) begin
+        issue_m[17*u+:17] <= 17'd0;
+      end else if (hold_pass_reg) begin
+        issue_m[17*u+:17] <= hold_m;
+      end else begin
+        issue_m[17*u+:17] <= block_m + {10'd0, position[u]};
+      end
+    end
     if (state_reg == S_SOURCE) begin
       issue_kind <= KIND_SOURCE;
-    end else if (step_reg == 5'd0) begin
+    end else if (beam_issue) begin
       issue_kind <= diverging ? KIND_DIVERGE : KIND_PLANE;
     end else begin
       issue_kind <= KIND_PAIR;
@@ -513,7 +544,7 @@ module dwd_block_planner #(
       end else begin
         issue_ds[16*u+:16] <= dir_sin_reg[u];
         issue_dc[16*u+:16] <= dir_cos_reg[u];
-        if (step_reg == 5'd0) begin
+        if (beam_issue) begin
           issue_dx[21*u+:21] <= {origin_x_reg[u][19], origin_x_reg[u]} -
               (diverging ? {src_x_reg[19], src_x_reg} : {tx_x_reg[19], tx_x_reg});
           issue_dz[21*u+:21] <= {origin_z_reg[u][19], origin_z_reg[u]} -
@@ -528,6 +559,15 @@ module dwd_block_planner #(
           issue_ks[16*u+:16] <= dir_sin_reg[u];
           issue_kc[16*u+:16] <= dir_cos_reg[u];
         end
+      end
+    end
+  end
+
+  // Position of the beam term each pool unit holds
+  always @(posedge clk) begin
+    if (beam_issue) begin
+      for (u = 0; u < UNITS; u = u + 1) begin
+        beam_position_reg[u] <= position[u];
       end
     end
   end
@@ -557,38 +597,63 @@ module dwd_block_planner #(
 
   assign hold_values = {hold_value_reg[3], hold_value_reg[2], hold_value_reg[1], hold_value_reg[0]};
 
-  // Near rows of the event, one per (pass, group) in hold-pass order. A row
-  // is written once its last lane arrives, and tile-0 blocks read them back
-  // in the same order.
-  reg [LANES*UNITS-1:0] row_reg;
+  // Anchor rows of the event, one per block in walk order. The hold pass
+  // writes the rows of tile 0, and the round at 64 of every block writes the
+  // row of the same (pass, group) on the next tile. A row is complete with
+  // its last lane, and the ring holds the rows of up to one tile ahead.
+  reg [7*PAIRS_ALL-1:0] row_codes_reg;
+  reg [5*LANES-1:0] row_last_reg;
+  reg [64:0] row_union_reg;
+  reg [4:0] row_block_last_reg;
   reg [NEAR_ADDR_W:0] rows_done_reg;
   reg [NEAR_ADDR_W:0] rows_used_reg;
   reg near_read_reg;
-  wire [LANES*UNITS-1:0] row_next;
-  wire [LANES*UNITS-1:0] row_data;
+  reg [7*PAIRS_ALL-1:0] codes_next;
+  reg [5*LANES-1:0] row_last_next;
+  reg [64:0] union_lane;
+  reg [4:0] lane_last;
+  reg [4:0] code_last;
+  wire [ROW_W-1:0] row_data;
   wire near_take = near_valid && (near_tag == tag_reg) && event_active;
   wire row_write = near_take && (near_lane == LAST_LANE);
-  wire near_read = (state_reg == S_BLOCK) && skin_line && !near_loaded_reg && !near_read_reg &&
+  wire near_read = (state_reg == S_BLOCK) && !near_loaded_reg && !near_read_reg &&
       (rows_done_reg != rows_used_reg);
   wire block_take = (state_reg == S_BLOCK) && blk_valid && blk_ready;
+  wire row_first = (near_lane == 4'd0);
+  integer lane_index;
 
-  wire [LANES-1:0] row_lanes;
+  // A near pair takes part up to round count + 1
+  always @* begin
+    codes_next = row_codes_reg;
+    row_last_next = row_last_reg;
+    union_lane = 65'd0;
+    lane_last = NORMAL_LAST;
+    for (u = 0; u < UNITS; u = u + 1) begin
+      union_lane = union_lane | anchor_mask(near_codes[7*u+:7]);
+      code_last = (near_codes[7*u+:7] > TILE_INDEX) ? NORMAL_LAST :
+          anchor_count(near_codes[7*u+:7]) + 5'd1;
+      if (code_last > lane_last) begin
+        lane_last = code_last;
+      end
+    end
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (near_lane[LANE_W-1:0] == lane_index[LANE_W-1:0]) begin
+        codes_next[7*UNITS*lane_index+:7*UNITS] = near_codes;
+        row_last_next[5*lane_index+:5] = lane_last;
+      end
+    end
+  end
 
-  genvar r;
-  generate
-    for (r = 0; r < LANES * UNITS; r = r + 1) begin : g_row
-      localparam integer LANE = r / UNITS;
-      localparam [3:0] ROW_LANE = LANE[3:0];
-      assign row_next[r] = (near_lane == ROW_LANE) ? near_bits[r%UNITS] : row_reg[r];
-    end
-    for (r = 0; r < LANES; r = r + 1) begin : g_row_lane
-      assign row_lanes[r] = |row_data[r*UNITS+:UNITS];
-    end
-  endgenerate
+  wire [64:0] union_next = row_first ? union_lane : (row_union_reg | union_lane);
+  wire [ 4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg;
+  wire [ 4:0] block_last_next = (lane_last > block_last_prior) ? lane_last : block_last_prior;
 
   always @(posedge clk) begin
     if (near_take) begin
-      row_reg <= row_next;
+      row_codes_reg      <= codes_next;
+      row_last_reg       <= row_last_next;
+      row_union_reg      <= union_next;
+      row_block_last_reg <= block_last_next;
     end
   end
 
@@ -620,26 +685,25 @@ module dwd_block_planner #(
   end
 
   dwd_ram_1r1w #(
-      .WIDTH (LANES * UNITS),
+      .WIDTH (ROW_W),
       .DEPTH (NEAR_DEPTH),
       .ADDR_W(NEAR_ADDR_W)
-  ) u_near (
+  ) u_rows (
       .clk    (clk),
       .rd_en  (near_read),
       .rd_addr(rows_used_reg[NEAR_ADDR_W-1:0]),
       .rd_data(row_data),
       .wr_en  (row_write),
       .wr_addr(rows_done_reg[NEAR_ADDR_W-1:0]),
-      .wr_data(row_next)
+      .wr_data({block_last_next, union_next, row_last_next, codes_next})
   );
 
-  // Blocks off the skin keep the last row, which their rounds ignore
   always @(posedge clk) begin
     if (!rst_n) begin
-      near_lanes_reg <= {LANES{1'b0}};
+      lane_last_reg  <= {LANES{NORMAL_LAST}};
+      block_last_reg <= NORMAL_LAST;
     end else if (near_read_reg) begin
-      near_reg       <= row_data;
-      near_lanes_reg <= row_lanes;
+      {block_last_reg, union_reg, lane_last_reg, codes_reg} <= row_data;
     end
   end
 

@@ -1,12 +1,13 @@
-// Delay steppers of the focusing generator. A span controller turns the
-// anchors of each span into forward differences, which land in one of two
-// shadow copies per pair, so the next conversion overlaps the previous one.
-// Every pair's stepper loads a shadow at the span boundary and steps by
-// additions in between. In a near-skin block only the near pairs follow the
-// dense anchors, and the others load at outputs 0 and 32 alone. Rounding to
-// 1/16 and the step clamp follow, with each block starting from the pair's
-// last delay of the previous tile. Blocks of a dropped event are stepped as
-// usual, to keep the rounds in step, but put out nothing.
+// Delay steppers of the focusing generator. A span controller walks the
+// anchor positions of a block, the union of its pairs' anchors, and at each
+// one turns the spans of the pairs that start there into forward
+// differences. These land in one of two shadow copies per pair, so the next
+// conversion overlaps the previous one. A pair's stepper loads a shadow at a
+// position only when a span of its own was converted for it, and steps by
+// additions in between. Rounding to 1/16 and the step clamp follow, with each
+// block starting from the pair's last delay of the previous tile. Blocks of
+// a dropped event are stepped as usual, to keep the rounds in step, but put
+// out nothing.
 module dwd_delay_stepper #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -17,28 +18,29 @@ module dwd_delay_stepper #(
     input wire [3:0] dropped,
 
     // Blocks from the planner, in walk order
-    input  wire                   blk_valid,
-    output wire                   blk_ready,
-    input  wire [           33:0] blk_context,
-    input  wire                   blk_skin,
-    input  wire [LANES*UNITS-1:0] blk_near,
-    input  wire [           63:0] hold_values,
+    input  wire                     blk_valid,
+    output wire                     blk_ready,
+    input  wire [             33:0] blk_context,
+    input  wire [              4:0] blk_last_round,
+    input  wire [             64:0] blk_union,
+    input  wire [7*LANES*UNITS-1:0] blk_codes,
+    input  wire [             63:0] hold_values,
 
     // Anchor rounds and span conversion
-    input  wire                 round_done,
-    output reg  [          1:0] slot_release,
-    output reg                  conv_valid,
-    output wire [   SLOT_W-1:0] conv_start_slot,
-    output wire [          3:0] conv_lane,
-    output wire [          2:0] conv_shift,
-    output wire [    UNITS-1:0] conv_far,
-    output wire [    UNITS-1:0] conv_write,
-    output wire                 conv_last,
-    input  wire                 conv_out_valid,
-    input  wire [          3:0] conv_out_lane,
-    input  wire                 conv_out_last,
-    input  wire [    UNITS-1:0] conv_out_write,
-    input  wire [274*UNITS-1:0] conv_out_diffs,
+    input  wire                    round_done,
+    output reg  [             4:0] slot_release,
+    output reg                     conv_valid,
+    output reg  [SLOT_W*UNITS-1:0] conv_start_slot,
+    output reg  [SLOT_W*UNITS-1:0] conv_end_slot,
+    output wire [             3:0] conv_lane,
+    output reg  [     3*UNITS-1:0] conv_shift,
+    output reg  [       UNITS-1:0] conv_write,
+    output wire                    conv_last,
+    input  wire                    conv_out_valid,
+    input  wire [             3:0] conv_out_lane,
+    input  wire                    conv_out_last,
+    input  wire [       UNITS-1:0] conv_out_write,
+    input  wire [   274*UNITS-1:0] conv_out_diffs,
 
     // Room downstream, and what was reserved
     input  wire buffer_space,
@@ -61,58 +63,15 @@ module dwd_delay_stepper #(
 
   `include "dwd_defs.vh"
   `include "dwd_build.vh"
+  `include "dwd_focus_anchors.vh"
 
   localparam integer DIFF_W = 274;
   localparam integer D0_W = 54;
   localparam integer DN_W = 44;
   localparam integer LAST_DEPTH = GROUPS_MAX * 4;
   localparam integer LAST_ADDR_W = GROUP_W + 2;
-  localparam [3:0] FAR_SPAN = 4'd11;
-
-  // Anchor schedule
-  function [6:0] anchor_position;
-    input skin;
-    input [3:0] index;
-    begin
-      if (!skin) begin
-        anchor_position = {index[1:0], 5'd0};
-      end else begin
-        case (index)
-          4'd0: anchor_position = 7'd0;
-          4'd1: anchor_position = 7'd1;
-          4'd2: anchor_position = 7'd2;
-          4'd3: anchor_position = 7'd3;
-          4'd4: anchor_position = 7'd4;
-          4'd5: anchor_position = 7'd6;
-          4'd6: anchor_position = 7'd8;
-          4'd7: anchor_position = 7'd12;
-          4'd8: anchor_position = 7'd16;
-          4'd9: anchor_position = 7'd24;
-          4'd10: anchor_position = 7'd28;
-          4'd11: anchor_position = 7'd32;
-          default: anchor_position = 7'd64;
-        endcase
-      end
-    end
-  endfunction
-
-  function [2:0] span_shift;
-    input skin;
-    input [3:0] index;
-    begin
-      if (!skin) begin
-        span_shift = 3'd5;
-      end else begin
-        case (index)
-          4'd4, 4'd5: span_shift = 3'd1;
-          4'd6, 4'd7, 4'd9, 4'd10: span_shift = 3'd2;
-          4'd8: span_shift = 3'd3;
-          4'd11: span_shift = 3'd5;
-          default: span_shift = 3'd0;
-        endcase
-      end
-    end
-  endfunction
+  localparam [6:0] TILE_INDEX = 7'd64;
+  localparam [4:0] NORMAL_LAST = 5'd2;
 
   // Span controller
   localparam [1:0] CTL_IDLE = 2'd0;
@@ -121,10 +80,12 @@ module dwd_delay_stepper #(
   localparam [1:0] CTL_DONE = 2'd3;
 
   reg [1:0] ctl_state_reg;
-  reg ctl_skin_reg;
-  reg [LANES*UNITS-1:0] ctl_near_reg;
-  reg [LANES-1:0] ctl_near_lanes_reg;
-  reg [3:0] ctl_span_reg;
+  reg [7*PAIRS-1:0] ctl_codes_reg;
+  reg [64:0] ctl_union_reg;
+  reg [4:0] ctl_last_round_reg;
+  reg [6:0] ctl_position_reg;
+  reg [6:0] ctl_span_reg;
+  reg [4:0] ctl_released_reg;
   reg [3:0] ctl_lane_reg;
   reg [LANES-1:0] ctl_left_reg;
   reg [7:0] ctl_base_reg;
@@ -134,36 +95,51 @@ module dwd_delay_stepper #(
   reg shadow_write_reg;
   reg shadow_read_reg;
 
+  // Next anchor and its rank for every pair of the block
+  reg [6:0] pair_next_reg[0:PAIRS-1];
+  reg [4:0] pair_rank_reg[0:PAIRS-1];
+
   // Handoff queue to the steppers, two entries
-  reg [LANES*UNITS+34:0] queue_data_reg[0:1];
+  reg [65+33:0] queue_data_reg[0:1];
   reg [1:0] queue_count_reg;
   reg queue_read_reg;
   reg queue_write_reg;
 
-  wire [3:0] ctl_spans = ctl_skin_reg ? 4'd12 : 4'd2;
+  wire ctl_near_block = (ctl_last_round_reg != NORMAL_LAST);
   wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
   wire [2:0] shadow_claims = {1'b0, inflight_reg} + {1'b0, shadow_count_reg};
 
-  // The first span of a near-skin block also converts the far pairs up to
-  // anchor 32, so it waits for that round
-  wire ctl_far_span = ctl_skin_reg && (ctl_span_reg == 4'd0);
-  wire [7:0] rounds_needed = ctl_far_span ? {4'd0, FAR_SPAN} + 8'd1 : {4'd0, ctl_span_reg} + 8'd2;
+  // A near pair's span at union index j ends at most in round j + 3, and a
+  // normal block's span j in round j + 1
+  wire [7:0] near_needed = {1'b0, ctl_span_reg} + 8'd4;
+  wire [7:0] block_rounds = {3'd0, ctl_last_round_reg} + 8'd1;
+  wire [7:0] rounds_needed = !ctl_near_block ? {1'b0, ctl_span_reg} + 8'd2 :
+      ((near_needed < block_rounds) ? near_needed : block_rounds);
   wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && (shadow_claims < 3'd2) &&
-      (rounds_ready >= rounds_needed) &&
-      ((ctl_span_reg != 4'd0) || (queue_count_reg != 2'd2));
+      (rounds_ready >= rounds_needed) && ((ctl_span_reg != 7'd0) || (queue_count_reg != 2'd2));
   wire ctl_start = (ctl_state_reg == CTL_IDLE) && blk_valid;
 
-  // Lanes of the span: all of them on the first and last span of a near-skin
-  // block, near lanes only in between
-  wire ctl_full_span = !ctl_skin_reg || (ctl_span_reg == 4'd0) || (ctl_span_reg == FAR_SPAN);
-  wire [LANES-1:0] ctl_span_lanes = ctl_full_span ? {LANES{1'b1}} : ctl_near_lanes_reg;
+  // Lanes of the span: those with a pair whose next anchor is here
+  reg [LANES-1:0] ctl_span_lanes;
+  integer k;
+  integer j;
+
+  always @* begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      ctl_span_lanes[k] = 1'b0;
+      for (j = 0; j < UNITS; j = j + 1) begin
+        if (pair_next_reg[k*UNITS+j] == ctl_position_reg) begin
+          ctl_span_lanes[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   wire [LANES-1:0] ctl_pick = (ctl_state_reg == CTL_WAIT) ? ctl_span_lanes : ctl_left_reg;
   wire [LANES-1:0] ctl_rest = ctl_pick & (ctl_pick - 1'b1);
   wire ctl_last_lane = (ctl_left_reg == {LANES{1'b0}});
-  wire [UNITS-1:0] ctl_lane_near = ctl_near_reg[UNITS*ctl_lane_reg[LANE_W-1:0]+:UNITS];
+  wire ctl_pick_take = ctl_can_read || ((ctl_state_reg == CTL_READ) && !ctl_last_lane);
   reg [3:0] ctl_first;
-  wire [LANES-1:0] blk_near_lanes;
-  integer k;
 
   always @* begin
     ctl_first = 4'd0;
@@ -174,13 +150,55 @@ module dwd_delay_stepper #(
     end
   end
 
-  genvar n;
-  generate
-    for (n = 0; n < LANES; n = n + 1) begin : g_near_lane
-      assign blk_near_lanes[n] = |blk_near[n*UNITS+:UNITS];
+  // The next union position after this one
+  wire [64:0] union_above = ctl_union_reg & ~((65'd2 << ctl_position_reg) - 65'd1);
+  reg  [ 6:0] ctl_following;
+
+  always @* begin
+    ctl_following = TILE_INDEX;
+    for (k = 64; k >= 0; k = k - 1) begin
+      if (union_above[k]) begin
+        ctl_following = k[6:0];
+      end
     end
-  endgenerate
-  wire queue_push = ctl_can_read && (ctl_span_reg == 4'd0);
+  end
+
+  // Rounds and span of every unit's pair in the picked lane. Near pairs
+  // keep rank 0 in round 0 and rank r in round r + 2, normal pairs rank r in
+  // round r, so the two rounds of a span differ in parity.
+  reg [6:0] unit_code[0:UNITS-1];
+  reg [4:0] unit_rank[0:UNITS-1];
+  reg [6:0] unit_next[0:UNITS-1];
+  reg [6:0] unit_length[0:UNITS-1];
+  reg [4:0] unit_start[0:UNITS-1];
+  reg [4:0] unit_end[0:UNITS-1];
+  reg [2:0] unit_shift[0:UNITS-1];
+  reg [UNITS-1:0] unit_member;
+
+  always @* begin
+    for (j = 0; j < UNITS; j = j + 1) begin
+      unit_code[j]   = ctl_codes_reg[7*(UNITS*ctl_first[LANE_W-1:0]+j)+:7];
+      unit_rank[j]   = pair_rank_reg[UNITS*ctl_first[LANE_W-1:0]+j];
+      unit_member[j] = (pair_next_reg[UNITS*ctl_first[LANE_W-1:0]+j] == ctl_position_reg);
+      unit_next[j]   = anchor_position(unit_code[j], unit_rank[j] + 5'd1);
+      unit_length[j] = unit_next[j] - ctl_position_reg;
+      if (unit_code[j] > TILE_INDEX) begin
+        unit_start[j] = unit_rank[j];
+        unit_end[j]   = unit_rank[j] + 5'd1;
+      end else begin
+        unit_start[j] = (unit_rank[j] == 5'd0) ? 5'd0 : unit_rank[j] + 5'd2;
+        unit_end[j]   = unit_rank[j] + 5'd3;
+      end
+      unit_shift[j] = 3'd0;
+      for (k = 1; k < 6; k = k + 1) begin
+        if (unit_length[j][k]) begin
+          unit_shift[j] = k[2:0];
+        end
+      end
+    end
+  end
+
+  wire queue_push = ctl_can_read && (ctl_span_reg == 7'd0);
   wire shadow_take;
   wire queue_pop;
 
@@ -191,26 +209,47 @@ module dwd_delay_stepper #(
   wire conv_begin = ctl_can_read;
 
   assign blk_ready = (ctl_state_reg == CTL_IDLE);
-  assign conv_start_slot = ctl_base_reg[SLOT_W-1:0] + {{(SLOT_W - 4) {1'b0}}, ctl_span_reg};
   assign conv_lane = ctl_lane_reg;
-  assign conv_shift = span_shift(ctl_skin_reg, ctl_span_reg);
-  assign conv_far = ctl_far_span ? ~ctl_lane_near : {UNITS{1'b0}};
-  assign conv_write = ctl_full_span ? {UNITS{1'b1}} : ctl_lane_near;
   assign conv_last = ctl_last_lane;
+
+  always @(posedge clk) begin
+    if (ctl_pick_take) begin
+      for (j = 0; j < UNITS; j = j + 1) begin
+        conv_start_slot[SLOT_W*j+:SLOT_W] <= ctl_base_reg[SLOT_W-1:0] + unit_start[j][SLOT_W-1:0];
+        conv_end_slot[SLOT_W*j+:SLOT_W]   <= ctl_base_reg[SLOT_W-1:0] + unit_end[j][SLOT_W-1:0];
+        conv_shift[3*j+:3]                <= unit_shift[j];
+        conv_write[j]                     <= unit_member[j];
+      end
+    end
+  end
+
+  // Pairs move to their next anchor as their lane is converted
+  always @(posedge clk) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      for (j = 0; j < UNITS; j = j + 1) begin
+        if (ctl_start) begin
+          pair_next_reg[k*UNITS+j] <= 7'd0;
+          pair_rank_reg[k*UNITS+j] <= 5'd0;
+        end else if (ctl_pick_take && (ctl_first == k[3:0]) && unit_member[j]) begin
+          pair_next_reg[k*UNITS+j] <= unit_next[j];
+          pair_rank_reg[k*UNITS+j] <= unit_rank[j] + 5'd1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl_state_reg   <= CTL_IDLE;
-      ctl_span_reg    <= 4'd0;
+      ctl_span_reg    <= 7'd0;
       ctl_lane_reg    <= 4'd0;
       ctl_base_reg    <= 8'd0;
       rounds_done_reg <= 8'd0;
       inflight_reg    <= 2'd0;
       conv_valid      <= 1'b0;
-      slot_release    <= 2'd0;
-      ctl_skin_reg    <= 1'b0;
+      slot_release    <= 5'd0;
     end else begin
-      slot_release <= 2'd0;
+      slot_release <= 5'd0;
       if (round_done) begin
         rounds_done_reg <= rounds_done_reg + 8'd1;
       end
@@ -218,10 +257,12 @@ module dwd_delay_stepper #(
       case (ctl_state_reg)
         CTL_IDLE: begin
           if (ctl_start) begin
-            ctl_skin_reg       <= blk_skin;
-            ctl_near_reg       <= blk_near;
-            ctl_near_lanes_reg <= blk_near_lanes;
-            ctl_span_reg       <= 4'd0;
+            ctl_codes_reg      <= blk_codes;
+            ctl_union_reg      <= blk_union;
+            ctl_last_round_reg <= blk_last_round;
+            ctl_position_reg   <= 7'd0;
+            ctl_span_reg       <= 7'd0;
+            ctl_released_reg   <= 5'd0;
             ctl_state_reg      <= CTL_WAIT;
           end
         end
@@ -243,16 +284,20 @@ module dwd_delay_stepper #(
           end
         end
         default: begin
-          // The start anchor of the span is free, and after the last span
-          // its end anchor too
-          if (ctl_span_reg == ctl_spans - 4'd1) begin
-            slot_release  <= 2'd2;
-            ctl_base_reg  <= ctl_base_reg + {4'd0, ctl_spans} + 8'd1;
+          // A normal block frees each round once its spans are converted, a
+          // block with dense anchors frees them all after its last span
+          if (ctl_following == TILE_INDEX) begin
+            slot_release  <= ctl_last_round_reg + 5'd1 - ctl_released_reg;
+            ctl_base_reg  <= ctl_base_reg + {3'd0, ctl_last_round_reg} + 8'd1;
             ctl_state_reg <= CTL_IDLE;
           end else begin
-            slot_release  <= 2'd1;
-            ctl_span_reg  <= ctl_span_reg + 4'd1;
-            ctl_state_reg <= CTL_WAIT;
+            if (!ctl_near_block) begin
+              slot_release     <= 5'd1;
+              ctl_released_reg <= ctl_released_reg + 5'd1;
+            end
+            ctl_position_reg <= ctl_following;
+            ctl_span_reg     <= ctl_span_reg + 7'd1;
+            ctl_state_reg    <= CTL_WAIT;
           end
         end
       endcase
@@ -275,7 +320,7 @@ module dwd_delay_stepper #(
       queue_write_reg <= 1'b0;
     end else begin
       if (queue_push) begin
-        queue_data_reg[queue_write_reg] <= {ctl_near_reg, ctl_skin_reg, ctl_context_reg};
+        queue_data_reg[queue_write_reg] <= {ctl_union_reg, ctl_context_reg};
         queue_write_reg <= !queue_write_reg;
       end
       if (queue_pop) begin
@@ -288,17 +333,15 @@ module dwd_delay_stepper #(
   // Stepper control
   reg run_reg;
   reg [33:0] block_context_reg;
-  reg block_skin_reg;
-  reg [LANES*UNITS-1:0] block_near_reg;
+  reg [64:0] block_union_reg;
   reg [6:0] index_reg;
-  reg [3:0] span_reg;
   reg previous_valid_reg;
   reg [5:0] previous_place_reg;
   reg same_place_reg;
 
-  wire [LANES*UNITS+34:0] queue_head = queue_data_reg[queue_read_reg];
+  wire [65+33:0] queue_head = queue_data_reg[queue_read_reg];
   wire [5:0] head_place = {queue_head[11:10], queue_head[15:12]};
-  wire span_start = (index_reg == anchor_position(block_skin_reg, span_reg));
+  wire span_start = block_union_reg[{1'b0, index_reg[5:0]}];
   wire block_dropped = dropped[block_context_reg[1:0]];
   wire emit = (index_reg < block_context_reg[22:16]) && !block_dropped;
   wire first = (index_reg == 7'd0);
@@ -335,16 +378,12 @@ module dwd_delay_stepper #(
     if (!rst_n) begin
       run_reg            <= 1'b0;
       index_reg          <= 7'd0;
-      span_reg           <= 4'd0;
       previous_valid_reg <= 1'b0;
       retire_valid       <= 1'b0;
     end else begin
       retire_valid <= issue && last_index && block_dropped;
       if (issue) begin
         index_reg <= index_reg + 7'd1;
-        if (span_start) begin
-          span_reg <= span_reg + 4'd1;
-        end
       end
       if (block_end) begin
         previous_valid_reg <= !block_context_reg[25];
@@ -353,7 +392,6 @@ module dwd_delay_stepper #(
       if (queue_pop) begin
         run_reg   <= 1'b1;
         index_reg <= 7'd0;
-        span_reg  <= 4'd0;
       end
     end
   end
@@ -365,8 +403,7 @@ module dwd_delay_stepper #(
     retire_tag <= block_context_reg[1:0];
     if (queue_pop) begin
       block_context_reg <= queue_head[33:0];
-      block_skin_reg <= queue_head[34];
-      block_near_reg <= queue_head[LANES*UNITS+34:35];
+      block_union_reg <= queue_head[65+33:34];
       same_place_reg    <= (block_end || previous_valid_reg) &&
           (head_place == (block_end ? {block_context_reg[11:10], block_context_reg[15:12]} :
           previous_place_reg));
@@ -451,26 +488,42 @@ module dwd_delay_stepper #(
       localparam integer UNIT = p % UNITS;
       localparam [3:0] LANE_ID = LANE[3:0];
 
-      reg [DIFF_W-1:0] shadow_reg  [0:1];
-      reg [  D0_W-1:0] d0_reg;
-      reg [  DN_W-1:0] d1_reg;
-      reg [  DN_W-1:0] d2_reg;
-      reg [  DN_W-1:0] d3_reg;
-      reg [  DN_W-1:0] d4_reg;
-      reg [  DN_W-1:0] d5_reg;
-      reg [      19:0] rounded_reg;
-      reg [      19:0] delay_reg;
+      reg [DIFF_W-1:0] shadow_reg[0:1];
+      reg [1:0] fresh_reg;
+      reg [D0_W-1:0] d0_reg;
+      reg [DN_W-1:0] d1_reg;
+      reg [DN_W-1:0] d2_reg;
+      reg [DN_W-1:0] d3_reg;
+      reg [DN_W-1:0] d4_reg;
+      reg [DN_W-1:0] d5_reg;
+      reg [19:0] rounded_reg;
+      reg [19:0] delay_reg;
+
+      wire shadow_fill = conv_take && conv_out_lane == LANE_ID && conv_out_write[UNIT];
 
       always @(posedge clk) begin
-        if (conv_take && conv_out_lane == LANE_ID && conv_out_write[UNIT]) begin
+        if (shadow_fill) begin
           shadow_reg[shadow_write_reg] <= conv_out_diffs[DIFF_W*UNIT+:DIFF_W];
         end
       end
 
-      // Differences of the output being issued. A far pair of a near-skin
-      // block loads only at outputs 0 and 32.
-      wire load = span_start && (!block_skin_reg || block_near_reg[p] || (span_reg == 4'd0) ||
-          (span_reg == FAR_SPAN));
+      // A shadow is fresh from its conversion until the span start that
+      // takes it, and the pair loads only a fresh one
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fresh_reg <= 2'b00;
+        end else begin
+          if (shadow_fill) begin
+            fresh_reg[shadow_write_reg] <= 1'b1;
+          end
+          if (shadow_take) begin
+            fresh_reg[shadow_read_reg] <= 1'b0;
+          end
+        end
+      end
+
+      // Differences of the output being issued
+      wire load = span_start && fresh_reg[shadow_read_reg];
       wire [DIFF_W-1:0] shadow = shadow_reg[shadow_read_reg];
       wire [D0_W-1:0] v0 = load ? shadow[273:220] : d0_reg;
       wire [DN_W-1:0] v1 = load ? shadow[219:176] : d1_reg;

@@ -153,7 +153,8 @@ module dwd_focus #(
   wire [SLOT_W-1:0] issue_slot;
   wire issue_hold;
   wire issue_last;
-  wire [16:0] issue_m;
+  wire issue_decide;
+  wire [17*UNITS-1:0] issue_m;
   wire [UNITS-1:0] issue_present;
   wire [21*UNITS-1:0] issue_dx;
   wire [21*UNITS-1:0] issue_dz;
@@ -164,16 +165,17 @@ module dwd_focus #(
   wire hold_done;
   wire [1:0] hold_done_tag;
   wire signed [20:0] hold_done_samples;
-  wire [1:0] slot_release;
+  wire [4:0] slot_release;
   wire near_valid;
   wire [1:0] near_tag;
   wire [3:0] near_lane;
-  wire [UNITS-1:0] near_bits;
+  wire [7*UNITS-1:0] near_codes;
   wire plan_valid;
   wire plan_ready;
   wire [33:0] plan_context;
-  wire plan_skin;
-  wire [PAIRS-1:0] plan_near;
+  wire [4:0] plan_last_round;
+  wire [64:0] plan_union;
+  wire [7*PAIRS-1:0] plan_codes;
   wire [63:0] hold_values;
   wire tag_busy;
 
@@ -214,6 +216,7 @@ module dwd_focus #(
       .issue_slot       (issue_slot),
       .issue_hold       (issue_hold),
       .issue_last       (issue_last),
+      .issue_decide     (issue_decide),
       .issue_m          (issue_m),
       .issue_present    (issue_present),
       .issue_dx         (issue_dx),
@@ -229,22 +232,23 @@ module dwd_focus #(
       .near_valid       (near_valid),
       .near_tag         (near_tag),
       .near_lane        (near_lane),
-      .near_bits        (near_bits),
+      .near_codes       (near_codes),
       .blk_valid        (plan_valid),
       .blk_ready        (plan_ready),
       .blk_context      (plan_context),
-      .blk_skin         (plan_skin),
-      .blk_near         (plan_near),
+      .blk_last_round   (plan_last_round),
+      .blk_union        (plan_union),
+      .blk_codes        (plan_codes),
       .hold_values      (hold_values)
   );
 
   // Square-root pool, anchor store and converters
   wire round_done;
   wire conv_valid;
-  wire [SLOT_W-1:0] conv_start_slot;
+  wire [SLOT_W*UNITS-1:0] conv_start_slot;
+  wire [SLOT_W*UNITS-1:0] conv_end_slot;
   wire [3:0] conv_lane;
-  wire [2:0] conv_shift;
-  wire [UNITS-1:0] conv_far;
+  wire [3*UNITS-1:0] conv_shift;
   wire [UNITS-1:0] conv_write;
   wire conv_last;
   wire conv_out_valid;
@@ -270,6 +274,7 @@ module dwd_focus #(
       .issue_slot       (issue_slot),
       .issue_hold       (issue_hold),
       .issue_last       (issue_last),
+      .issue_decide     (issue_decide),
       .issue_m          (issue_m),
       .issue_present    (issue_present),
       .issue_dx         (issue_dx),
@@ -285,12 +290,12 @@ module dwd_focus #(
       .near_valid       (near_valid),
       .near_tag         (near_tag),
       .near_lane        (near_lane),
-      .near_bits        (near_bits),
+      .near_codes       (near_codes),
       .conv_valid       (conv_valid),
       .conv_start_slot  (conv_start_slot),
+      .conv_end_slot    (conv_end_slot),
       .conv_lane        (conv_lane),
       .conv_shift       (conv_shift),
-      .conv_far         (conv_far),
       .conv_write       (conv_write),
       .conv_last        (conv_last),
       .conv_out_valid   (conv_out_valid),
@@ -303,10 +308,11 @@ module dwd_focus #(
   // Blocks planned ahead of the steppers
   wire block_valid;
   wire block_ready;
-  wire [PAIRS+34:0] block_data;
+  localparam integer BLOCK_W = 7 * PAIRS + 5 + 65 + 34;
+  wire [BLOCK_W-1:0] block_data;
 
   dwd_fifo #(
-      .WIDTH  (PAIRS + 35),
+      .WIDTH  (BLOCK_W),
       .DEPTH  (4),
       .LEVEL_W(3)
   ) u_block_queue (
@@ -314,7 +320,7 @@ module dwd_focus #(
       .rst_n  (rst_n),
       .s_valid(plan_valid),
       .s_ready(plan_ready),
-      .s_data ({plan_near, plan_skin, plan_context}),
+      .s_data ({plan_codes, plan_last_round, plan_union, plan_context}),
       .m_valid(block_valid),
       .m_ready(block_ready),
       .m_data (block_data),
@@ -346,16 +352,17 @@ module dwd_focus #(
       .blk_valid      (block_valid),
       .blk_ready      (block_ready),
       .blk_context    (block_data[33:0]),
-      .blk_skin       (block_data[34]),
-      .blk_near       (block_data[PAIRS+34:35]),
+      .blk_last_round (block_data[103:99]),
+      .blk_union      (block_data[98:34]),
+      .blk_codes      (block_data[BLOCK_W-1:104]),
       .hold_values    (hold_values),
       .round_done     (round_done),
       .slot_release   (slot_release),
       .conv_valid     (conv_valid),
       .conv_start_slot(conv_start_slot),
+      .conv_end_slot  (conv_end_slot),
       .conv_lane      (conv_lane),
       .conv_shift     (conv_shift),
-      .conv_far       (conv_far),
       .conv_write     (conv_write),
       .conv_last      (conv_last),
       .conv_out_valid (conv_out_valid),

@@ -3,7 +3,8 @@
 // R, the projection g and the derivatives R1 and R2 exactly as the focusing
 // chapter defines them. Multiplies, the square root and both divisions are
 // pipelined. Each field of side data rides along only as far as it is used,
-// and the deep stretches wait in RAM lines.
+// and the deep stretches wait in RAM lines. It also flags a cross term below
+// 16 samples, which the anchor placement needs.
 module dwd_focus_eval #(
     parameter integer INFO_W = 8
 ) (
@@ -24,6 +25,7 @@ module dwd_focus_eval #(
     output reg         [INFO_W-1:0] out_info,
     output reg         [      33:0] out_root,
     output reg signed  [      51:0] out_proj,
+    output reg                      out_cross_near,
     output reg signed  [      25:0] out_slope,
     output reg         [      26:0] out_curve,
     output reg signed  [      26:0] out_tx_slope
@@ -38,13 +40,13 @@ module dwd_focus_eval #(
   localparam integer DIV1_LATENCY = 4 + (SLOPE_Q_W + DIV_STEPS - 1) / DIV_STEPS;
   localparam integer DIV2_LATENCY = 4 + (CURVE_Q_W + DIV_STEPS - 1) / DIV_STEPS;
 
-  localparam integer LATENCY = 3 * MULT_LATENCY + SQRT_LATENCY + DIV1_LATENCY + DIV2_LATENCY + 5;
+  localparam integer LATENCY = 3 * MULT_LATENCY + SQRT_LATENCY + DIV1_LATENCY + DIV2_LATENCY + 6;
 
   // Side fields
   localparam integer TAG_W = 2 + INFO_W;
   localparam integer WEIGHT_W = 26;
   localparam integer TX_W = 27;
-  localparam integer PROJ_W = 52;
+  localparam integer PROJ_W = 53;
   localparam integer SLOPE_W = 26;
   localparam integer SUM_W = 70;
   localparam integer BLOCK_W = 24;
@@ -331,6 +333,30 @@ module dwd_focus_eval #(
       .product(vz_proj)
   );
 
+  // Cross term for the anchor placement, with the beam direction as k
+  wire signed [50:0] vx_cross;
+  wire signed [50:0] vz_cross;
+
+  dwd_focus_mult #(
+      .A_W(35),
+      .B_W(16)
+  ) u_mult_vxc (
+      .clk    (clk),
+      .a      (vx_reg),
+      .b      (side_b_reg[15:0]),
+      .product(vx_cross)
+  );
+
+  dwd_focus_mult #(
+      .A_W(35),
+      .B_W(16)
+  ) u_mult_vzc (
+      .clk    (clk),
+      .a      (vz_reg),
+      .b      (side_b_reg[31:16]),
+      .product(vz_cross)
+  );
+
   dwd_focus_delay #(
       .WIDTH(TAG_W + WEIGHT_W + TX_W),
       .DEPTH(MULT_LATENCY)
@@ -353,12 +379,41 @@ module dwd_focus_eval #(
       {SUM_W{1'b0}}
   );
 
+  wire [SUM_W-1:0] cross_sum = add3(
+      {
+        {(SUM_W - 51) {vx_cross[50]}}, vx_cross
+      },
+      {
+        {(SUM_W - 51) {~vz_cross[50]}}, ~vz_cross
+      },
+      {
+        {(SUM_W - 1) {1'b0}}, 1'b1
+      }
+  );
+
+  reg [67:0] radicand_c_reg;
+  reg [TAG_W+WEIGHT_W+TX_W+PROJ_W-2:0] side_c_reg;
+  reg signed [51:0] cross_reg;
+
+  always @(posedge clk) begin
+    radicand_c_reg <= radicand_sum[67:0];
+    side_c_reg     <= {side_c, proj_sum[PROJ_W-2:0]};
+    cross_reg      <= cross_sum[51:0];
+  end
+
+  // |X| < 2^35, with the flag riding above the projection. The extra stage
+  // keeps the compare off the adder.
+  wire cross_near = (cross_reg[51:35] == 17'd0) ||
+      ((cross_reg[51:35] == {17{1'b1}}) && (cross_reg[34:0] != 35'd0));
+
   reg [67:0] radicand_reg;
   reg [TAG_W+WEIGHT_W+TX_W+PROJ_W-1:0] side_d_reg;
 
   always @(posedge clk) begin
-    radicand_reg <= radicand_sum[67:0];
-    side_d_reg   <= {side_c, proj_sum[PROJ_W-1:0]};
+    radicand_reg <= radicand_c_reg;
+    side_d_reg <= {
+      side_c_reg[TAG_W+WEIGHT_W+TX_W+PROJ_W-2:PROJ_W-1], cross_near, side_c_reg[PROJ_W-2:0]
+    };
   end
 
   // Square root. Side from the top: kind, info, weight, transmit slope,
@@ -391,16 +446,16 @@ module dwd_focus_eval #(
   );
 
   // First derivative, g / R
-  wire [PROJ_W-1:0] proj_e = side_e[PROJ_W-1:0];
+  wire [PROJ_W-2:0] proj_e = side_e[PROJ_W-2:0];
   wire [SUM_W-1:0] proj_negated = add3(
-      {{(SUM_W - PROJ_W) {1'b0}}, ~proj_e}, {{(SUM_W - 1) {1'b0}}, 1'b1}, {SUM_W{1'b0}}
+      {{(SUM_W - PROJ_W + 1) {1'b0}}, ~proj_e}, {{(SUM_W - 1) {1'b0}}, 1'b1}, {SUM_W{1'b0}}
   );
-  wire [PROJ_W-1:0] proj_magnitude = proj_e[PROJ_W-1] ? proj_negated[PROJ_W-1:0] : proj_e;
+  wire [PROJ_W-2:0] proj_magnitude = proj_e[PROJ_W-2] ? proj_negated[PROJ_W-2:0] : proj_e;
   wire [SLOPE_Q_W-1:0] slope_magnitude;
   wire [SIDE_E_W+ROOT_W-1:0] side_f;
 
   dwd_focus_divider #(
-      .N_W  (PROJ_W + 9),
+      .N_W  (PROJ_W + 8),
       .D_W  (ROOT_W),
       .Q_W  (SLOPE_Q_W),
       .STEPS(DIV_STEPS)
@@ -433,7 +488,7 @@ module dwd_focus_eval #(
   reg [SIDE_E_W+ROOT_W-1:0] side_g_reg;
 
   always @(posedge clk) begin
-    slope_reg  <= side_f[ROOT_W+PROJ_W-1] ? slope_negated[SLOPE_W-1:0] : {1'b0, slope_magnitude};
+    slope_reg  <= side_f[ROOT_W+PROJ_W-2] ? slope_negated[SLOPE_W-1:0] : {1'b0, slope_magnitude};
     side_g_reg <= side_f;
   end
 
@@ -519,7 +574,7 @@ module dwd_focus_eval #(
 
   always @(posedge clk) begin
     out_valid <= valid_chain_reg[LATENCY-2];
-    {out_kind, out_info, out_tx_slope, out_proj, out_root, out_slope} <= side_k;
+    {out_kind, out_info, out_tx_slope, out_cross_near, out_proj, out_root, out_slope} <= side_k;
     out_curve <= curve;
   end
 

@@ -2,11 +2,12 @@
 // beam unit u: per round first the beam's transmit term, then one lane per
 // cycle. Pair results are combined with the beam term and kept in an anchor
 // store of 32 rounds (even and odd rounds in separate RAMs), from which a
-// converter per unit builds the forward differences of the next span. Every
-// evaluation carries its event tag, so rounds of two events can share the
-// pipelines. The hold pass reports the near pairs of every lane as its
-// results leave, and its largest pair delay when the first result after it
-// leaves.
+// converter per unit builds the forward differences of a span, each unit
+// from its own pair of rounds. Every evaluation carries its event tag, so
+// rounds of two events can share the pipelines. The evaluations at the first
+// output of a tile report the anchor code of every pair for that tile, and
+// the hold pass reports its largest pair delay when the first result after
+// it leaves.
 module dwd_sqrt_pool #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -26,7 +27,8 @@ module dwd_sqrt_pool #(
     input wire [  SLOT_W-1:0] issue_slot,
     input wire                issue_hold,
     input wire                issue_last,
-    input wire [        16:0] issue_m,
+    input wire                issue_decide,
+    input wire [17*UNITS-1:0] issue_m,
     input wire [   UNITS-1:0] issue_present,
     input wire [21*UNITS-1:0] issue_dx,
     input wire [21*UNITS-1:0] issue_dz,
@@ -36,28 +38,28 @@ module dwd_sqrt_pool #(
     input wire [16*UNITS-1:0] issue_kc,
 
     // Results
-    output reg                     round_done,
-    output reg                     hold_done,
-    output reg         [      1:0] hold_done_tag,
-    output wire signed [     20:0] hold_done_samples,
-    output reg                     near_valid,
-    output reg         [      1:0] near_tag,
-    output reg         [      3:0] near_lane,
-    output reg         [UNITS-1:0] near_bits,
+    output reg                       round_done,
+    output reg                       hold_done,
+    output reg         [        1:0] hold_done_tag,
+    output wire signed [       20:0] hold_done_samples,
+    output reg                       near_valid,
+    output reg         [        1:0] near_tag,
+    output reg         [        3:0] near_lane,
+    output reg         [7*UNITS-1:0] near_codes,
 
     // Span conversion
-    input  wire                 conv_valid,
-    input  wire [   SLOT_W-1:0] conv_start_slot,
-    input  wire [          3:0] conv_lane,
-    input  wire [          2:0] conv_shift,
-    input  wire [    UNITS-1:0] conv_far,
-    input  wire [    UNITS-1:0] conv_write,
-    input  wire                 conv_last,
-    output wire                 conv_out_valid,
-    output wire [          3:0] conv_out_lane,
-    output wire                 conv_out_last,
-    output wire [    UNITS-1:0] conv_out_write,
-    output wire [274*UNITS-1:0] conv_out_diffs
+    input  wire                    conv_valid,
+    input  wire [SLOT_W*UNITS-1:0] conv_start_slot,
+    input  wire [SLOT_W*UNITS-1:0] conv_end_slot,
+    input  wire [             3:0] conv_lane,
+    input  wire [     3*UNITS-1:0] conv_shift,
+    input  wire [       UNITS-1:0] conv_write,
+    input  wire                    conv_last,
+    output wire                    conv_out_valid,
+    output wire [             3:0] conv_out_lane,
+    output wire                    conv_out_last,
+    output wire [       UNITS-1:0] conv_out_write,
+    output wire [   274*UNITS-1:0] conv_out_diffs
 );
 
   `include "dwd_build.vh"
@@ -66,20 +68,16 @@ module dwd_sqrt_pool #(
   localparam [1:0] KIND_PLANE = 2'd1;
   localparam [1:0] KIND_DIVERGE = 2'd2;
   localparam [1:0] KIND_SOURCE = 2'd3;
-  localparam integer INFO_W = 2 + 4 + SLOT_W + 1 + 1 + 1;
+  localparam integer INFO_W = 2 + 4 + SLOT_W + 1 + 1 + 1 + 1;
   localparam integer CONV_INFO_W = 4 + 1 + 1;
   localparam integer STORE_DEPTH = (1 << (SLOT_W - 1)) * LANES;
   localparam integer STORE_ADDR_W = SLOT_W - 1 + LANE_W;
   localparam integer ANCHOR_W = 104;
 
-  // A far pair of a near-skin block spans anchors 0 to 32, which are store
-  // rounds 0 and 11 of the block and so lie in different RAMs
-  localparam [SLOT_W-1:0] FAR_END = 11;
-  localparam [SLOT_W-1:0] NEXT_END = 1;
-  localparam [2:0] FAR_SHIFT = 3'd5;
+  localparam [6:0] FAR_CODE = 7'h7F;
+  localparam [6:0] TILE_INDEX = 7'd64;
 
   reg conv_valid_reg;
-  reg conv_parity_reg;
   reg [3:0] conv_lane_reg;
   reg conv_last_reg;
 
@@ -89,16 +87,15 @@ module dwd_sqrt_pool #(
     end else begin
       conv_valid_reg <= conv_valid;
     end
-    conv_parity_reg <= conv_start_slot[0];
-    conv_lane_reg   <= conv_lane;
-    conv_last_reg   <= conv_last;
+    conv_lane_reg <= conv_lane;
+    conv_last_reg <= conv_last;
   end
 
   wire unit0_take;
   wire [3:0] unit0_lane;
   wire unit0_last;
-  wire unit0_first;
-  wire [UNITS-1:0] unit_near;
+  wire unit0_decide;
+  wire [7*UNITS-1:0] unit_code;
   wire [UNITS-1:0] conv_unit_last;
   wire unit0_hold;
   wire [1:0] unit0_kind;
@@ -116,46 +113,49 @@ module dwd_sqrt_pool #(
       wire [INFO_W-1:0] out_info;
       wire [33:0] out_root;
       wire signed [51:0] out_proj;
+      wire out_cross_near;
       wire signed [25:0] out_slope;
       wire [26:0] out_curve;
       wire signed [26:0] out_tx_slope;
 
       wire [INFO_W-1:0] issue_info = {
-        issue_tag, issue_lane, issue_slot, issue_hold, issue_present[u], issue_last
+        issue_tag, issue_lane, issue_slot, issue_hold, issue_present[u], issue_last, issue_decide
       };
 
       dwd_focus_eval #(
           .INFO_W(INFO_W)
       ) u_eval (
-          .clk         (clk),
-          .scale       (scale),
-          .in_valid    (issue_valid),
-          .in_kind     (issue_kind),
-          .in_info     (issue_info),
-          .in_dx       (issue_dx[21*u+:21]),
-          .in_dz       (issue_dz[21*u+:21]),
-          .in_m        (issue_m),
-          .in_ds       (issue_ds[16*u+:16]),
-          .in_dc       (issue_dc[16*u+:16]),
-          .in_ks       (issue_ks[16*u+:16]),
-          .in_kc       (issue_kc[16*u+:16]),
-          .out_valid   (out_valid),
-          .out_kind    (out_kind),
-          .out_info    (out_info),
-          .out_root    (out_root),
-          .out_proj    (out_proj),
-          .out_slope   (out_slope),
-          .out_curve   (out_curve),
-          .out_tx_slope(out_tx_slope)
+          .clk           (clk),
+          .scale         (scale),
+          .in_valid      (issue_valid),
+          .in_kind       (issue_kind),
+          .in_info       (issue_info),
+          .in_dx         (issue_dx[21*u+:21]),
+          .in_dz         (issue_dz[21*u+:21]),
+          .in_m          (issue_m[17*u+:17]),
+          .in_ds         (issue_ds[16*u+:16]),
+          .in_dc         (issue_dc[16*u+:16]),
+          .in_ks         (issue_ks[16*u+:16]),
+          .in_kc         (issue_kc[16*u+:16]),
+          .out_valid     (out_valid),
+          .out_kind      (out_kind),
+          .out_info      (out_info),
+          .out_root      (out_root),
+          .out_proj      (out_proj),
+          .out_cross_near(out_cross_near),
+          .out_slope     (out_slope),
+          .out_curve     (out_curve),
+          .out_tx_slope  (out_tx_slope)
       );
 
       wire take = out_valid && results_enable;
       wire [1:0] out_tag = out_info[INFO_W-1-:2];
-      wire [3:0] out_lane = out_info[SLOT_W+6:SLOT_W+3];
-      wire [SLOT_W-1:0] out_slot = out_info[SLOT_W+2:3];
-      wire out_hold = out_info[2];
-      wire out_present = out_info[1];
-      wire out_last = out_info[0];
+      wire [3:0] out_lane = out_info[SLOT_W+7:SLOT_W+4];
+      wire [SLOT_W-1:0] out_slot = out_info[SLOT_W+3:4];
+      wire out_hold = out_info[3];
+      wire out_present = out_info[2];
+      wire out_last = out_info[1];
+      wire out_decide = out_info[0];
 
       // Beam terms and the diverging constant
       reg [33:0] source_reg;
@@ -227,35 +227,49 @@ module dwd_sqrt_pool #(
       assign hold_max[48*u+:48] = hold_max_reg;
       assign hold_seen[u] = hold_seen_reg;
 
-      // Near pair: receive distance below 16 samples at m = n0
-      assign unit_near[u] = out_present && (out_root[33:20] == 14'd0);
+      // Anchor code of the pair for the tile that starts at this output.
+      // Behind the closest approach the pair is near within 16 samples of its
+      // element; ahead of it, when it passes within 16 samples no more than 96
+      // outputs on, and the centre is where it gets there.
+      wire [52:0] ahead_full = {1'b0, ~out_proj} + 53'd1;
+      wire [21:0] ahead = ahead_full[51:30];
+      wire behind = !out_proj[51];
+      wire behind_near = out_root[33:20] == 14'd0;
+      wire ahead_near = (ahead < 22'd96) && out_cross_near;
+      wire [6:0] centre = behind ? 7'd0 : (ahead[6] ? TILE_INDEX : ahead[6:0]);
+      assign unit_code[7*u+:7] = (out_present && (behind ? behind_near : ahead_near)) ?
+          centre : FAR_CODE;
 
       if (u == 0) begin : g_first
-        assign unit0_take  = take;
-        assign unit0_lane  = out_lane;
-        assign unit0_hold  = out_hold;
-        assign unit0_kind  = out_kind;
-        assign unit0_tag   = out_tag;
-        assign unit0_last  = out_last;
-        assign unit0_first = out_slot[1];
+        assign unit0_take = take;
+        assign unit0_lane = out_lane;
+        assign unit0_hold = out_hold;
+        assign unit0_kind = out_kind;
+        assign unit0_tag = out_tag;
+        assign unit0_last = out_last;
+        assign unit0_decide = out_decide;
       end
 
       // Anchor store, even and odd rounds
       wire [ANCHOR_W-1:0] even_data;
       wire [ANCHOR_W-1:0] odd_data;
-      wire [SLOT_W-1:0] conv_end_slot = conv_start_slot + (conv_far[u] ? FAR_END : NEXT_END);
-      wire [STORE_ADDR_W-1:0] conv_even_addr = conv_start_slot[0] ?
-          {conv_end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
-          {conv_start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
-      wire [STORE_ADDR_W-1:0] conv_odd_addr = conv_start_slot[0] ?
-          {conv_start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
-          {conv_end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
+      // The two rounds of a span always differ in parity
+      wire [SLOT_W-1:0] start_slot = conv_start_slot[SLOT_W*u+:SLOT_W];
+      wire [SLOT_W-1:0] end_slot = conv_end_slot[SLOT_W*u+:SLOT_W];
+      wire [STORE_ADDR_W-1:0] conv_even_addr = start_slot[0] ?
+          {end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
+          {start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
+      wire [STORE_ADDR_W-1:0] conv_odd_addr = start_slot[0] ?
+          {start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
+          {end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
       reg [2:0] conv_shift_reg;
       reg conv_write_reg;
+      reg conv_parity_reg;
 
       always @(posedge clk) begin
-        conv_shift_reg <= conv_far[u] ? FAR_SHIFT : conv_shift;
-        conv_write_reg <= conv_write[u];
+        conv_shift_reg  <= conv_shift[3*u+:3];
+        conv_write_reg  <= conv_write[u];
+        conv_parity_reg <= start_slot[0];
       end
 
       dwd_ram_1r1w #(
@@ -317,16 +331,16 @@ module dwd_sqrt_pool #(
     end
   end
 
-  // Near pairs of the hold pass, one lane of every unit per cycle
+  // Anchor codes of the next tile, one lane of every unit per cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       near_valid <= 1'b0;
     end else begin
-      near_valid <= unit0_take && unit0_kind == KIND_PAIR && unit0_hold && unit0_first;
+      near_valid <= unit0_take && unit0_kind == KIND_PAIR && unit0_decide;
     end
-    near_tag  <= unit0_tag;
-    near_lane <= unit0_lane;
-    near_bits <= unit_near;
+    near_tag   <= unit0_tag;
+    near_lane  <= unit0_lane;
+    near_codes <= unit_code;
   end
 
   // End of a hold pass: the first result without the hold mark. The units

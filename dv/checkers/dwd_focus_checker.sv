@@ -21,8 +21,9 @@ module dwd_focus_checker #(
     input wire                      plan_valid,
     input wire                      plan_ready,
     input wire [              33:0] plan_context,
-    input wire                      plan_skin,
-    input wire [   LANES*UNITS-1:0] plan_near
+    input wire [               4:0] plan_last_round,
+    input wire [              64:0] plan_union,
+    input wire [ 7*LANES*UNITS-1:0] plan_codes
 );
 
   localparam integer PAIRS = LANES * UNITS;
@@ -49,13 +50,26 @@ module dwd_focus_checker #(
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
 
-  // Dense anchors only on the first tile, and only for a block with near pairs
-  a_skin_tile :
+  // Dense rounds only for a block with a near pair, and every block has the
+  // anchors 0, 32 and 64
+  reg plan_has_near;
+  integer pair;
+
+  always @* begin
+    plan_has_near = 1'b0;
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      if (plan_codes[7*pair+:7] <= 7'd64) begin
+        plan_has_near = 1'b1;
+      end
+    end
+  end
+
+  a_dense_near :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready && plan_skin |-> plan_context[9:2] == 8'd0);
-  a_skin_near :
+      plan_valid && plan_ready |-> (plan_last_round != 5'd2) == plan_has_near);
+  a_union_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready && plan_skin |-> plan_near != {PAIRS{1'b0}});
+      plan_valid && plan_ready |-> plan_union[0] && plan_union[32] && plan_union[64]);
 
   // Block order: headers queue up ahead of their outputs. The headers of a
   // dropped tag are voided and skipped, and the other events go on.
@@ -115,8 +129,7 @@ module dwd_focus_checker #(
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> tag_matches);
   a_first_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fc_take && header_known |-> first_matches);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> first_matches);
   a_last :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> last_ok);
   a_monotone :
@@ -146,7 +159,7 @@ module dwd_focus_checker #(
       pop        = 1'b0;
       if (fb_take) begin
         context_queue[queue_write] <= fb_context;
-        first_queue[queue_write] <= fb_first_delay;
+        first_queue[queue_write]   <= fb_first_delay;
         next_void[queue_write] = 1'b0;
         next_count = next_count + 5'd1;
         queue_write <= queue_write + 4'd1;
@@ -157,7 +170,7 @@ module dwd_focus_checker #(
           next_index = 7'd0;
           pop = 1'b1;
           last_by_place[place] <= fc_delay;
-          place_valid[place] <= !block_context[25];
+          place_valid[place]   <= !block_context[25];
           if (block_context[25]) begin
             place_valid <= 64'd0;
           end
@@ -193,7 +206,7 @@ module dwd_focus_checker #(
       for (i = 0; i < 16; i = i + 1) begin
         if (next_count != 5'd0 && next_void[next_read]) begin
           next_void[next_read] = 1'b0;
-          next_read  = next_read + 4'd1;
+          next_read = next_read + 4'd1;
           next_count = next_count - 5'd1;
         end
       end
@@ -210,24 +223,25 @@ bind dwd_focus dwd_focus_checker #(
     .LANES(LANES),
     .UNITS(UNITS)
 ) u_focus_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tbl_ready     (tbl_ready),
-    .fb_valid      (fb_valid),
-    .fb_ready      (fb_ready),
-    .fb_context    (fb_context),
-    .fb_first_delay(fb_first_delay),
-    .fb_hold_sample(fb_hold_sample),
-    .fc_valid      (fc_valid),
-    .fc_ready      (fc_ready),
-    .fc_delay      (fc_delay),
-    .fc_last       (fc_last),
-    .fc_tag        (fc_tag),
-    .drop_valid    (drop_valid),
-    .drop_tag      (drop_tag),
-    .plan_valid    (plan_valid),
-    .plan_ready    (plan_ready),
-    .plan_context  (plan_context),
-    .plan_skin     (plan_skin),
-    .plan_near     (plan_near)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tbl_ready      (tbl_ready),
+    .fb_valid       (fb_valid),
+    .fb_ready       (fb_ready),
+    .fb_context     (fb_context),
+    .fb_first_delay (fb_first_delay),
+    .fb_hold_sample (fb_hold_sample),
+    .fc_valid       (fc_valid),
+    .fc_ready       (fc_ready),
+    .fc_delay       (fc_delay),
+    .fc_last        (fc_last),
+    .fc_tag         (fc_tag),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag),
+    .plan_valid     (plan_valid),
+    .plan_ready     (plan_ready),
+    .plan_context   (plan_context),
+    .plan_last_round(plan_last_round),
+    .plan_union     (plan_union),
+    .plan_codes     (plan_codes)
 );

@@ -31,11 +31,19 @@ def build_event(spec, lanes):
         array = geo.linear_array(elements, spec["array"][2])
     else:
         array = geo.convex_array(elements, spec["array"][2], spec["array"][3])
+    # An element table in front of the line origins
+    if "array_z" in spec:
+        array["element_z"] = array["element_z"] + geo.to_pos(spec["array_z"])
     beam_kind = spec["beams"][0]
     if beam_kind == "linear":
         beams = geo.beams_linear(spec["beams"][1], spec["beams"][2])
     elif beam_kind == "sector":
         beams = geo.beams_sector(spec["beams"][1], spec["beams"][2])
+    elif beam_kind == "apex":
+        # Lines from a virtual apex behind the array
+        beams = geo.beams_sector(spec["beams"][1], 0.0)
+        beams["beam_z"] = np.full(len(spec["beams"][1]), geo.to_pos(-spec["beams"][2]),
+                                  dtype=np.int64)
     else:
         beams = geo.beams_convex(spec["beams"][1], spec["array"][3])
     # Direction gains scale the Q1.15 words as given, for lines whose

@@ -38,10 +38,14 @@ def evaluate(op):
         numerator = max((weight >> 6) - ((slope * slope) >> 24), 0)
         curve = min((numerator << 16) // root, CURVE_MAX)
     tx_slope = (op["ds"] * op["ks"] + op["dc"] * op["kc"]) >> 6
-    return {"root": root, "proj": proj, "slope": slope, "curve": curve, "tx_slope": tx_slope}
+    cross = vx * op["kc"] - vz * op["ks"]
+    cross_near = int(abs(cross) < (1 << 35))
+    return {"root": root, "proj": proj, "slope": slope, "curve": curve, "tx_slope": tx_slope,
+            "cross_near": cross_near}
 
 
-RESULT_WIDTHS = {"root": 34, "proj": 52, "slope": 26, "curve": 27, "tx_slope": 27}
+RESULT_WIDTHS = {"root": 34, "proj": 52, "slope": 26, "curve": 27, "tx_slope": 27,
+                 "cross_near": 1}
 
 
 def field_range(name):

@@ -32,30 +32,32 @@ module tb_focus_eval;
   wire signed  [      25:0] out_slope;
   wire         [      26:0] out_curve;
   wire signed  [      26:0] out_tx_slope;
+  wire                      out_cross_near;
 
   dwd_focus_eval #(
       .INFO_W(INFO_W)
   ) dut (
-      .clk         (clk),
-      .scale       (scale),
-      .in_valid    (in_valid),
-      .in_kind     (in_kind),
-      .in_info     (in_info),
-      .in_dx       (in_dx),
-      .in_dz       (in_dz),
-      .in_m        (in_m),
-      .in_ds       (in_ds),
-      .in_dc       (in_dc),
-      .in_ks       (in_ks),
-      .in_kc       (in_kc),
-      .out_valid   (out_valid),
-      .out_kind    (out_kind),
-      .out_info    (out_info),
-      .out_root    (out_root),
-      .out_proj    (out_proj),
-      .out_slope   (out_slope),
-      .out_curve   (out_curve),
-      .out_tx_slope(out_tx_slope)
+      .clk           (clk),
+      .scale         (scale),
+      .in_valid      (in_valid),
+      .in_kind       (in_kind),
+      .in_info       (in_info),
+      .in_dx         (in_dx),
+      .in_dz         (in_dz),
+      .in_m          (in_m),
+      .in_ds         (in_ds),
+      .in_dc         (in_dc),
+      .in_ks         (in_ks),
+      .in_kc         (in_kc),
+      .out_valid     (out_valid),
+      .out_kind      (out_kind),
+      .out_info      (out_info),
+      .out_root      (out_root),
+      .out_proj      (out_proj),
+      .out_slope     (out_slope),
+      .out_curve     (out_curve),
+      .out_tx_slope  (out_tx_slope),
+      .out_cross_near(out_cross_near)
   );
 
   // Square root and both dividers on their own, over their whole operand range
@@ -109,7 +111,8 @@ module tb_focus_eval;
       .quotient (curve_quotient)
   );
 
-  // Vectors: operands, then root, projection, slope, curve, transmit slope
+  // Vectors: operands, then root, projection, slope, curve, transmit slope and
+  // the cross-term flag
   typedef struct {
     logic [25:0] scale;
     logic [1:0] kind;
@@ -126,6 +129,7 @@ module tb_focus_eval;
     logic [25:0] slope;
     logic [26:0] curve;
     logic [26:0] tx_slope;
+    logic cross_near;
   } vector_t;
 
   vector_t vectors[0:MAX_VECTORS-1];
@@ -149,7 +153,7 @@ module tb_focus_eval;
     )) begin
       fields = $fscanf(
           handle,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           v.scale,
           v.kind,
           v.info,
@@ -164,9 +168,10 @@ module tb_focus_eval;
           v.proj,
           v.slope,
           v.curve,
-          v.tx_slope
+          v.tx_slope,
+          v.cross_near
       );
-      if (fields != 15) $fatal(1, "%s: line %0d has %0d fields", path, vector_count + 1, fields);
+      if (fields != 16) $fatal(1, "%s: line %0d has %0d fields", path, vector_count + 1, fields);
       if (vector_count == MAX_VECTORS) $fatal(1, "%s: more than %0d vectors", path, MAX_VECTORS);
       vectors[vector_count] = v;
       vector_count = vector_count + 1;
@@ -278,13 +283,14 @@ module tb_focus_eval;
         end
         if (out_kind !== v.kind || out_info !== v.info || out_root !== v.root ||
             out_proj !== v.proj || out_slope !== v.slope || out_curve !== v.curve ||
-            out_tx_slope !== v.tx_slope) begin
+            out_tx_slope !== v.tx_slope || out_cross_near !== v.cross_near) begin
           errors = errors + 1;
           if (errors <= 20) begin
             $error(
-                "vector %0d: kind %h info %h root %h proj %h slope %h curve %h tx %h, expected %h %h %h %h %h %h %h",
+                "vector %0d: kind %h info %h root %h proj %h slope %h curve %h tx %h cross %b, expected %h %h %h %h %h %h %h %b",
                 checked, out_kind, out_info, out_root, out_proj, out_slope, out_curve,
-                out_tx_slope, v.kind, v.info, v.root, v.proj, v.slope, v.curve, v.tx_slope);
+                out_tx_slope, out_cross_near, v.kind, v.info, v.root, v.proj, v.slope, v.curve,
+                v.tx_slope, v.cross_near);
           end
         end
         checked = checked + 1;
