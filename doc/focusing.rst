@@ -385,46 +385,64 @@ The shared leaf ``dwd_sqrt_unit #(IN_W)`` has the ports ``clk``, ``radicand``
 a latency of ``IN_W/2 + 1`` cycles and one new radicand every cycle.
 
 Pool unit ``u`` serves the pairs of beam unit ``u``. Every unit evaluates the
-same lane in the same cycle. An anchor round takes one cycle for the beam term
-of the unit's beam and then one per lane it evaluates. The beam term is kept
-in the unit and added to the lanes of the same round. An evaluation takes 93
-cycles. Its anchor data go into a store of 32 rounds (two RAMs per unit, even
-and odd rounds), which hides that latency, and the planner issues a round only
-while the store has a free round. The store is sized for the lead the planner
-needs at the end of an event, when it runs the next event's hold pass and
-first tile while the engine finishes the last blocks of the current one. With
-16 rounds, rated cases lost 29 to 255 cycles per event waiting for delays.
+same lane in the same cycle, each at its own depth index. A beam term is the
+unit's transmit term at the unit's current position, and the pool adds the
+latest one to the lanes that follow. An evaluation takes 94 cycles. Its
+anchor data go into a store of 32 rounds (two RAMs per unit, even and odd
+rounds), which hides that latency, and the planner issues a round only while
+the store has a free round. The store is sized for the lead the planner needs
+at the end of an event, when it runs the next event's hold pass and first
+tile while the engine finishes the last blocks of the current one. With 16
+rounds, rated cases lost 29 to 255 cycles per event waiting for delays.
 
-A first-tile block near the skin has 13 rounds, one per near anchor. Rounds at
-0, 32 and 64 evaluate every lane. The other ten evaluate only the *near
-lanes*, those with a near pair in at least one unit, so each costs one cycle
-plus one per near lane. A block without near pairs is planned as a normal
-block of three rounds. The planner learns the near pairs from the first-tile
-hold pass: its evaluations at ``m = n0`` leave the pool with one near bit per
-unit, and the planner keeps one row of ``L x U`` bits per (pass, group) of the
-event in a RAM. A first-tile block waits until the row of its (pass, group)
-is complete, and hands it to the steppers with the block.
+Every block starts with three rounds at 0, 32 and 64, one beam term and then
+every lane. A block without near pairs ends there. After them come the
+*dense rounds*, where round ``r`` evaluates each near pair at its anchor of
+rank ``r - 2`` and takes only the lanes with a near pair of at least ``r - 1``
+anchors. A near pair's anchor at 0 stays in round 0, and its later anchors
+(32 and 64 among them) are evaluated again in the dense rounds, so that the
+two rounds of every span lie in different RAMs. A block whose near pairs have
+``n`` anchors at most has ``n + 2`` rounds, 15 when every near pair starts at
+its closest approach. A unit whose pair in a lane takes no part keeps the
+position of its beam term. When a unit's position moves from one lane to the
+next, the planner issues a new beam term before that lane, which costs one
+cycle. Near pairs of one beam with the same centre never need it.
+
+The anchor codes of a tile come from the pair evaluations at its first
+output. The hold pass evaluates every pair at ``m = n0`` and so gives the
+codes of tile 0, and the round at 64 of a block gives those of the same
+(pass, group) on the next tile. From ``R``, ``g`` and a flag for ``|X| <
+2^35``, which the evaluation works out beside the projection, each unit forms
+the code of its pair (a centre, or *far*). The planner collects the codes of a
+lane per cycle into a row of the (pass, group), with the union of their
+anchor positions and the number of rounds per lane, and writes it to a ring
+of 64 rows (32 small) when the last lane arrives. Every block waits for its
+row and hands it to the steppers with the block. The row of the next tile is
+written while the current tile is planned, so only an event with one block
+per tile waits for it, about one evaluation latency per block.
 
 A converter per unit turns two anchors into the forward differences of a
 span, one lane per cycle. These land in one of two shadow copies per pair,
 which the steppers load at the span boundary without losing a cycle. With two
 shadows the span controller starts the next conversion while the previous one
 is still in the converter pipeline, so a span costs two cycles plus one per
-lane converted, rather than that plus the converter latency. In a near-skin
-block the controller walks the 12 spans of the near anchors. The first and the
-last span convert every lane. In the first, a far pair gets the span from 0
-to 32 instead (store rounds 0 and 11, which lie in different RAMs), and in the
-last both kinds get the span from 32 to 64. The ten spans in between convert
-only the near lanes and write only the shadows of near pairs. The stepper of a
-far pair loads a shadow at outputs 0 and 32 only.
+lane converted, rather than that plus the converter latency. The controller
+walks the union of the block's anchor positions. At each position it converts
+the lanes with a pair whose next anchor lies there, and for each such pair
+the span to its own next anchor, from store rounds that follow from the pair's
+rank. It keeps the next anchor and the rank of every pair. A shadow written
+for a pair is marked fresh, and at each position of the union a pair loads
+its shadow only when it is fresh, so every pair follows its own anchors. A
+normal block frees each round as its spans are converted, and a block with
+dense rounds frees all of them after its last span.
 
 Every evaluation carries its event tag through the pool, and the event
 constant ``C`` is kept per tag, so the last rounds of one event and the first
 of the next can be in the pipelines together. The scale ``S`` is registered
 with each issue, because the evaluation takes it in the cycle of its operands.
 
-With ``k`` near lanes in a block, the pool and the span controller need these
-cycles:
+With ``k`` lanes holding near pairs that start at their closest approach
+(centre 0), the pool and the span controller need these cycles:
 
 =====================================  ===============  ===============
 per block                              large            small
@@ -432,8 +450,8 @@ per block                              large            small
 pairs ``L x U``                        128              64
 pool capacity, 64 cycles x units       512              256
 normal block, 3 rounds x (L+1)         51               27
-near-skin block, 3 x (L+1) +           61 + 10k         37 + 10k
-10 x (k+1)
+near-skin block, 3 x (L+1) +           63 + 12k         39 + 12k
+12 x (k+1)
 near-skin block in the span            56 + 10k         40 + 10k
 controller, 2 x (L+2) + 10 x (k+2)
 first-tile hold pass, per (pass,       34               18
@@ -441,18 +459,19 @@ group)
 =====================================  ===============  ===============
 
 In the large build a near-skin block takes longer than the engine's 64 cycles
-from one near lane on, and stays within twice that up to ``k = 6``. In the
+from one near lane on, and stays within twice that up to ``k = 5``. In the
 small build it fits in 64 cycles up to ``k = 2``. In the linear array example
 of the previous section a beam has about three near elements, so a group that
 holds the origins of a pass's beams gets a few near lanes, and a group away
-from every origin has none and costs as much as a normal block. With every
-lane near, a block costs 221 and 216 cycles (117 and 120 small), about 3.4
-times the engine's 64 cycles (1.9 times small). The steppers also wait in the
-first spans of a near-skin block, which are one to four outputs long, because
-each conversion is ready about 11 cycles after its last lane and only two
-shadows can be claimed. The generator works ahead of the engine by the delay
-buffer and the anchor store, and what that does not cover shows up as engine
-cycles waiting for delays (see ``known_issues.rst``).
+from every origin has none and costs as much as a normal block. A block whose
+near pairs have centres inside it has up to 23 rounds and as many positions in
+the union as its pairs' anchor sets cover, up to 65, so it costs more still.
+The steppers also wait in the first spans of a near-skin block, which are one
+to four outputs long, because each conversion is ready about 11 cycles after
+its last lane and only two shadows can be claimed. The generator works ahead
+of the engine by the delay buffer and the anchor store, and what that does
+not cover shows up as engine cycles waiting for delays (see
+``known_issues.rst``).
 
 Events
 ~~~~~~
@@ -460,10 +479,9 @@ Events
 The planner takes the next event as soon as it has issued the last round of
 the previous one, so event N+1 is planned while the steppers and the engine
 finish event N. The first thing the planner does for an event is the hold
-pass. It then goes on to the first block. Unless the line starts near the
-skin, it does not wait for the hold results. Near the skin the first block
-waits for the near row of pass 0 and group 0, one evaluation latency after
-the start of the hold pass. The pool keeps the largest pair value of the hold pass per unit,
+pass. It then goes on to the first block, which waits for the row of pass 0
+and group 0, one evaluation latency after the start of the hold pass. The
+pool keeps the largest pair value of the hold pass per unit,
 and the first evaluation of an event (its first beam or source term) restarts
 that maximum, in order with the results of the event before. When the first
 result without the hold mark leaves the pool, the pool reduces the units to
@@ -473,12 +491,11 @@ the block's first output can be stepped and its header sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
 pass), the hold pass takes 8 x 18 = 144 cycles. A first block near the skin
-then issues its 13 rounds, and its first output waits for the round at anchor
-32, from which the far pairs start, one evaluation latency after its issue. In
-the unit testbench (``make run-focus-small``) the first header of an event
-that finds the unit idle follows 200 to 360 cycles after the take, or 340 to
-380 right after a drop, whose remaining blocks still pass the steppers. The
-other events are taken while 60 to 290 outputs of the one before are still to
+then issues its 15 rounds, and its first output waits for the first dense
+round, one evaluation latency after its issue. In the unit testbenches
+(``make run-focus-small run-focus-large``) the first header of an event
+follows 270 to 450 cycles after the take. The events that do not find the
+unit idle are taken while 58 to 292 outputs of the one before are still to
 come.
 
 A tag is taken again only when none of its earlier work is left in the unit.
@@ -544,7 +561,9 @@ Testbench
 fails on any mismatch. The testbench (``dv/tb/focus``) runs the events of
 ``dv/tests/cases/focus_cases.json`` (linear plane wave, focused with lines off
 the transmit axis, diverging, convex and phased geometries, lines from
-``n0 = 0``, multi-tile lines with a short last tile, one group and one pass)
+``n0 = 0``, multi-tile lines with a short last tile, one group and one pass,
+an element table in front of the origins, a virtual apex and lines steered to
+45 degrees)
 with random backpressure on both block streams, from a random start state.
 Each event is offered as soon as the unit can take it, so consecutive events
 overlap in the unit. The testbench holds an event back only while an earlier
@@ -553,13 +572,16 @@ compares every header, delay and beat tag with the stream that
 ``gen_focus.py`` derives from the NumPy model, and
 ``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the tags, the
 step invariant within blocks and across tiles, and ``fb_first_delay``. It
-also asserts that a block gets the near anchors only on the first tile and
-only with a near pair.
+also asserts that a block has dense rounds only with a near pair and that its
+anchor positions include 0, 32 and 64.
 
-The near-skin events cover first-tile blocks in which every lane (small
-build only), some lanes (down to three) or no lane is near, and lanes that hold
-near and far pairs side by side. A line from ``n0 = 40`` starts near the skin
-but has no near pair, so its first-tile blocks are planned as normal blocks.
+The events cover blocks in which every lane, some lanes (down to two) or no
+lane has a near pair, lanes that hold near and far pairs side by side, one
+centre per block and up to 24 different centres, centres at 0, inside the
+block, at 63 and at 64, near pairs on the second tile, and an event of one
+block per tile, whose blocks wait for the row that the block before them
+writes. A line from ``n0 = 40`` starts near the skin but has no near pair, so
+its blocks are planned as normal blocks.
 
 Two special cases are covered as well. One event has two lines whose direction
 words are longer than 1 (gains 1.3 and 1.08 on the Q1.15 values), so their

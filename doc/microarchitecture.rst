@@ -777,7 +777,7 @@ focus               delay buffer, two blocks, with last and    2,563 x 128      
 focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
-focus               near bits per (pass, group), planner       128 x 64              32 x 32
+focus               anchor rows per block, planner ring        1,046 x 64            334 x 32
 focus               last delay per (group, pass),              2,560 x 64            640 x 32
                     ``dwd_ram_1r1w``
 apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
@@ -833,20 +833,25 @@ Square-root pool
 ~~~~~~~~~~~~~~~~
 
 The pool has one evaluation pipeline per beam unit, each taking one new
-evaluation per cycle. An anchor round takes ``L + 1`` cycles (the beam term,
-then one per lane). A normal block needs 3 rounds, 51 cycles large and 27
-small, which fits in the 64 cycles of a block. On the first tile of a line
-that starts near the skin, a pair closer than 16 samples to its element at
-the first output is near and gets ten more anchors. Those ten rounds evaluate
-only the lanes that hold a near pair, so they cost one cycle plus one per near
-lane, and a block without near pairs costs a normal 51 (27 small). The hold
-pass finds the near pairs and the planner keeps a row of near bits per (pass,
-group). An anchor store of 32 rounds per unit hides the evaluation latency of
-93 cycles and lets the planner get through the next event's hold pass and
-first tile while the current event drains. The span controller converts one
-lane per cycle into two shadow copies per pair. The planner starts on the
-next event as soon as the last round of the previous one is issued, and every
-evaluation carries its event tag, so the pool runs on across events.
+evaluation per cycle. Every block starts with three rounds at 0, 32 and 64,
+each ``L + 1`` cycles (the beam term, then one per lane), 51 cycles large and
+27 small, which fits in the 64 cycles of a block. A pair that passes within 16
+samples of its element over a block is near and gets dense anchors around its
+closest approach. These come in further rounds that evaluate only the lanes
+holding a near pair, each unit at its own pair's position, with a new beam
+term wherever a unit's position moves between lanes. On the first tile of a
+line from the skin the near pairs start at their closest approach, so a block
+with ``k`` such lanes costs 63 + 12k cycles (39 + 12k small). The anchor codes
+of a tile come from the evaluations at its first output, the hold pass for
+tile 0 and each block's round at 64 for the next tile, and the planner keeps
+them in a ring of one row per block. An anchor store of 32 rounds per unit
+hides the evaluation latency of 94 cycles and lets the planner get through
+the next event's hold pass and first tile while the current event drains.
+The span controller walks the union of a block's anchor positions and
+converts one lane per cycle into two shadow copies per pair, and a pair loads
+only the shadows converted for it. The planner starts on the next event as
+soon as the last round of the previous one is issued, and every evaluation
+carries its event tag, so the pool runs on across events.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
