@@ -172,7 +172,6 @@ module dwd_block_planner #(
   reg [64:0] union_reg;
   reg [4:0] block_last_reg;
   reg near_loaded_reg;
-  wire [4:0] rounds_m1 = hold_pass_reg ? 5'd1 : block_last_reg;
 
   // Rounds 0 to 2 evaluate every lane at 0, 32 and 64. Round r after them
   // evaluates the lanes with a near pair of r - 1 anchors or more, each at
@@ -199,6 +198,12 @@ module dwd_block_planner #(
     end
   end
   wire [6:0] count = last_tile ? ({1'b0, count_m1_reg[5:0]} + 7'd1) : 7'd64;
+
+  // A normal block of 32 outputs or fewer, always a line's last tile, needs
+  // no anchor at 64
+  wire short_block = (block_last_reg == NORMAL_LAST) && (count <= 7'd32);
+  wire [4:0] block_rounds_m1 = short_block ? 5'd1 : block_last_reg;
+  wire [4:0] rounds_m1 = hold_pass_reg ? 5'd1 : block_rounds_m1;
 
   // Beams of the pass and elements of the group
   reg signed [19:0] origin_x_reg[0:UNITS-1];
@@ -274,7 +279,7 @@ module dwd_block_planner #(
   wire stop = abandon || abandon_reg;
 
   assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
-  assign blk_last_round = block_last_reg;
+  assign blk_last_round = block_rounds_m1;
   assign blk_union = union_reg;
   assign blk_codes = codes_reg;
   assign blk_context = {

@@ -83,6 +83,7 @@ module dwd_delay_stepper #(
   reg [7*PAIRS-1:0] ctl_codes_reg;
   reg [64:0] ctl_union_reg;
   reg [4:0] ctl_last_round_reg;
+  reg [33:0] ctl_context_reg;
   reg [6:0] ctl_position_reg;
   reg [6:0] ctl_span_reg;
   reg [4:0] ctl_released_reg;
@@ -105,7 +106,7 @@ module dwd_delay_stepper #(
   reg queue_read_reg;
   reg queue_write_reg;
 
-  wire ctl_near_block = (ctl_last_round_reg != NORMAL_LAST);
+  wire ctl_near_block = (ctl_last_round_reg > NORMAL_LAST);
   wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
   wire [2:0] shadow_claims = {1'b0, inflight_reg} + {1'b0, shadow_count_reg};
 
@@ -115,8 +116,11 @@ module dwd_delay_stepper #(
   wire [7:0] block_rounds = {3'd0, ctl_last_round_reg} + 8'd1;
   wire [7:0] rounds_needed = !ctl_near_block ? {1'b0, ctl_span_reg} + 8'd2 :
       ((near_needed < block_rounds) ? near_needed : block_rounds);
+  // A short block can leave before its last rounds are done, so the count
+  // of the next block's rounds can start below zero
   wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && (shadow_claims < 3'd2) &&
-      (rounds_ready >= rounds_needed) && ((ctl_span_reg != 7'd0) || (queue_count_reg != 2'd2));
+      !rounds_ready[7] && (rounds_ready >= rounds_needed) &&
+      ((ctl_span_reg != 7'd0) || (queue_count_reg != 2'd2));
   wire ctl_start = (ctl_state_reg == CTL_IDLE) && blk_valid;
 
   // Lanes of the span: those with a pair whose next anchor is here
@@ -285,8 +289,9 @@ module dwd_delay_stepper #(
         end
         default: begin
           // A normal block frees each round once its spans are converted, a
-          // block with dense anchors frees them all after its last span
-          if (ctl_following == TILE_INDEX) begin
+          // block with dense anchors frees them all after its last span. A
+          // short last tile stops at its last output.
+          if (ctl_following >= ctl_context_reg[22:16]) begin
             slot_release  <= ctl_last_round_reg + 5'd1 - ctl_released_reg;
             ctl_base_reg  <= ctl_base_reg + {3'd0, ctl_last_round_reg} + 8'd1;
             ctl_state_reg <= CTL_IDLE;
@@ -305,7 +310,6 @@ module dwd_delay_stepper #(
   end
 
   // Context captured for the handoff on span 0
-  reg [33:0] ctl_context_reg;
 
   always @(posedge clk) begin
     if (ctl_start) begin
@@ -341,15 +345,21 @@ module dwd_delay_stepper #(
 
   wire [65+33:0] queue_head = queue_data_reg[queue_read_reg];
   wire [5:0] head_place = {queue_head[11:10], queue_head[15:12]};
-  wire span_start = block_union_reg[{1'b0, index_reg[5:0]}];
   wire block_dropped = dropped[block_context_reg[1:0]];
-  wire emit = (index_reg < block_context_reg[22:16]) && !block_dropped;
+  wire emit_index = (index_reg < block_context_reg[22:16]);
+  wire emit = emit_index && !block_dropped;
+  wire span_start = block_union_reg[{1'b0, index_reg[5:0]}] && emit_index;
   wire first = (index_reg == 7'd0);
   wire header = first && !block_dropped;
   wire last_index = (index_reg == block_context_reg[22:16] - 7'd1);
   wire issue = run_reg && (!span_start || shadow_count_reg != 2'd0) && (!emit || buffer_space) &&
       (!header || header_space);
-  wire block_end = issue && (index_reg == 7'd63);
+
+  // A block runs to its last output, but at least to index 3. The last-delay
+  // write of a place lands two cycles after its block, and a short block in
+  // between keeps the next read of that place off the write.
+  wire [6:0] end_index = (block_context_reg[22:16] < 7'd4) ? 7'd3 : block_context_reg[22:16] - 7'd1;
+  wire block_end = issue && (index_reg == end_index);
   wire next_ready = (queue_count_reg != 2'd0);
 
   assign shadow_take = issue && span_start;
@@ -460,7 +470,7 @@ module dwd_delay_stepper #(
     round_emit_reg      <= emit;
     round_first_reg     <= first;
     round_header_reg    <= header;
-    round_end_reg       <= (index_reg == 7'd63);
+    round_end_reg       <= (index_reg == end_index);
     round_last_reg      <= last_index;
     round_tile0_reg     <= (block_context_reg[9:2] == 8'd0);
     round_same_reg      <= same_place_reg;

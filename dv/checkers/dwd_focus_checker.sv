@@ -66,7 +66,7 @@ module dwd_focus_checker #(
 
   a_dense_near :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready |-> (plan_last_round != 5'd2) == plan_has_near);
+      plan_valid && plan_ready |-> (plan_last_round > 5'd2) == plan_has_near);
   a_union_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid && plan_ready |-> plan_union[0] && plan_union[32] && plan_union[64]);
