@@ -436,6 +436,17 @@ its shadow only when it is fresh, so every pair follows its own anchors. A
 normal block frees each round as its spans are converted, and a block with
 dense rounds frees all of them after its last span.
 
+A line's last tile can be short. Its block ends at its last output (at index
+3 at the earliest), the span controller stops after the last span that
+starts before the end, and a block of 32 outputs or fewer without near pairs
+issues only its rounds at 0 and 32. None of this changes a delay, because the
+outputs past the end are never put out and the tile has no successor that
+would read its codes or last delays. A block still takes four cycles at
+least, so that the last-delay write of a place lands before the next block of
+that place reads it. A short block can leave while its unused rounds are
+still in the pool, and the span controller then waits until the count of
+finished rounds has caught up with the next block's first round.
+
 Every evaluation carries its event tag through the pool, and the event
 constant ``C`` is kept per tag, so the last rounds of one event and the first
 of the next can be in the pipelines together. The scale ``S`` is registered
