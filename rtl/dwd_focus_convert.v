@@ -151,7 +151,7 @@ module dwd_focus_convert #(
 
   always @(posedge clk) begin
     x5_k6_reg <= (c5_reg << 7) - (c5_reg << 3);
-    u4_reg    <= c4_reg + (c5_reg << 3) + (c5_reg << 1);
+    u4_reg    <= (c4_reg << 4) + (c4_reg << 3);
     u3a_reg   <= c3_reg + (c4_reg << 2) + (c4_reg << 1);
     u3b_reg   <= (c5_reg << 4) + (c5_reg << 3) + c5_reg;
     u2a_reg   <= c2_reg + (c3_reg << 1) + c3_reg;
@@ -169,7 +169,9 @@ module dwd_focus_convert #(
 
   always @(posedge clk) begin
     x1_k7_reg <= u1a_reg + u1b_reg;
-    x4_k7_reg <= (u4_reg << 4) + (u4_reg << 3);
+    // 24 c4 + 240 c5, with 240 c5 taken from x5 so that no sum on the c5
+    // path has three terms
+    x4_k7_reg <= u4_reg + (x5_k6_reg << 1);
     x5_k7_reg <= x5_k6_reg;
     u3_reg    <= u3a_reg + u3b_reg;
     u2_reg    <= u2a_reg + u2b_reg + u2c_reg;
