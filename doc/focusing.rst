@@ -592,7 +592,9 @@ centre per block and up to 24 different centres, centres at 0, inside the
 block, at 63 and at 64, near pairs on the second tile, and an event of one
 block per tile, whose blocks wait for the row that the block before them
 writes. A line from ``n0 = 40`` starts near the skin but has no near pair, so
-its blocks are planned as normal blocks.
+its blocks are planned as normal blocks. Short last tiles of 2, 3, 8, 20, 32,
+33 and 36 outputs cover the early block end, with and without near pairs,
+and either side of the 32 outputs below which the round at 64 is skipped.
 
 Two special cases are covered as well. One event has two lines whose direction
 words are longer than 1 (gains 1.3 and 1.08 on the Q1.15 values), so their

@@ -139,6 +139,9 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     specs = json.loads(Path(args.cases).read_text())["events"]
+    # The testbench holds this many events at most
+    if len(specs) > 32:
+        raise SystemExit(f"{len(specs)} events, the testbench takes 32")
 
     element_words = []
     stim = []

@@ -15,7 +15,7 @@ module tb_focus;
   localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
   localparam integer EVENT_WORDS = 16 + 5 * BEAMS_MAX;
   localparam integer TABLE_WORDS = 2 * GROUPS_MAX * LANES;
-  localparam integer MAX_EVENTS = 16;
+  localparam integer MAX_EVENTS = 32;
   localparam integer MAX_HEADERS = 4096;
   localparam integer MAX_OUTPUTS = 65536;
   localparam integer TIMEOUT = 2000000;
