@@ -61,6 +61,35 @@ struct Anchor {
     int64_t curve = 0;  // 24 fraction bits
 };
 
+// Closest approach of a pair over the block from m: its centre in the block, or -1 when the pair is far
+int near_centre(int64_t dx, int64_t dz, int64_t m, int64_t ds, int64_t dc, int64_t scale) {
+    const int64_t sx = (dx * scale + (1 << 15)) >> 16;
+    const int64_t sz = (dz * scale + (1 << 15)) >> 16;
+    const int64_t vx = sx + m * ds;
+    const int64_t vz = sz + m * dc;
+    const int64_t g = vx * ds + vz * dc;
+    const int64_t cross = vx * dc - vz * ds;
+    if (g >= 0) {
+        const uint64_t r = isqrt128(u128(__int128(vx) * vx) + u128(__int128(vz) * vz));
+        return r < (uint64_t(1) << 20) ? 0 : -1;
+    }
+    const int64_t ahead = (-g) >> 30;
+    const int64_t distance = cross < 0 ? -cross : cross;
+    if (ahead < 96 && distance < (int64_t(1) << 35))
+        return int(std::min<int64_t>(ahead, 64));
+    return -1;
+}
+
+// Widest anchor spacing of a near pair at k outputs from its centre
+int dense_spacing(int k) {
+    if (k < 4)
+        return 1;
+    int log = 0;
+    while ((2 << log) <= k)
+        ++log;
+    return 1 << (log - 1);
+}
+
 }  // namespace
 
 void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, const Build &build,
@@ -96,24 +125,22 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
         }
     };
 
-    // Near pairs of a first tile near the skin take the dense anchors, every other pair 0, 32 and 64
-    static const int normal[] = {0, 32, 64};
-    static const int dense[] = {0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 28, 32, 64};
-    static const int dense_of_normal[] = {0, 11, 12};
-    const int64_t near_limit = int64_t(1) << 20;
     const int tiles = (d.count + 63) / 64;
-
     std::vector<uint32_t> last(channels, 0);
     for (int tile = 0; tile < tiles; ++tile) {
-        const bool skin_tile = tile == 0 && d.start < 64;
-        const int *terms_at = skin_tile ? dense : normal;
-        const int terms = skin_tile ? 13 : 3;
+        const int64_t first_m = int64_t(d.start) + 64 * tile;
         const int count = std::min(64, d.count - 64 * tile);
 
-        // Beam terms of every anchor of the tile
-        std::vector<int64_t> vt(terms), ft1(terms), ft2(terms);
-        for (int a = 0; a < terms; ++a)
-            transmit(int64_t(d.start) + 64 * tile + terms_at[a], &vt[a], &ft1[a], &ft2[a]);
+        // Beam terms, evaluated once per anchor index that some pair uses
+        Anchor term[65];
+        bool have_term[65] = {};
+        auto term_at = [&](int index) -> const Anchor & {
+            if (!have_term[index]) {
+                transmit(first_m + index, &term[index].value, &term[index].slope, &term[index].curve);
+                have_term[index] = true;
+            }
+            return term[index];
+        };
 
         for (int c = 0; c < channels; ++c) {
             const int64_t ex = sign_extend(tables.word[kElement][4 * c], 20);
@@ -121,18 +148,26 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
             const int64_t dx = int64_t(beam.origin_x) - ex;
             const int64_t dz = int64_t(beam.origin_z) - ez;
 
-            // The pair is near when its receive distance at the first output is below 16 samples
-            const bool near = skin_tile && evaluate(dx, dz, d.start, ds, dc, ds, dc, scale).r < near_limit;
-            const int *places = near ? dense : normal;
-            const int anchors = near ? 13 : 3;
-            std::vector<Anchor> anchor(anchors);
+            int places[65];
+            int anchors = 0;
+            const int centre = near_centre(dx, dz, first_m, ds, dc, scale);
+            if (centre < 0) {
+                places[anchors++] = 0;
+                places[anchors++] = 32;
+                places[anchors++] = 64;
+            } else {
+                for (int i = 0; i <= 64; ++i)
+                    if (i % dense_spacing(std::abs(i - centre)) == 0)
+                        places[anchors++] = i;
+            }
+
+            Anchor anchor[65];
             for (int a = 0; a < anchors; ++a) {
-                const int term = skin_tile && !near ? dense_of_normal[a] : a;
-                const int64_t m = int64_t(d.start) + 64 * tile + places[a];
-                const Evaluation e = evaluate(dx, dz, m, ds, dc, ds, dc, scale);
-                anchor[a].value = e.r * (int64_t(1) << 11) + vt[term] + constant;
-                anchor[a].slope = e.r1 + ft1[term];
-                anchor[a].curve = e.r2 + ft2[term];
+                const Evaluation e = evaluate(dx, dz, first_m + places[a], ds, dc, ds, dc, scale);
+                const Anchor &t = term_at(places[a]);
+                anchor[a].value = e.r * (int64_t(1) << 11) + t.value + constant;
+                anchor[a].slope = e.r1 + t.slope;
+                anchor[a].curve = e.r2 + t.curve;
             }
 
             for (int span = 0; span + 1 < anchors; ++span) {
