@@ -3,6 +3,10 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+#include <string>
 #include <vector>
 
 #include "dwd_model.h"
@@ -363,6 +367,45 @@ static std::vector<Geometry> near_skin_geometries() {
         g.d.delay_adjust = -7;
         list.push_back(g);
     }
+
+    // Lines that pass elements after their first output
+    {
+        Geometry g = geometry("virtual apex 8 mm behind, lines -30..30, diverging, 20 MSPS", 20e6, 1540, 2, 0, 512);
+        linear_array(g, 128, 0.3);
+        for (int b = 0; b < 8; ++b) {
+            const double a = -30 + 60.0 * b / 7;
+            add_beam(g, 0, -8, a, 0, std::sin(a * M_PI / 180));
+        }
+        g.d.start = int(2 * 8 * g.d.scale / 1048576.0);
+        g.d.tx_source_z = to_pos(-8);
+        aperture(g, 1.0, 60, 0.5);
+        list.push_back(g);
+    }
+    {
+        Geometry g = geometry("array 1 mm in front of origins, lines -15..15, 60 MSPS", 60e6, 1540, 0, 0, 512);
+        linear_array(g, 64, 0.3);
+        for (size_t e = 0; e < g.ez.size(); ++e)
+            g.ez[e] = to_pos(1.0);
+        for (int b = 0; b < 8; ++b) {
+            const double a = -15 + 30.0 * b / 7;
+            const double x = beside(g, 18 + 4 * b, offsets[b]);
+            add_beam(g, x, 0, a, x, std::sin(a * M_PI / 180));
+        }
+        aperture(g, 1.0, 50, 0.5);
+        g.d.capture_offset = 20;
+        list.push_back(g);
+    }
+    {
+        Geometry g = geometry("linear plane 45, lines 45 beside elements, 30 MSPS", 30e6, 1540, 0, 0, 512);
+        linear_array(g, 64, 0.3);
+        for (int b = 0; b < 8; ++b) {
+            const double x = beside(g, 8 + 4 * b, offsets[b]);
+            add_beam(g, x, 0, 45, x, std::sin(M_PI / 4));
+        }
+        transmit(g, 45);
+        aperture(g, 1.0, 60, 0.5);
+        list.push_back(g);
+    }
     return list;
 }
 
@@ -394,6 +437,7 @@ static Score score(const Geometry &g, const Build &build) {
         focus_delays(d, b, tables, build, delay);
         const Beam &beam = d.beam[size_t(b)];
         const double bs = beam.dir_sin / 32768.0, bc = beam.dir_cos / 32768.0;
+        std::vector<char> near(size_t(elements) * size_t((d.count + 63) / 64), 0);
         for (int n = 0; n < d.count; ++n) {
             const double t = (d.start + n) / 2.0;
             const double px = s * beam.origin_x / 4096.0 + t * bs;
@@ -420,8 +464,10 @@ static Score score(const Geometry &g, const Build &build) {
                 ++total.pairs;
                 total.pairs_equal += diff == 0;
                 total.worst_all = std::max(total.worst_all, diff);
-                if (n == 0 && d.start < 64 && r < 16)
+                if (r < 16 && !near[size_t(n / 64) * elements + c]) {
+                    near[size_t(n / 64) * elements + c] = 1;
                     ++total.near;
+                }
                 if (n < 64) {
                     ++total.first;
                     total.first_equal += diff == 0;
@@ -465,7 +511,111 @@ static void near_skin_accuracy() {
                 100.0 * all.equal / std::max(all.counted, 1L), all.worst);
 }
 
-int main() {
+// Every delay of the focusing study's output, written by dv/scripts/focus_study_dump.py
+static void study_delays(const std::string &path) {
+    std::ifstream in(path);
+    if (!in) {
+        std::printf("FAIL study delays: cannot read %s\n", path.c_str());
+        ++failures;
+        return;
+    }
+    auto broken = [&](const std::string &why) {
+        std::printf("FAIL study delays: %s: %s\n", path.c_str(), why.c_str());
+        ++failures;
+    };
+
+    Build build;
+    long geometries = 0, compared = 0;
+    std::string line;
+    std::getline(in, line);
+    while (std::getline(in, line)) {
+        if (line.compare(0, 9, "geometry ") != 0)
+            return broken("expected a geometry, got: " + line.substr(0, 60));
+        const std::string name = line.substr(9);
+
+        Descriptor d;
+        int elements = 0, beams = 0;
+        std::string word;
+        in >> word >> d.scale >> d.tx_model >> d.tx_sin >> d.tx_cos >> d.tx_origin_x >> d.tx_origin_z >>
+            d.tx_source_x >> d.tx_source_z >> d.delay_adjust >> d.capture_offset >> d.start >> d.count;
+        if (!in || word != "event")
+            return broken(name + ": bad event line");
+        in >> word >> elements;
+        if (!in || word != "elements" || elements <= 0 || elements % build.lanes)
+            return broken(name + ": bad element count");
+        TableBank tables;
+        tables.word[kElement].assign(4 * size_t(elements), 0);
+        for (int e = 0; e < elements; ++e) {
+            int32_t x = 0, z = 0;
+            in >> x >> z;
+            tables.word[kElement][4 * e] = uint32_t(x) & 0xFFFFF;
+            tables.word[kElement][4 * e + 1] = uint32_t(z) & 0xFFFFF;
+        }
+        in >> word >> beams;
+        if (!in || word != "beams" || beams <= 0)
+            return broken(name + ": bad beam count");
+        for (int b = 0; b < beams; ++b) {
+            Beam beam;
+            in >> beam.origin_x >> beam.origin_z >> beam.dir_sin >> beam.dir_cos;
+            d.beam.push_back(beam);
+        }
+        d.beams = beams;
+        d.groups = elements / build.lanes;
+        if (!in || d.count <= 0)
+            return broken(name + ": bad beams or count");
+
+        long mismatches = 0;
+        std::vector<uint32_t> delay;
+        for (int b = 0; b < beams; ++b) {
+            focus_delays(d, b, tables, build, delay);
+            for (int e = 0; e < elements; ++e) {
+                int beam = -1, element = -1;
+                long wanted = -1;
+                std::string steps;
+                in >> word >> beam >> element >> wanted >> steps;
+                if (!in || word != "line" || beam != b || element != e || int(steps.size()) != d.count - 1)
+                    return broken(name + ": bad line of beam " + std::to_string(b) + " element " +
+                                  std::to_string(e));
+                for (int n = 0; n < d.count; ++n) {
+                    if (n > 0) {
+                        const char c = steps[size_t(n - 1)];
+                        const char *at = std::strchr("0123456789abcdefg", c);
+                        if (!c || !at)
+                            return broken(name + ": bad step character");
+                        wanted += at - "0123456789abcdefg";
+                    }
+                    const long seen = long(delay[size_t(n) * elements + e]);
+                    if (seen != wanted && mismatches++ < 5)
+                        std::printf("FAIL study delay: %s, beam %d, element %d, output %d: got %ld, study %ld\n",
+                                    name.c_str(), b, e, n, seen, wanted);
+                    ++compared;
+                }
+            }
+        }
+        std::getline(in, line);
+        if (mismatches) {
+            std::printf("FAIL study delays: %s: %ld mismatches\n", name.c_str(), mismatches);
+            ++failures;
+        }
+        ++geometries;
+    }
+    if (!geometries)
+        return broken("no geometry");
+    std::printf("study delays: %ld geometries, %ld delays compared\n", geometries, compared);
+}
+
+int main(int argc, char **argv) {
+    std::string study = std::string(__FILE__).substr(0, std::string(__FILE__).rfind('/') + 1) +
+                        "../tests/cases/focus_study_delays.txt";
+    for (int i = 1; i < argc; ++i) {
+        if (!std::strcmp(argv[i], "--study") && i + 1 < argc) {
+            study = argv[++i];
+        } else {
+            std::printf("usage: %s [--study FILE]\n", argv[0]);
+            return 2;
+        }
+    }
+    study_delays(study);
     focusing_example();
     focusing_reference();
     near_skin_accuracy();
