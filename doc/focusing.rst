@@ -127,40 +127,84 @@ Anchor placement
 
 Anchors sit at local output indices of a block (the output of the line is
 ``64*tile + index``, and an anchor at index 64 lies on the first output of the
-next tile). Every pair of a block of tile ``k`` has the anchors ``0, 32, 64``,
-with one exception near the skin. When ``k = 0`` and ``n0 < 64``, a *near*
-pair has the anchors
+next tile). A pair keeps the anchors ``0, 32, 64`` in every block where the
+line stays 16 samples or more from its element. Where it comes closer, the
+pair is *near* in that block and gets dense anchors around its closest
+approach. The decision is made per pair and per tile, from the pair at the
+first output of the block, ``ma = n0 + 64*tile``:
 
 .. code-block:: text
 
-   0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 28, 32, 64
+   vx = sx + ma*ds                     as in the evaluation, 16 fraction bits
+   vz = sz + ma*dc
+   R  = isqrt(vx*vx + vz*vz)           distance, 16 fraction bits
+   g  = vx*ds + vz*dc                  projection on the beam, 31 fraction bits
+   X  = vx*dc - vz*ds                  cross term, 31 fraction bits
+   a  = (-g) >> 30                     outputs ahead to the closest approach
 
-A pair (element ``e``, beam ``b``) is near when its receive distance at the
-first output of the line is below 16 samples, that is when ``R < 2^20`` in the
-pair evaluation above with ``m = n0`` (``R`` has 16 fraction bits). The rule
-depends on the pair alone, not on the build or on the other pairs of its
-block. Tiles after the first, and lines with ``n0 >= 64``, use
-``0, 32, 64`` for every pair.
+``(Dx, Dz) = O_b - E_e`` and ``(ds, dc) = d_b``, so ``R`` and ``g`` are those of
+the pair evaluation at ``m = ma``. The line comes closest to the element ``-g /
+|d|^2`` outputs after ``ma``, and ``|X|`` is ``2^31`` times ``|d|`` times the
+distance of the element from the line. With ``|d|^2`` taken as ``2^30``, ``a``
+is that number of outputs rounded down. The pair's *centre* ``c`` in the block
+and its nearness follow:
 
-The near anchors are needed because a point close to an element bends the
+==============  ==========================================  ===============
+case            near when                                   centre ``c``
+==============  ==========================================  ===============
+``g >= 0``      ``R < 2^20``                                0
+``g < 0``       ``a < 96`` and ``|X| < 2^35``               ``min(a, 64)``
+==============  ==========================================  ===============
+
+In the first case the closest approach lies at or before the block's first
+output, and the pair is near when it starts within 16 samples of its element.
+In the second it lies ahead, and the pair is near when the line passes within
+16 samples (``16/|d|``, to be exact) and the closest approach is no more than
+32 outputs past the block's end. A near pair has the anchors
+
+.. code-block:: text
+
+   A(c) = { i in 0..64 : i mod s(|i - c|) = 0 }
+   s(k) = 1 for k < 4, else 2^(floor(log2 k) - 1)
+
+so the spacing is one output within three of the centre and at most half the
+distance to the centre beyond. Every ``A(c)`` holds 0, 32 and 64, every span
+between two of its anchors is a power of two long, and it has 13 anchors at
+either end of the block and up to 21 in the middle:
+
+=========  =====================================================================
+``c``      ``A(c)``
+=========  =====================================================================
+0          0 1 2 3 4 6 8 12 16 24 32 48 64
+5          0 2 3 4 5 6 7 8 10 12 16 20 24 32 48 64
+37         0 8 16 24 28 30 32 34 35 36 37 38 39 40 42 44 48 52 56 64
+64         0 16 32 40 48 52 56 58 60 61 62 63 64
+=========  =====================================================================
+
+The rule depends on the pair and the tile alone, not on the build or on the
+other pairs of its block. Anchors are placed up to index 64 even when the
+block has fewer outputs.
+
+The dense anchors are needed because a point close to an element bends the
 receive distance far more sharply than a quintic over 32 outputs can follow.
 In the requirement's example (line from depth 0 at 10 MSPS, element 2 sample
 lengths off the beam origin) anchors at 0 and 32 give ``R`` = 8.56 at output
-16 where 8.25 is exact, about five steps off. The near anchors give 8.250.
-Pairs that start 16 samples or more from their element bend gently enough for
-anchors 32 apart. Every span between anchors is a power of two long, and
-anchors are placed up to index 64 even when the block has fewer outputs.
-
-The rule takes the first output as the point of a line closest to each
-element, which holds when every element lies at or behind the depth of the
-beam origins, as in every geometry of the study. A line that passes within 16
-samples of an element only later (an element table in front of the origins)
-gets anchors 32 apart there, and its delays can be off by hundreds of steps.
+16 where 8.25 is exact, about five steps off. The dense anchors give 8.250.
+A line that passes an element closely in the middle of a block needs anchors
+on both sides of the closest approach, which is why the centre moves with it.
+This happens in ordinary scans: lines from a virtual apex behind a linear
+array cross the elements after their first output, steered lines pass the
+elements ahead of their origin, and an element table may lie in front of the
+line origins. A pair that starts near its element, the common case of lines
+from the skin, has ``c = 0`` on the first tile.
 
 For example, in a linear array of 0.3 mm pitch at 60 MSPS and 1,540 m/s
-(39 samples per mm), a line from ``n0 = 0`` has near pairs only for the
-elements within 0.41 mm of its origin, about three per beam. At 10 MSPS the
-distance is 2.5 mm, or about 17 elements per beam.
+(39 samples per mm), a line straight down from ``n0 = 0`` has near pairs only
+for the elements within 0.41 mm of its origin, about three per beam, all on
+the first tile with ``c = 0``. At 10 MSPS the distance is 2.5 mm, or about 17
+elements per beam. With the array 31.5 samples in front of the origins
+instead, the same line reaches the elements at output 63. Its near pairs get
+``c = 63`` on the first tile and ``c = 0`` on the second.
 
 Forward differences
 -------------------
@@ -308,8 +352,9 @@ of these ends. With ``Vmax`` the largest ``AV`` found:
 The 6 covers the last tap (``floor(d) + 4``), the count versus index of one
 sample, and one sample of rounding and interpolation margin.
 
-The same evaluations at ``m = n0`` tell which pairs are near (see "Anchor
-placement"). A unit that carries no beam has no near pairs.
+The same evaluations at ``m = n0`` give the near pairs of the first tile and
+their centres (see "Anchor placement"). A unit that carries no beam has no
+near pairs.
 
 Hardware organization
 ---------------------
@@ -340,46 +385,75 @@ The shared leaf ``dwd_sqrt_unit #(IN_W)`` has the ports ``clk``, ``radicand``
 a latency of ``IN_W/2 + 1`` cycles and one new radicand every cycle.
 
 Pool unit ``u`` serves the pairs of beam unit ``u``. Every unit evaluates the
-same lane in the same cycle. An anchor round takes one cycle for the beam term
-of the unit's beam and then one per lane it evaluates. The beam term is kept
-in the unit and added to the lanes of the same round. An evaluation takes 93
-cycles. Its anchor data go into a store of 32 rounds (two RAMs per unit, even
-and odd rounds), which hides that latency, and the planner issues a round only
-while the store has a free round. The store is sized for the lead the planner
-needs at the end of an event, when it runs the next event's hold pass and
-first tile while the engine finishes the last blocks of the current one. With
-16 rounds, rated cases lost 29 to 255 cycles per event waiting for delays.
+same lane in the same cycle, each at its own depth index. A beam term is the
+unit's transmit term at the unit's current position, and the pool adds the
+latest one to the lanes that follow. An evaluation takes 94 cycles. Its
+anchor data go into a store of 32 rounds (two RAMs per unit, even and odd
+rounds), which hides that latency, and the planner issues a round only while
+the store has a free round. The store is sized for the lead the planner needs
+at the end of an event, when it runs the next event's hold pass and first
+tile while the engine finishes the last blocks of the current one. With 16
+rounds, rated cases lost 29 to 255 cycles per event waiting for delays.
 
-A first-tile block near the skin has 13 rounds, one per near anchor. Rounds at
-0, 32 and 64 evaluate every lane. The other ten evaluate only the *near
-lanes*, those with a near pair in at least one unit, so each costs one cycle
-plus one per near lane. A block without near pairs is planned as a normal
-block of three rounds. The planner learns the near pairs from the first-tile
-hold pass: its evaluations at ``m = n0`` leave the pool with one near bit per
-unit, and the planner keeps one row of ``L x U`` bits per (pass, group) of the
-event in a RAM. A first-tile block waits until the row of its (pass, group)
-is complete, and hands it to the steppers with the block.
+Every block starts with three rounds at 0, 32 and 64, one beam term and then
+every lane. A block without near pairs ends there. After them come the
+*dense rounds*, where round ``r`` evaluates each near pair at its anchor of
+rank ``r - 2`` and takes only the lanes with a near pair of at least ``r - 1``
+anchors. A near pair's anchor at 0 stays in round 0, and its later anchors
+(32 and 64 among them) are evaluated again in the dense rounds, so that the
+two rounds of every span lie in different RAMs. A block whose near pairs have
+``n`` anchors at most has ``n + 2`` rounds, 15 when every near pair starts at
+its closest approach. A unit whose pair in a lane takes no part keeps the
+position of its beam term. When a unit's position moves from one lane to the
+next, the planner issues a new beam term before that lane, which costs one
+cycle. Near pairs of one beam with the same centre never need it.
+
+The anchor codes of a tile come from the pair evaluations at its first
+output. The hold pass evaluates every pair at ``m = n0`` and so gives the
+codes of tile 0, and the round at 64 of a block gives those of the same
+(pass, group) on the next tile. From ``R``, ``g`` and a flag for ``|X| <
+2^35``, which the evaluation works out beside the projection, each unit forms
+the code of its pair (a centre, or *far*). The planner collects the codes of a
+lane per cycle into a row of the (pass, group), with the union of their
+anchor positions and the number of rounds per lane, and writes it to a ring
+of 64 rows (32 small) when the last lane arrives. Every block waits for its
+row and hands it to the steppers with the block. The row of the next tile is
+written while the current tile is planned, so only an event with one block
+per tile waits for it, about one evaluation latency per block.
 
 A converter per unit turns two anchors into the forward differences of a
 span, one lane per cycle. These land in one of two shadow copies per pair,
 which the steppers load at the span boundary without losing a cycle. With two
 shadows the span controller starts the next conversion while the previous one
 is still in the converter pipeline, so a span costs two cycles plus one per
-lane converted, rather than that plus the converter latency. In a near-skin
-block the controller walks the 12 spans of the near anchors. The first and the
-last span convert every lane. In the first, a far pair gets the span from 0
-to 32 instead (store rounds 0 and 11, which lie in different RAMs), and in the
-last both kinds get the span from 32 to 64. The ten spans in between convert
-only the near lanes and write only the shadows of near pairs. The stepper of a
-far pair loads a shadow at outputs 0 and 32 only.
+lane converted, rather than that plus the converter latency. The controller
+walks the union of the block's anchor positions. At each position it converts
+the lanes with a pair whose next anchor lies there, and for each such pair
+the span to its own next anchor, from store rounds that follow from the pair's
+rank. It keeps the next anchor and the rank of every pair. A shadow written
+for a pair is marked fresh, and at each position of the union a pair loads
+its shadow only when it is fresh, so every pair follows its own anchors. A
+normal block frees each round as its spans are converted, and a block with
+dense rounds frees all of them after its last span.
+
+A line's last tile can be short. Its block ends at its last output (at index
+3 at the earliest), the span controller stops after the last span that
+starts before the end, and a block of 32 outputs or fewer without near pairs
+issues only its rounds at 0 and 32. None of this changes a delay, because the
+outputs past the end are never put out and the tile has no successor that
+would read its codes or last delays. A block still takes four cycles at
+least, so that the last-delay write of a place lands before the next block of
+that place reads it. A short block can leave while its unused rounds are
+still in the pool, and the span controller then waits until the count of
+finished rounds has caught up with the next block's first round.
 
 Every evaluation carries its event tag through the pool, and the event
 constant ``C`` is kept per tag, so the last rounds of one event and the first
 of the next can be in the pipelines together. The scale ``S`` is registered
 with each issue, because the evaluation takes it in the cycle of its operands.
 
-With ``k`` near lanes in a block, the pool and the span controller need these
-cycles:
+With ``k`` lanes holding near pairs that start at their closest approach
+(centre 0), the pool and the span controller need these cycles:
 
 =====================================  ===============  ===============
 per block                              large            small
@@ -387,8 +461,8 @@ per block                              large            small
 pairs ``L x U``                        128              64
 pool capacity, 64 cycles x units       512              256
 normal block, 3 rounds x (L+1)         51               27
-near-skin block, 3 x (L+1) +           61 + 10k         37 + 10k
-10 x (k+1)
+near-skin block, 3 x (L+1) +           63 + 12k         39 + 12k
+12 x (k+1)
 near-skin block in the span            56 + 10k         40 + 10k
 controller, 2 x (L+2) + 10 x (k+2)
 first-tile hold pass, per (pass,       34               18
@@ -396,18 +470,19 @@ group)
 =====================================  ===============  ===============
 
 In the large build a near-skin block takes longer than the engine's 64 cycles
-from one near lane on, and stays within twice that up to ``k = 6``. In the
+from one near lane on, and stays within twice that up to ``k = 5``. In the
 small build it fits in 64 cycles up to ``k = 2``. In the linear array example
 of the previous section a beam has about three near elements, so a group that
 holds the origins of a pass's beams gets a few near lanes, and a group away
-from every origin has none and costs as much as a normal block. With every
-lane near, a block costs 221 and 216 cycles (117 and 120 small), about 3.4
-times the engine's 64 cycles (1.9 times small). The steppers also wait in the
-first spans of a near-skin block, which are one to four outputs long, because
-each conversion is ready about 11 cycles after its last lane and only two
-shadows can be claimed. The generator works ahead of the engine by the delay
-buffer and the anchor store, and what that does not cover shows up as engine
-cycles waiting for delays (see ``known_issues.rst``).
+from every origin has none and costs as much as a normal block. A block whose
+near pairs have centres inside it has up to 23 rounds and as many positions in
+the union as its pairs' anchor sets cover, up to 65, so it costs more still.
+The steppers also wait in the first spans of a near-skin block, which are one
+to four outputs long, because each conversion is ready about 11 cycles after
+its last lane and only two shadows can be claimed. The generator works ahead
+of the engine by the delay buffer and the anchor store, and what that does
+not cover shows up as engine cycles waiting for delays (see
+``known_issues.rst``).
 
 Events
 ~~~~~~
@@ -415,10 +490,9 @@ Events
 The planner takes the next event as soon as it has issued the last round of
 the previous one, so event N+1 is planned while the steppers and the engine
 finish event N. The first thing the planner does for an event is the hold
-pass. It then goes on to the first block. Unless the line starts near the
-skin, it does not wait for the hold results. Near the skin the first block
-waits for the near row of pass 0 and group 0, one evaluation latency after
-the start of the hold pass. The pool keeps the largest pair value of the hold pass per unit,
+pass. It then goes on to the first block, which waits for the row of pass 0
+and group 0, one evaluation latency after the start of the hold pass. The
+pool keeps the largest pair value of the hold pass per unit,
 and the first evaluation of an event (its first beam or source term) restarts
 that maximum, in order with the results of the event before. When the first
 result without the hold mark leaves the pool, the pool reduces the units to
@@ -428,12 +502,11 @@ the block's first output can be stepped and its header sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
 pass), the hold pass takes 8 x 18 = 144 cycles. A first block near the skin
-then issues its 13 rounds, and its first output waits for the round at anchor
-32, from which the far pairs start, one evaluation latency after its issue. In
-the unit testbench (``make run-focus-small``) the first header of an event
-that finds the unit idle follows 200 to 360 cycles after the take, or 340 to
-380 right after a drop, whose remaining blocks still pass the steppers. The
-other events are taken while 60 to 290 outputs of the one before are still to
+then issues its 15 rounds, and its first output waits for the first dense
+round, one evaluation latency after its issue. In the unit testbenches
+(``make run-focus-small run-focus-large``) the first header of an event
+follows 270 to 450 cycles after the take. The events that do not find the
+unit idle are taken while 58 to 292 outputs of the one before are still to
 come.
 
 A tag is taken again only when none of its earlier work is left in the unit.
@@ -499,7 +572,9 @@ Testbench
 fails on any mismatch. The testbench (``dv/tb/focus``) runs the events of
 ``dv/tests/cases/focus_cases.json`` (linear plane wave, focused with lines off
 the transmit axis, diverging, convex and phased geometries, lines from
-``n0 = 0``, multi-tile lines with a short last tile, one group and one pass)
+``n0 = 0``, multi-tile lines with a short last tile, one group and one pass,
+an element table in front of the origins, a virtual apex and lines steered to
+45 degrees)
 with random backpressure on both block streams, from a random start state.
 Each event is offered as soon as the unit can take it, so consecutive events
 overlap in the unit. The testbench holds an event back only while an earlier
@@ -508,13 +583,18 @@ compares every header, delay and beat tag with the stream that
 ``gen_focus.py`` derives from the NumPy model, and
 ``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the tags, the
 step invariant within blocks and across tiles, and ``fb_first_delay``. It
-also asserts that a block gets the near anchors only on the first tile and
-only with a near pair.
+also asserts that a block has dense rounds only with a near pair and that its
+anchor positions include 0, 32 and 64.
 
-The near-skin events cover first-tile blocks in which every lane (small
-build only), some lanes (down to three) or no lane is near, and lanes that hold
-near and far pairs side by side. A line from ``n0 = 40`` starts near the skin
-but has no near pair, so its first-tile blocks are planned as normal blocks.
+The events cover blocks in which every lane, some lanes (down to two) or no
+lane has a near pair, lanes that hold near and far pairs side by side, one
+centre per block and up to 24 different centres, centres at 0, inside the
+block, at 63 and at 64, near pairs on the second tile, and an event of one
+block per tile, whose blocks wait for the row that the block before them
+writes. A line from ``n0 = 40`` starts near the skin but has no near pair, so
+its blocks are planned as normal blocks. Short last tiles of 2, 3, 8, 20, 32,
+33 and 36 outputs cover the early block end, with and without near pairs,
+and either side of the 32 outputs below which the round at 64 is skipped.
 
 Two special cases are covered as well. One event has two lines whose direction
 words are longer than 1 (gains 1.3 and 1.08 on the Q1.15 values), so their
@@ -532,62 +612,73 @@ Accuracy study
 
 ``dv/scripts/focus_study.py`` implements this chapter in NumPy integer
 arithmetic next to the exact reference of ``dv/scripts/dwd_geometry.py``, and
-runs in about 45 seconds:
+runs in about 25 seconds:
 
 .. code-block:: text
 
    python3 dv/scripts/focus_study.py
 
-It exits with 1 unless at least 99.9 % of counted delays equal the reference,
-none is off by more than one step, and the near-skin example lands within one
-step. We count the pairs with a non-zero weight, that is inside the aperture
-and the acceptance angle (the study follows the aperture rule of the
-apodization chapter in double precision). These are the delays that reach the
-beam sum. A pair outside the acceptance angle can see its exact delay fall
-with depth (a steered line passing an element ahead of it), and there the
-clamp must hold the delay above the reference by design. The all-pairs figure
-is reported as well.
+It exits with 1 unless every geometry has at least 99.9 % of its counted
+delays equal to the reference and none off by more than one step, and the
+near-skin example lands within one step. We count the pairs with a non-zero
+weight, that is inside the aperture and the acceptance angle (the study
+follows the aperture rule of the apodization chapter in double precision).
+These are the delays that reach the beam sum. A pair outside the acceptance
+angle can see its exact delay fall with depth (a steered line passing an
+element ahead of it, or a point behind an element), and there the clamp must
+hold the delay above the reference by design. The all-pairs figure is
+reported as well.
 
 Each line has 8 beams and every element of its array. Lines are 4,096 or
 16,384 outputs long, except the two short near-skin cases (256). The last
-column gives the near pairs of the 8 beams (lines with ``n0 < 64`` only).
+column counts the (pair, tile) blocks with dense anchors over the 8 beams.
 
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
 geometry                                            counted    equal    > 1     all pairs   equal    > 1     near
-                                                               %        step                %        step    pairs
+                                                               %        step                %        step    blocks
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
-linear plane 0, 10 MSPS, c 1540                     3896077    99.987   0       4194304     99.986   0       130
-linear plane 20, beams 20, 60 MSPS, c 1350          4305906    99.987   0       16777216    99.913   0       20
+linear plane 0, 10 MSPS, c 1540                     3896077    99.987   0       4194304     99.987   0       130
+linear plane 20, beams 20, 60 MSPS, c 1350          4305906    99.987   0       16777216    99.914   0       21
 linear plane -45, beams 0, 40 MSPS, c 1700          2629192    99.989   0       4194304     99.988   0       37
 linear focused 30 mm, 8 lines off axis, 20 MSPS     3677042    99.989   0       4194304     99.988   0       64
-phased focused 40, lines 36..44, 60 MSPS, c 1480    8080528    99.986   0       8388608     99.986   0       32
-phased focused -45, lines -45..-39, 50 MSPS         1240558    99.983   0       2097152     99.983   0       32
-phased diverging, source 8 mm, 10 MSPS, c 1700      2060560    99.969   0       2097152     99.964   0       224
+phased focused 40, lines 36..44, 60 MSPS, c 1480    8080528    99.987   0       8388608     99.986   0       38
+phased focused -45, lines -45..-39, 50 MSPS         1240558    99.985   0       2097152     99.985   0       40
+phased diverging, source 8 mm, 10 MSPS, c 1700      2060560    99.972   0       2097152     99.969   0       238
 linear diverging, source 20 mm, 30 MSPS             2806870    99.982   0       4194304     99.980   0       46
 convex focused along normals, 60 MSPS, f# 4         6592086    99.989   0       16777216    99.988   0       14
-convex diverging from centre, 10 MSPS               2523992    99.958   0       4194304     99.958   0       72
-skin, origins 2 samples off elements, 10 MSPS       127464     99.969   0       262144      99.977   0       136
-short lines n0 = 0, random origins, 60 MSPS         34992      99.929   0       131072      99.964   0       32
-all geometries (counted pairs)                      37975267   99.984   0
+convex diverging from centre, 10 MSPS               2523992    99.958   0       4194304     99.959   0       72
+skin, origins 2 samples off elements, 10 MSPS       127464     99.991   0       262144      99.988   0       136
+short lines n0 = 0, random origins, 60 MSPS         34992      99.969   0       131072      99.975   0       34
+linear plane 45, beams 45 from the skin, 10 MSPS    328973     99.979   0       4194304     99.984   0       159
+linear plane -45, beams -45 from the skin, 60 MSPS  1236015    99.986   0       4194304     99.986   0       26
+virtual apex 10 mm behind, lines -30..30, 40 MSPS   2896804    99.973   0       4194304     99.972   0       50
+array 31.5 samples in front of origins, 60 MSPS     2620995    99.992   0       4194304     99.991   0       42
+array 1.5 mm in front, lines -20..20, 20 MSPS       3544000    99.994   0       4194304     99.987   165     108
+all geometries (counted pairs)                      48602054   99.985   0
 ==================================================  =========  =======  ======  ==========  =======  ======  =====
 
-The near-skin geometries (the skin and short-line cases and the two phased
-cases at -45 degrees and with a diverging wave) were also run with lines
-starting at ``n0`` from 1 to 130, 512 outputs long. The worst of them has
-99.926 % of its delays exact, and none is off by more than one step:
+The last five geometries are those where the line comes closest to some
+elements after its first output. With near pairs decided at the first output
+only, and on the first tile only, three of them fail: the virtual apex reaches
+99.684 % with 8,284 delays off by more than one step (up to 77), the array
+31.5 samples in front 72 delays off by up to 8 steps, and the array 1.5 mm in
+front 1,089 off by up to 23. In the last geometry the 165 delays off by more
+than one step among all pairs lie before the line crosses the array, outside
+every element's acceptance angle.
+
+The near-skin geometries (the skin and short-line cases, the two phased cases
+at -45 degrees and with a diverging wave, the lines steered to 45 degrees and
+the array in front of the origins) were also run with lines starting at
+``n0`` from 1 to 130, 512 outputs long. The worst of them has 99.958 % of its
+delays exact, and none is off by more than one step:
 
 .. code-block:: text
 
    python3 dv/scripts/focus_study.py --sweep
 
 With anchors 32 apart for every pair of the first tile, the near-skin cases
-fall to 90.8 % to 98.6 % and are off by up to 107 steps. We set the near limit
-at 16 samples because lower limits already let delays slip by two steps: with
-the shorter lines of ``--quick``, a limit of 12 samples leaves 13 such delays
-(phased focused at 40 degrees and phased diverging) and 8 samples leave 121.
-The near anchors put 28 between 24 and 32 and join 32 to 64 in one span, so
-that the far span from 0 to 32 reads two anchors of opposite parity in the
-store. Giving every pair of the first tile the anchors ``0, 1, 2, 3, 4, 6,
-8, 12, 16, 24, 32, 48, 64`` keeps the two short near-skin cases at 99.994 % and
-99.986 % exact (against 99.969 % and 99.929 % here), at about 3.4 times the
-engine's cycles for every first-tile block.
+fall to 90.8 % to 98.6 % and are off by up to 107 steps. The near limit of 16
+samples keeps a margin. With the shorter lines of ``--quick``, a limit of 12
+samples still keeps every delay within one step, but 8 samples leave 27
+delays two steps off (phased focused at 40 degrees, phased diverging, the
+short lines and the lines steered to 45 degrees).

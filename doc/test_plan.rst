@@ -314,13 +314,15 @@ unless the row names one.
      - ``top_ring_wrap``
    * - software abort
      - ``top_abort``, ``top_abort_after_completion`` (abort next to a
-       descriptor fetch, a known failure)
+       descriptor fetch), ``seq_*`` (abort inside a held fetch, a sweep of
+       aborts from before the commit to the next fetch, abort during the
+       last fetch before the tail, and in a fetch that pays a debt or fails)
    * - abort while a descriptor fetch is in flight, between its header and
        beam entries, in the cycle of its last beat and in the cycle after,
        and on the last descriptor before the tail
      - ``top_abort_fetch_held``, ``top_abort_fetch_beams``,
        ``top_abort_fetch_same_cycle``, ``top_abort_fetch_next_cycle``,
-       ``top_abort_fetch_tail`` (known failures)
+       ``top_abort_fetch_tail``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
    * - overrun and a clean next event

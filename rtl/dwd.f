@@ -7,6 +7,7 @@ dwd_sqrt_unit.v
 dwd_regs.v
 dwd_seq_fetch.v
 dwd_seq_flags.v
+dwd_seq_status.v
 dwd_seq.v
 dwd_ingest_trim.v
 dwd_ingest_pack.v
@@ -43,6 +44,8 @@ dwd_iq_saturate.v
 dwd_sine_table.v
 dwd_iq_fir_table.v
 dwd_iq_demod.v
+dwd_dma_queue.v
+dwd_dma_bank.v
 dwd_dma_stage.v
 dwd_dma_pack.v
 dwd_dma_order.v

@@ -117,6 +117,10 @@ module dwd_dma #(
   reg                          accept_pending_reg;
   reg  [                  1:0] accept_tag_reg;
 
+  // A drop frees slots one cycle late, once the event's words are refused
+  reg                          drop_pending_reg;
+  reg  [                  1:0] drop_pending_tag_reg;
+
   wire [                  3:0] event_delivered;
   wire [                  3:0] event_finished;
 
@@ -268,6 +272,7 @@ module dwd_dma #(
   reg     [          6:0] slot_last_reg       [    0:SLOTS-1];
   reg     [         15:0] slot_last_strb_reg  [    0:SLOTS-1];
   reg     [          1:0] slot_read_reg       [    0:SLOTS-1];
+  reg     [          2:0] slot_rotation_reg   [    0:SLOTS-1];
 
   // Current slot of each beam
   reg     [BEAMS_MAX-1:0] beam_open_reg;
@@ -306,13 +311,14 @@ module dwd_dma #(
   wire [SLOT_W-1:0] b_slot = b_hit ? beam_slot_reg[b_beam] : free_slot;
   wire read_queue_ready;
   wire send_queue_ready;
+  wire stage_new_ready;
   // Two 7-bit values sum to 127 exactly when they are complements, so the
   // last word of a block is found without the carry chain of b_word
   wire b_block_last = &(b_line_reg[6:0] ^ b_offset[6:0]);
   wire b_complete = b_line_last || b_block_last;
 
   assign b_advance = b_valid_reg && (b_dropped || ((b_hit || free_found) && read_queue_ready &&
-      send_queue_ready));
+      send_queue_ready && stage_new_ready));
 
   wire                     b_write = b_advance && !b_dropped;
   wire                     b_end_here = (b_line_end[35:7] == b_block);
@@ -432,7 +438,7 @@ module dwd_dma #(
   wire send_slot_read;
 
   wire               send_start = send_head_valid && send_read_ok && !event_dropped_reg[send_tag] &&
-      stage_send_ready && !sending_reg && writes_room;
+      stage_send_ready && (!sending_reg || m_wq_ready) && writes_room;
 
   // The address is latched, because a short burst may free its slot before
   // the address is accepted
@@ -460,27 +466,38 @@ module dwd_dma #(
     end
   end
 
+  wire [SLOT_W-1:0] send_read_slot;
+
   dwd_dma_stage #(
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .BEAMS (BEAMS_MAX),
+      .BEAM_W(BEAM_W)
   ) u_stage (
       .clk            (clk),
       .rst_n          (rst_n),
-      .new_write      (b_write),
+      .new_valid      (b_write),
+      .new_ready      (stage_new_ready),
       .new_slot       (b_slot),
+      .new_beam       (b_beam),
       .new_word       (b_word),
+      .new_line_last  (b_line_last),
       .new_data       (b_data),
-      .old_write      (old_write),
+      .old_valid      (old_write),
       .old_slot       (in_read_slot),
+      .old_rotation   (slot_rotation_reg[in_read_slot]),
       .old_word       (old_word),
+      .old_last       (m_rd_last),
       .old_data       (m_rd_data),
       .send_valid     (send_start),
       .send_ready     (stage_send_ready),
       .send_slot      (send_head),
+      .send_rotation  (slot_rotation_reg[send_head]),
       .send_first     (slot_first_reg[send_head]),
       .send_last      (slot_last_reg[send_head]),
       .send_last_strb (slot_last_strb_reg[send_head]),
       .send_accumulate(slot_accumulate_reg[send_head]),
       .send_slot_read (send_slot_read),
+      .send_read_slot (send_read_slot),
       .m_wd_valid     (stage_wd_valid),
       .m_wd_ready     (stage_wd_ready),
       .m_wd_data      (m_wd_data),
@@ -505,18 +522,25 @@ module dwd_dma #(
     end
   end
 
-  // Slot being read by the sender, freed after its last word
-  reg [SLOT_W-1:0] reading_slot_reg;
-  always @(posedge clk) begin
-    if (send_start) begin
-      reading_slot_reg <= send_head;
+  integer index;
+
+  // Slots of dropped events freed where their read leaves or lands
+  reg [SLOTS-1:0] drop_frees;
+  wire skip_frees = read_skip && !slot_complete_reg[read_head];
+  wire             land_frees = m_rd_valid && m_rd_last && in_read_valid && event_dropped_reg[landed_tag] &&
+      !slot_complete_reg[in_read_slot];
+
+  always @(*) begin
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      drop_frees[index] = slot_used_reg[index] && !slot_complete_reg[index] &&
+          (slot_tag_reg[index] == drop_pending_tag_reg) &&
+          ((slot_read_reg[index] == READ_NONE) || (slot_read_reg[index] == READ_LANDED));
     end
   end
 
   // ------------------------------------------------------------------
   // Slot table updates
   // ------------------------------------------------------------------
-  integer index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,12 +552,22 @@ module dwd_dma #(
         slot_read_reg[index] <= READ_NONE;
       end
     end else begin
+      // Beams of a dropped event close, ahead of new words that open them
+      if (drop_pending_reg) begin
+        for (index = 0; index < BEAMS_MAX; index = index + 1) begin
+          if (slot_tag_reg[beam_slot_reg[index]] == drop_pending_tag_reg) begin
+            beam_open_reg[index] <= 1'b0;
+          end
+        end
+      end
+
       // Allocate and fill
       if (b_write && b_allocate) begin
         slot_used_reg[b_slot]       <= 1'b1;
         slot_complete_reg[b_slot]   <= 1'b0;
         slot_accumulate_reg[b_slot] <= event_accumulate_reg[b_tag];
         slot_tag_reg[b_slot]        <= b_tag;
+        slot_rotation_reg[b_slot]   <= b_beam[2:0];
         slot_block_reg[b_slot]      <= b_block;
         slot_first_reg[b_slot]      <= b_word;
         slot_end_reg[b_slot]        <= b_end_here ? b_line_end[6:0] : 7'd127;
@@ -564,25 +598,28 @@ module dwd_dma #(
 
       // Free after the last word is read, or when discarded
       if (send_slot_read) begin
-        slot_used_reg[reading_slot_reg] <= 1'b0;
+        slot_used_reg[send_read_slot] <= 1'b0;
       end
       if (send_discard) begin
         slot_used_reg[send_head] <= 1'b0;
       end
 
-      // Drop: open slots of the event that wait for nothing are freed
-      if (drop_valid) begin
+      // Drop: open slots of the event that wait for nothing are freed. A
+      // slot whose read is still queued or issued is freed when the read
+      // leaves the queue or lands, because a freed slot with an entry left in
+      // the queue could be allocated again and read twice.
+      if (drop_pending_reg) begin
         for (index = 0; index < SLOTS; index = index + 1) begin
-          if (slot_used_reg[index] && !slot_complete_reg[index] && (slot_tag_reg[index] == drop_tag) &&
-              (slot_read_reg[index] != READ_ISSUED)) begin
+          if (drop_frees[index]) begin
             slot_used_reg[index] <= 1'b0;
           end
         end
-        for (index = 0; index < BEAMS_MAX; index = index + 1) begin
-          if (slot_tag_reg[beam_slot_reg[index]] == drop_tag) begin
-            beam_open_reg[index] <= 1'b0;
-          end
-        end
+      end
+      if (skip_frees) begin
+        slot_used_reg[read_head] <= 1'b0;
+      end
+      if (land_frees) begin
+        slot_used_reg[in_read_slot] <= 1'b0;
       end
     end
   end
@@ -639,15 +676,14 @@ module dwd_dma #(
   assign lines_done_err = lines_done_err_reg;
 
   // Slot counts per event
-  wire [1:0] freed_tag_read = slot_tag_reg[reading_slot_reg];
+  wire [1:0] freed_tag_read = slot_tag_reg[send_read_slot];
   integer    tag_scan;
   reg  [SLOT_W:0] drop_freed;
 
   always @(*) begin
     drop_freed = {(SLOT_W + 1) {1'b0}};
     for (index = 0; index < SLOTS; index = index + 1) begin
-      if (drop_valid && slot_used_reg[index] && !slot_complete_reg[index] &&
-          (slot_tag_reg[index] == drop_tag) && (slot_read_reg[index] != READ_ISSUED)) begin
+      if (drop_pending_reg && drop_frees[index]) begin
         drop_freed = drop_freed + 1'b1;
       end
     end
@@ -663,6 +699,8 @@ module dwd_dma #(
       accept_count_reg     <= 3'd0;
       accept_pending_reg   <= 1'b0;
       accept_tag_reg       <= 2'd0;
+      drop_pending_reg     <= 1'b0;
+      drop_pending_tag_reg <= 2'd0;
       lines_done_reg       <= 1'b0;
       lines_done_tag_reg   <= 2'd0;
       lines_done_err_reg   <= 1'b0;
@@ -706,7 +744,10 @@ module dwd_dma #(
             {{SLOT_W{1'b0}}, (b_write && b_allocate && (b_tag == tag_scan[1:0]))} -
             {{SLOT_W{1'b0}}, (send_slot_read && (freed_tag_read == tag_scan[1:0]))} -
             {{SLOT_W{1'b0}}, (send_discard && (send_tag == tag_scan[1:0]))} -
-            ((drop_valid && (drop_tag == tag_scan[1:0])) ? drop_freed : {(SLOT_W + 1) {1'b0}});
+            ((drop_pending_reg && (drop_pending_tag_reg == tag_scan[1:0])) ? drop_freed :
+            {(SLOT_W + 1) {1'b0}}) -
+            {{SLOT_W{1'b0}}, (skip_frees && (read_tag == tag_scan[1:0]))} -
+            {{SLOT_W{1'b0}}, (land_frees && (landed_tag == tag_scan[1:0]))};
         event_writes_reg[tag_scan] <= event_writes_reg[tag_scan] +
             ((aw_accept && (aw_tag_reg == tag_scan[1:0])) ? 4'd1 : 4'd0) -
             ((m_wb_valid && (response_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
@@ -723,8 +764,10 @@ module dwd_dma #(
         event_error_reg[landed_tag] <= 1'b1;
       end
 
+      drop_pending_reg <= drop_valid;
       if (drop_valid) begin
         event_dropped_reg[drop_tag] <= 1'b1;
+        drop_pending_tag_reg        <= drop_tag;
       end
 
       // Completion, one event per cycle
