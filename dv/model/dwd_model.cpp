@@ -192,7 +192,6 @@ void Model::reset_state() {
     capturing_ = -1;
     next_unseen_ = 0;
     early_starts_.clear();
-    early_arrivals_.clear();
 }
 
 void Model::count(Counter counter, uint64_t amount) {
@@ -283,7 +282,6 @@ Results Model::run(const std::vector<Txn> &log) {
                 events_[capturing_].status_error = true;
             break;
         case Op::FetchStart:
-        case Op::FetchDone:
             fetch_seen(txn);
             break;
         }
@@ -345,15 +343,11 @@ void Model::fetch() {
         event.desc = decode_descriptor(memory_, slot, build_);
         event.valid = validate_descriptor(event.desc, build_, &event.why);
         event.tables = bank_[event.desc.bank & 1];
-        auto take = [&](std::vector<uint32_t> &early) {
-            auto it = std::find(early.begin(), early.end(), fetch_ptr_);
-            if (it == early.end())
-                return false;
-            early.erase(it);
-            return true;
-        };
-        event.started = take(early_starts_);
-        event.arrived = take(early_arrivals_);
+        auto early = std::find(early_starts_.begin(), early_starts_.end(), fetch_ptr_);
+        if (early != early_starts_.end()) {
+            event.started = true;
+            early_starts_.erase(early);
+        }
         fetch_ptr_ = (fetch_ptr_ + 1) % ring_size_;
 
         if (debt_ > 0) {
@@ -374,22 +368,19 @@ void Model::fetch() {
     }
 }
 
-// The design's fetch of a slot as the bus showed it: the header request, then the last beat
+// The design's fetch of a slot as the bus showed it, by its header request
 void Model::fetch_seen(const Txn &txn) {
     if (ring_size_ == 0 || txn.address < ring_base_)
         return;
     const uint32_t index = uint32_t((txn.address - ring_base_) / 2048);
-    const bool start = txn.op == Op::FetchStart;
     for (size_t i = next_unseen_; i < events_.size(); ++i) {
         Event &event = events_[i];
-        if (event.ring_index != int(index) || (start ? event.started : event.arrived))
-            continue;
-        (start ? event.started : event.arrived) = true;
-        if (!start)
+        if (event.ring_index == int(index) && !event.started) {
             event.started = true;
-        return;
+            return;
+        }
     }
-    (start ? early_starts_ : early_arrivals_).push_back(index);
+    early_starts_.push_back(index);
 }
 
 // The model fetches as soon as a table entry is free. A fetch the design had not started
@@ -405,7 +396,6 @@ void Model::drop_unstarted() {
         events_.pop_back();
     }
     early_starts_.clear();
-    early_arrivals_.clear();
 }
 
 void Model::fire(const Txn &txn) {
@@ -452,11 +442,9 @@ void Model::abort(const Txn &txn) {
             continue;
         event.aborted = true;
         if (!event.bound) {
-            // A fetched descriptor was checked when its last beat arrived. One still on its
-            // way may or may not have had its header checked.
-            if (event.arrived && !event.valid)
+            // A fetch still on its way runs to the end and its descriptor is checked as usual
+            if (!event.valid)
                 event.flags |= kInvalid;
-            event.invalid_unsure = !event.arrived && !event.valid;
             event.bound = true;
             event.fire_seq = 0;
             event.fire_seq_known = true;
@@ -478,7 +466,6 @@ void Model::stop() {
         pending_.pop_back();
     }
     early_starts_.clear();
-    early_arrivals_.clear();
     enable_ = false;
     halted_ = false;
 }
@@ -550,11 +537,8 @@ void Model::complete(Event &event) {
     status.care[1] = 0xFFFFFFFF;
     status.care[2] = 0xFFFFFFFF;
     status.care[3] = event.fire_seq_known ? 0xFFFFFFFF : 0;
-    // An aborted event that never fired did no work, so its record is exact
-    if (event.aborted && event.fire_seq == 0 && !event.missed) {
-        if (event.invalid_unsure)
-            status.care[0] &= ~uint32_t(kInvalid);
-    } else if (event.aborted) {
+    // An aborted event that never fired, or paid a debt, did no work, so its record is exact
+    if (event.aborted && !(event.fire_seq == 0 || event.missed)) {
         status.care[0] = 0xFFFF0000 | kDone | kAborted | kInvalid | kMissed;
         status.care[1] = 0;
         status.care[2] = event.fire_seq == 0 ? 0xFFFFFFFF : 0;
@@ -925,7 +909,6 @@ void Model::apb_write(const Txn &txn, size_t index) {
             enable_ = true;
             fetch_ptr_ = ring_head_;
             early_starts_.clear();
-            early_arrivals_.clear();
             debt_ = 0;
             owed_seq_.clear();
             fire_seq_ = 0;

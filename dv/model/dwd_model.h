@@ -171,7 +171,6 @@ enum class Op {
     LineError,
     StatusError,
     FetchStart,
-    FetchDone,
 };
 
 struct Txn {
@@ -274,8 +273,6 @@ private:
         std::vector<uint64_t> error_lines;
         bool bound = false;
         bool started = false;  // its header read was presented at the bus
-        bool arrived = false;  // every beat of its descriptor arrived
-        bool invalid_unsure = false;  // aborted before its descriptor had arrived and been checked
         uint64_t fire_cycle = 0;
         bool seen = false;
         bool processed = false;
@@ -351,8 +348,8 @@ private:
     // Their spread and range counts depend on how far they got.
     uint32_t partial_events_[reg::kCounters] = {};
 
-    // Fetch starts and ends seen at the bus before the model fetched that slot
-    std::vector<uint32_t> early_starts_, early_arrivals_;
+    // Fetch starts seen at the bus before the model fetched that slot
+    std::vector<uint32_t> early_starts_;
 
     std::vector<Event> events_;        // every fetched event since reset, ring order
     std::deque<size_t> pending_;       // fetched, not yet fired
