@@ -1,6 +1,8 @@
 // Planner time of the focusing generator per event and per block, bound into dwd_block_planner
 
-module dwd_planner_perf_monitor (
+module dwd_planner_perf_monitor #(
+    parameter integer LANES = 16
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       event_start,
@@ -21,8 +23,18 @@ module dwd_planner_perf_monitor (
     input logic [1:0] pass,
     input logic [3:0] group,
     input logic       skin,
-    input logic [4:0] near_lanes
+    input logic [5*LANES-1:0] lane_last
 );
+
+  // Lanes that hold a near pair in this block
+  logic [4:0] near_lanes;
+
+  always_comb begin
+    near_lanes = '0;
+    for (int k = 0; k < LANES; k++) begin
+      if (lane_last[5*k+:5] > 5'd2) near_lanes = near_lanes + 5'd1;
+    end
+  end
 
   // Where a planner cycle goes, first match wins
   localparam integer KINDS = 8;
@@ -135,7 +147,9 @@ module dwd_planner_perf_monitor (
 
 endmodule
 
-bind dwd_block_planner dwd_planner_perf_monitor u_planner_perf_monitor (
+bind dwd_block_planner dwd_planner_perf_monitor #(
+    .LANES(LANES)
+) u_planner_perf_monitor (
     .clk          (clk),
     .rst_n        (rst_n),
     .event_start  ((state_reg == S_IDLE) && evt_valid),
@@ -149,12 +163,12 @@ bind dwd_block_planner dwd_planner_perf_monitor u_planner_perf_monitor (
     .loading      ((state_reg == S_BEAMS) || (state_reg == S_ELEMS) || (state_reg == S_SOURCE)),
     .round_state  (state_reg == S_ROUND),
     .round_issue  (round_issue),
-    .round_full   (round_full),
+    .round_full   (!dense_round),
     .block_done   (round_issue && lane_step_last && (round_reg == rounds_m1)),
     .tag          (tag_reg),
     .tile         (tile_reg),
     .pass         (pass_reg),
     .group        (group_reg),
-    .skin         (skin),
-    .near_lanes   ($countones(near_lanes_reg))
+    .skin         (block_last_reg > 5'd2),
+    .lane_last    (lane_last_reg)
 );
