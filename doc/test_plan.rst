@@ -341,7 +341,6 @@ unless the row names one.
      - ``top_compound_broken`` (INVALID index-0 event), ``seq_*``,
        ``top_rate_compound_overrun`` (OVERRUN inside a set, outside CI),
        ``top_compound_overrun_follow``, ``top_compound_abort_follow``
-       (known failures)
    * - line addresses at 16 modulo 32 bytes, IQ decimation 3, 5, 6 and 7
      - ``top_line_offset16_rf``, ``top_line_offset16_iq``,
        ``top_line_offset16_boundary``
