@@ -1,11 +1,12 @@
-// Apodization generator. For each block of an event a planner works out the
-// beam terms at the three anchors (one beam and anchor per cycle) and then
-// four (element, beam) pairs per cycle, and leaves the pairs' starting state
-// in a plan slot of the stepper, which steps the weights once per output. Beam
-// terms are double-buffered so that the next block's beams are computed while
-// the current block's pairs stream, also across events: the pair side keeps
-// its own copy of the event fields, so the next event's beam walk can start
-// during the last pair walk of the current one.
+// Apodization generator. For each row of blocks of an event (one tile and
+// pass, every group) a planner works out the beam terms at the three anchors,
+// one beam and anchor per cycle, and then for each block of the row four
+// (element, beam) pairs per cycle. The pairs' starting state goes into a plan
+// slot of the stepper, which steps the weights once per output. Beam terms are
+// double-buffered so that the next row's beams are computed while the current
+// row's pairs stream, also across events: the pair side keeps its own copy of
+// the event fields, so the next event's beam walk can start during the last
+// pair walk of the current one.
 
 `include "dwd_defs.vh"
 
@@ -65,6 +66,10 @@ module dwd_apod #(
   localparam [4:0] ROOT_BITS = 5'd16;
   localparam [4:0] ROOT_WALK_BIT = 5'd15;
   localparam integer INDEX_W_P = 8;
+  localparam integer SLOT_W = 3;
+  localparam integer SLOTS = 1 << SLOT_W;
+  localparam integer TAG_W_P = INDEX_W_P + SLOT_W + 1;
+  localparam integer ROW_W = 28;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_HEADER = 3'd1;
@@ -151,10 +156,9 @@ module dwd_apod #(
   wire pair_set_release;
   reg pair_set_reg;
 
-  // Block walk
+  // Row walk
   reg [7:0] tile_reg;
   reg [1:0] pass_reg;
-  reg [3:0] group_reg;
   reg walk_done_reg;
 
   wire [7:0] last_tile = last_output_reg[13:6];
@@ -162,7 +166,7 @@ module dwd_apod #(
   wire [1:0] last_pass = last_beam[UNIT_W+:2];
   wire [3:0] last_group = groups_reg[3:0] - 4'd1;
   wire [6:0] block_count = (tile_reg == last_tile) ? ({1'b0, last_output_reg[5:0]} + 7'd1) : 7'd64;
-  wire block_last = (tile_reg == last_tile) && (pass_reg == last_pass) && (group_reg == last_group);
+  wire row_last = (tile_reg == last_tile) && (pass_reg == last_pass);
   wire [16:0] block_radius = {1'b0, start_reg} + {3'd0, tile_reg, 6'd0};
 
   reg [7:0] beam_mask;
@@ -174,17 +178,9 @@ module dwd_apod #(
     end
   end
 
-  wire [33:0] block_context = {
-    beam_mask,
-    block_last,
-    group_reg == last_group,
-    group_reg == 4'd0,
-    block_count,
-    group_reg,
-    pass_reg,
-    tile_reg,
-    tag_reg
-  };
+  // Block context without the group fields, which the pair side fills in
+  // per block of the row
+  wire [ROW_W-1:0] row_context = {beam_mask, row_last, block_count, pass_reg, tile_reg, tag_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,7 +276,8 @@ module dwd_apod #(
 
   // Beam sets in use by the walk
   reg [1:0] set_busy_reg;
-  reg [33:0] set_context_reg[0:1];
+  reg [ROW_W-1:0] set_context_reg[0:1];
+  reg [3:0] set_last_group_reg[0:1];
   wire [1:0] set_ready;
 
 
@@ -315,7 +312,6 @@ module dwd_apod #(
       walk_done_reg <= 1'b0;
       tile_reg <= 8'd0;
       pass_reg <= 2'd0;
-      group_reg <= 4'd0;
       set_busy_reg <= 2'b00;
       feed_valid_reg <= 1'b0;
     end else begin
@@ -324,7 +320,6 @@ module dwd_apod #(
         walk_done_reg <= 1'b0;
         tile_reg <= 8'd0;
         pass_reg <= 2'd0;
-        group_reg <= 4'd0;
       end
       if (beam_start) begin
         beam_active_reg <= 1'b1;
@@ -333,19 +328,15 @@ module dwd_apod #(
         beam_radius_reg <= block_radius;
         beam_pass_reg <= pass_reg;
         set_busy_reg[beam_set_reg] <= 1'b1;
-        set_context_reg[beam_set_reg] <= block_context;
-        if (block_last) begin
+        set_context_reg[beam_set_reg] <= row_context;
+        set_last_group_reg[beam_set_reg] <= last_group;
+        if (row_last) begin
           walk_done_reg <= 1'b1;
-        end else if (group_reg != last_group) begin
-          group_reg <= group_reg + 4'd1;
+        end else if (pass_reg != last_pass) begin
+          pass_reg <= pass_reg + 2'd1;
         end else begin
-          group_reg <= 4'd0;
-          if (pass_reg != last_pass) begin
-            pass_reg <= pass_reg + 2'd1;
-          end else begin
-            pass_reg <= 2'd0;
-            tile_reg <= tile_reg + 8'd1;
-          end
+          pass_reg <= 2'd0;
+          tile_reg <= tile_reg + 8'd1;
         end
       end
       if (beam_issue) begin
@@ -381,7 +372,7 @@ module dwd_apod #(
 
   // Pair phase: four pairs per cycle, lane j with units 4k to 4k+3
   reg pair_active_reg;
-  reg pair_slot_reg;
+  reg [SLOT_W-1:0] pair_slot_reg;
   reg [1:0] pair_tag_reg;
   reg pair_bank_reg;
   reg [25:0] pair_scale_reg;
@@ -391,25 +382,41 @@ module dwd_apod #(
   reg [LANE_W-1:0] pair_lane_reg;
   reg pair_part_reg;
   reg [3:0] pair_group_reg;
+  reg pair_row_end_reg;
+  reg next_set_reg;
+  reg [3:0] next_group_reg;
   reg issue_valid_reg;
   reg issue_last_reg;
   reg issue_set_reg;
-  reg issue_slot_reg;
+  reg [SLOT_W-1:0] issue_slot_reg;
   reg [LANE_W-1:0] issue_lane_reg;
   reg issue_part_reg;
   reg [5:0] pipeline_count_reg;
 
   wire stepper_fill_ready;
-  wire stepper_fill_slot;
+  wire [SLOT_W-1:0] stepper_fill_slot;
   wire pair_item_last = (pair_lane_reg == LANE_LAST[LANE_W-1:0]) && (pair_part_reg == PART_LAST[0]);
-  assign pair_set_release = pair_active_reg && pair_item_last;
-  wire pair_next_set = pair_active_reg ? !pair_set_reg : pair_set_reg;
+  assign pair_set_release = pair_active_reg && pair_item_last && pair_row_end_reg;
+  wire pair_next_set = next_set_reg;
 
-  // The next block starts in the cycle after the last item of this one. The
-  // first block of an event waits until the previous event's pairs are out
-  // of the pipelines, because it brings new event fields to the pair side.
-  wire [33:0] next_context = set_context_reg[pair_next_set];
-  wire next_first = (next_context[9:2] == 8'd0) && (next_context[11:10] == 2'd0) && next_context[23];
+  // Every block of a row reads the row's beam set, which is released after
+  // the pair walk of the row's last group. The next block starts in the cycle
+  // after the last item of this one. The first block of an event waits until
+  // the previous event's pairs are out of the pipelines, because it brings new
+  // event fields to the pair side.
+  wire [ROW_W-1:0] row_next_context = set_context_reg[pair_next_set];
+  wire next_group_last = next_group_reg == set_last_group_reg[pair_next_set];
+  wire next_group_first = next_group_reg == 4'd0;
+  wire [33:0] next_context = {
+    row_next_context[27:20],
+    row_next_context[19] && next_group_last,
+    next_group_last,
+    next_group_first,
+    row_next_context[18:12],
+    next_group_reg,
+    row_next_context[11:0]
+  };
+  wire next_first = (next_context[9:2] == 8'd0) && (next_context[11:10] == 2'd0) && next_group_first;
   wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
       && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN)
       && (root_bit_reg == 5'd0) && !(next_first && pair_busy);
@@ -422,6 +429,8 @@ module dwd_apod #(
     if (!rst_n) begin
       pair_active_reg <= 1'b0;
       pair_set_reg <= 1'b0;
+      next_set_reg <= 1'b0;
+      next_group_reg <= 4'd0;
       issue_valid_reg <= 1'b0;
       issue_last_reg <= 1'b0;
     end else begin
@@ -436,7 +445,6 @@ module dwd_apod #(
         end
         if (pair_item_last) begin
           pair_active_reg <= 1'b0;
-          pair_set_reg <= !pair_set_reg;
         end
       end
       if (pair_start) begin
@@ -445,11 +453,20 @@ module dwd_apod #(
         pair_slot_reg <= stepper_fill_slot;
         pair_lane_reg <= {LANE_W{1'b0}};
         pair_part_reg <= 1'b0;
-        pair_group_reg <= next_context[15:12];
+        pair_group_reg <= next_group_reg;
+        pair_row_end_reg <= next_group_last;
+        if (next_group_last) begin
+          next_set_reg   <= !next_set_reg;
+          next_group_reg <= 4'd0;
+        end else begin
+          next_group_reg <= next_group_reg + 4'd1;
+        end
       end
       if (drop_flush || state_reg == STATE_FLUSH) begin
         pair_active_reg <= 1'b0;
         pair_set_reg <= 1'b0;
+        next_set_reg <= 1'b0;
+        next_group_reg <= 4'd0;
       end
     end
   end
@@ -472,7 +489,7 @@ module dwd_apod #(
   end
 
   // The next event may start once every block of this one has begun its pair walk
-  wire [1:0] walk_set = pair_active_reg ? (2'b01 << pair_set_reg) : 2'b00;
+  wire [1:0] walk_set = (pair_active_reg && pair_row_end_reg) ? (2'b01 << pair_set_reg) : 2'b00;
   assign sets_taken = !beam_active_reg && ((set_busy_reg & ~walk_set) == 2'b00);
   assign pair_busy = pair_active_reg || (pipeline_count_reg != 6'd0);
   assign pair_overlap = pair_busy && (pair_tag_reg != tag_reg);
@@ -591,7 +608,7 @@ module dwd_apod #(
 
   // Pair pipelines
   wire [WAYS-1:0] pipe_valid;
-  wire [WAYS*(INDEX_W_P+2)-1:0] pipe_index;
+  wire [WAYS*TAG_W_P-1:0] pipe_index;
   wire [WAYS*16-1:0] pipe_weight0;
   wire [WAYS*17-1:0] pipe_step0;
   wire [WAYS*17-1:0] pipe_step1;
@@ -601,7 +618,8 @@ module dwd_apod #(
   wire [WAYS*19-1:0] pipe_accept_step2;
   wire [WAYS*26-1:0] pipe_aperture;
   wire [WAYS-1:0] pipe_active;
-  wire [WAYS-1:0] pipe_slot;
+  wire [WAYS*SLOT_W-1:0] pipe_slot;
+  wire [WAYS-1:0] pipe_last;
   wire [WAYS*INDEX_W_P-1:0] pipe_pair;
 
   wire [WAYS-1:0] beam_write_valid;
@@ -621,7 +639,7 @@ module dwd_apod #(
       wire [7:0] index = ({{(8 - LANE_W) {1'b0}}, issue_lane_reg} << UNIT_W) + {{(8 - UNIT_W) {1'b0}}, unit};
 
       dwd_apod_pair #(
-          .INDEX_W(INDEX_W_P + 2)
+          .INDEX_W(TAG_W_P)
       ) pair_pipe (
           .clk(clk),
           .rst_n(rst_n),
@@ -652,7 +670,7 @@ module dwd_apod #(
           .win_low(pipe_win_low[way*48+:48]),
           .win_high(pipe_win_high[way*48+:48]),
           .out_valid(pipe_valid[way]),
-          .out_index(pipe_index[way*(INDEX_W_P+2)+:INDEX_W_P+2]),
+          .out_index(pipe_index[way*TAG_W_P+:TAG_W_P]),
           .out_weight0(pipe_weight0[way*16+:16]),
           .out_step0(pipe_step0[way*17+:17]),
           .out_step1(pipe_step1[way*17+:17]),
@@ -665,8 +683,9 @@ module dwd_apod #(
       );
 
       assign read_units[way*UNIT_W+:UNIT_W] = unit;
-      assign pipe_slot[way] = pipe_index[way*(INDEX_W_P+2)+INDEX_W_P];
-      assign pipe_pair[way*INDEX_W_P+:INDEX_W_P] = pipe_index[way*(INDEX_W_P+2)+:INDEX_W_P];
+      assign pipe_slot[way*SLOT_W+:SLOT_W] = pipe_index[way*TAG_W_P+INDEX_W_P+:SLOT_W];
+      assign pipe_last[way] = pipe_index[way*TAG_W_P+TAG_W_P-1];
+      assign pipe_pair[way*INDEX_W_P+:INDEX_W_P] = pipe_index[way*TAG_W_P+:INDEX_W_P];
 
       // Beam terms go to the slot with the first lane of the block
       assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}});
@@ -681,13 +700,15 @@ module dwd_apod #(
 
   assign pair_out_valid = pipe_valid[0];
 
-  wire [INDEX_W_P+1:0] out_index0 = pipe_index[0+:INDEX_W_P+2];
-  wire fill_close = pipe_valid[0] && out_index0[INDEX_W_P+1] && (state_reg != STATE_FLUSH);
+  // The block's last items leave every pair pipeline together
+  wire fill_close = pipe_valid[0] && (&pipe_last) && (state_reg != STATE_FLUSH);
 
   dwd_apod_stepper #(
-      .LANES(LANES),
-      .UNITS(UNITS),
-      .WAYS (WAYS)
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .WAYS  (WAYS),
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
   ) stepper (
       .clk(clk),
       .rst_n(rst_n),
@@ -698,7 +719,7 @@ module dwd_apod #(
       .fill_slope(slope_reg),
       .fill_accept_enable(accept_enable_reg),
       .fill_close(fill_close),
-      .fill_close_slot(out_index0[INDEX_W_P]),
+      .fill_close_slot(pipe_slot[0+:SLOT_W]),
       .pair_valid(pipe_valid & {WAYS{state_reg != STATE_FLUSH}}),
       .pair_slot(pipe_slot),
       .pair_index(pipe_pair),

@@ -1,29 +1,32 @@
 // Plan slots and per-output stepping of the apodization weights. The planner
-// fills a slot per block, the slot's header is offered on ab_*, and the
-// stepper copies the slot into its working registers when the block starts.
-// Each output then adds the weight and acceptance increments per pair and the
-// aperture bound increments per beam.
+// fills the slots in turn, one per block, each slot's header is offered on
+// ab_* in the same order, and the stepper copies the oldest ready slot into its
+// working registers when the block starts. Each output then adds the weight
+// and acceptance increments per pair and the aperture bound increments per
+// beam.
 
 `include "dwd_defs.vh"
 
 module dwd_apod_stepper #(
-    parameter integer LANES = 16,
-    parameter integer UNITS = 8,
-    parameter integer WAYS  = 4
+    parameter integer LANES  = 16,
+    parameter integer UNITS  = 8,
+    parameter integer WAYS   = 4,
+    parameter integer SLOTS  = 4,
+    parameter integer SLOT_W = 2
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
     // Slot filling
     output wire                                   fill_ready,
-    output wire                                   fill_slot,
+    output wire [                     SLOT_W-1:0] fill_slot,
     input  wire                                   fill_open,
     input  wire [                           33:0] fill_context,
     input  wire [                           15:0] fill_slope,
     input  wire                                   fill_accept_enable,
     input  wire                                   fill_close,
-    input  wire                                   fill_close_slot,
+    input  wire [                     SLOT_W-1:0] fill_close_slot,
     input  wire [                       WAYS-1:0] pair_valid,
-    input  wire [                       WAYS-1:0] pair_slot,
+    input  wire [                WAYS*SLOT_W-1:0] pair_slot,
     input  wire [                     WAYS*8-1:0] pair_index,
     input  wire [                    WAYS*16-1:0] pair_weight0,
     input  wire [                    WAYS*17-1:0] pair_step0,
@@ -35,7 +38,7 @@ module dwd_apod_stepper #(
     input  wire [                    WAYS*26-1:0] pair_aperture,
     input  wire [                       WAYS-1:0] pair_active,
     input  wire [                       WAYS-1:0] beam_valid,
-    input  wire [                       WAYS-1:0] beam_slot,
+    input  wire [                WAYS*SLOT_W-1:0] beam_slot,
     input  wire [WAYS*((UNITS == 8) ? 3 : 2)-1:0] beam_unit,
     input  wire [                       WAYS-1:0] beam_present,
     input  wire [                    WAYS*27-1:0] beam_low,
@@ -63,41 +66,42 @@ module dwd_apod_stepper #(
 
   localparam integer CONTEXT_W = 34;
   localparam integer INDEX_W = 8;
-  localparam integer SLOTS = 2;
   localparam integer PAIR_W = LANE_W + UNIT_W;
   localparam integer COUNT_LSB = 16;
   localparam signed [35:0] BOUND_MAX = (1 << 26) - 1;
   localparam signed [35:0] BOUND_MIN = -(1 << 26);
 
-  // Slot bookkeeping: two slots, "older" names the one filled first
+  // Slot bookkeeping. Slots are opened, offered and loaded in ring order. A
+  // drop can empty slots between the pointers, and the header and load
+  // pointers step over such a slot in the cycle after. Each pointer counts the
+  // slots opened ahead of it, which tells an empty ring from a full one, and a
+  // slot is opened again only once both pointers have passed it.
   reg [SLOTS-1:0] used_reg;
   reg [SLOTS-1:0] ready_reg;
   reg [SLOTS-1:0] sent_reg;
   reg [SLOTS-1:0] loaded_reg;
-  reg older_reg;
+  reg [SLOT_W-1:0] fill_pointer_reg;
+  reg [SLOT_W-1:0] header_pointer_reg;
+  reg [SLOT_W-1:0] load_pointer_reg;
+  reg [SLOT_W:0] header_pending_reg;
+  reg [SLOT_W:0] load_pending_reg;
   reg [CONTEXT_W-1:0] context_reg[0:SLOTS-1];
   reg [15:0] slope_reg[0:SLOTS-1];
   reg accept_enable_reg[0:SLOTS-1];
   reg [PAIRS-1:0] active_reg[0:SLOTS-1];
 
-  wire free_slot = used_reg[0] ? 1'b1 : 1'b0;
-  assign fill_ready = !(used_reg[0] && used_reg[1]);
+  wire [SLOT_W-1:0] free_slot = fill_pointer_reg;
+  wire header_full = header_pending_reg == SLOTS[SLOT_W:0];
+  wire load_full = load_pending_reg == SLOTS[SLOT_W:0];
+  assign fill_ready = !used_reg[free_slot] && !header_full && !load_full;
   assign fill_slot  = free_slot;
 
-  function pick;
-    input [SLOTS-1:0] want;
-    input older;
-    begin
-      pick = want[older] ? older : !older;
-    end
-  endfunction
-
-  wire [SLOTS-1:0] header_want = used_reg & ~sent_reg;
-  wire [SLOTS-1:0] play_want = used_reg & ~loaded_reg;
-  wire header_slot = pick(header_want, older_reg);
-  wire play_slot = pick(play_want, older_reg);
-  wire header_offer = header_want[header_slot] && ready_reg[header_slot];
-  wire play_offer = play_want[play_slot] && ready_reg[play_slot];
+  wire [SLOT_W-1:0] header_slot = header_pointer_reg;
+  wire [SLOT_W-1:0] play_slot = load_pointer_reg;
+  wire header_offer = used_reg[header_slot] && ready_reg[header_slot] && !sent_reg[header_slot];
+  wire play_offer = used_reg[play_slot] && ready_reg[play_slot] && !loaded_reg[play_slot];
+  wire header_skip = !used_reg[header_slot] && (header_pending_reg != {(SLOT_W + 1) {1'b0}});
+  wire play_skip = !used_reg[play_slot] && (load_pending_reg != {(SLOT_W + 1) {1'b0}});
 
   wire [SLOTS-1:0] dropped;
   genvar slot;
@@ -128,46 +132,54 @@ module dwd_apod_stepper #(
   wire finishing = advance && (position_reg == count_reg - 7'd1);
   wire load = play_offer && !dropped[play_slot] && (!running_reg || finishing || drop_running);
   wire [6:0] load_count = context_reg[play_slot][COUNT_LSB+:7];
+  wire header_advance = (ab_valid && ab_ready) || header_skip;
+  wire play_advance = load || play_skip;
+  integer slot_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg   <= {SLOTS{1'b0}};
-      ready_reg  <= {SLOTS{1'b0}};
-      sent_reg   <= {SLOTS{1'b0}};
+      used_reg <= {SLOTS{1'b0}};
+      ready_reg <= {SLOTS{1'b0}};
+      sent_reg <= {SLOTS{1'b0}};
       loaded_reg <= {SLOTS{1'b0}};
-      older_reg  <= 1'b0;
+      fill_pointer_reg <= {SLOT_W{1'b0}};
+      header_pointer_reg <= {SLOT_W{1'b0}};
+      load_pointer_reg <= {SLOT_W{1'b0}};
+      header_pending_reg <= {(SLOT_W + 1) {1'b0}};
+      load_pending_reg <= {(SLOT_W + 1) {1'b0}};
     end else begin
+      header_pending_reg <= header_pending_reg + {{SLOT_W{1'b0}}, fill_open}
+          - {{SLOT_W{1'b0}}, header_advance};
+      load_pending_reg <= load_pending_reg + {{SLOT_W{1'b0}}, fill_open}
+          - {{SLOT_W{1'b0}}, play_advance};
       if (fill_open) begin
         used_reg[free_slot] <= 1'b1;
         ready_reg[free_slot] <= 1'b0;
         sent_reg[free_slot] <= 1'b0;
         loaded_reg[free_slot] <= 1'b0;
-        older_reg <= used_reg[!free_slot] ? !free_slot : free_slot;
+        fill_pointer_reg <= free_slot + 1'b1;
       end
       if (fill_close && used_reg[fill_close_slot]) begin
         ready_reg[fill_close_slot] <= 1'b1;
       end
-      if (ab_valid && ab_ready) begin
-        sent_reg[header_slot] <= 1'b1;
+      if (header_advance) begin
+        sent_reg[header_slot] <= used_reg[header_slot];
+        header_pointer_reg <= header_slot + 1'b1;
       end
-      if (load) begin
-        loaded_reg[play_slot] <= 1'b1;
+      if (play_advance) begin
+        loaded_reg[play_slot] <= used_reg[play_slot];
+        load_pointer_reg <= play_slot + 1'b1;
       end
-      if (used_reg[0] && ready_reg[0] && sent_reg[0] && loaded_reg[0]) begin
-        used_reg[0]  <= 1'b0;
-        ready_reg[0] <= 1'b0;
-      end
-      if (used_reg[1] && ready_reg[1] && sent_reg[1] && loaded_reg[1]) begin
-        used_reg[1]  <= 1'b0;
-        ready_reg[1] <= 1'b0;
-      end
-      if (dropped[0]) begin
-        used_reg[0]  <= 1'b0;
-        ready_reg[0] <= 1'b0;
-      end
-      if (dropped[1]) begin
-        used_reg[1]  <= 1'b0;
-        ready_reg[1] <= 1'b0;
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (used_reg[slot_index] && ready_reg[slot_index] && sent_reg[slot_index]
+            && loaded_reg[slot_index]) begin
+          used_reg[slot_index]  <= 1'b0;
+          ready_reg[slot_index] <= 1'b0;
+        end
+        if (dropped[slot_index]) begin
+          used_reg[slot_index]  <= 1'b0;
+          ready_reg[slot_index] <= 1'b0;
+        end
       end
     end
   end
@@ -225,7 +237,7 @@ module dwd_apod_stepper #(
       integer way;
       always @(posedge clk) begin
         for (way = 0; way < WAYS; way = way + 1) begin
-          if (pair_valid[way] && used_reg[slot] && (pair_slot[way] == slot)) begin
+          if (pair_valid[way] && used_reg[slot] && (pair_slot[way*SLOT_W+:SLOT_W] == slot)) begin
             active_reg[slot][pair_index[way*INDEX_W+:PAIR_W]] <= pair_active[way];
           end
         end
@@ -258,16 +270,15 @@ module dwd_apod_stepper #(
       reg signed [17:0] drift_high_reg;
       integer way;
       integer term;
-      integer index;
 
       always @(posedge clk) begin
         for (way = 0; way < WAYS; way = way + 1) begin
           if (beam_valid[way] && beam_unit[way*UNIT_W+:UNIT_W] == unit) begin
-            present_slot_reg[beam_slot[way]] <= beam_present[way];
-            low_slot_reg[beam_slot[way]] <= beam_low[way*27+:27];
-            high_slot_reg[beam_slot[way]] <= beam_high[way*27+:27];
-            sums_slot_reg[beam_slot[way]] <= beam_sums[way*144+:144];
-            drift_slot_reg[beam_slot[way]] <= beam_drift[way*16+:16];
+            present_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_present[way];
+            low_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_low[way*27+:27];
+            high_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_high[way*27+:27];
+            sums_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_sums[way*144+:144];
+            drift_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_drift[way*16+:16];
           end
         end
       end
@@ -277,23 +288,69 @@ module dwd_apod_stepper #(
       // register. The upper half then moves by -1, 0 or +1 per output without
       // waiting for the lower add. A plain 36-bit accumulate is built as a
       // ripple adder and missed 480 MHz in the flat top. The slot terms are
-      // worked out from the slot registers in the two cycles after the beam
-      // write, long before the slot can be loaded, and the slope is folded
-      // into the drift so that each sum adds a single step per output.
+      // worked out from the beam write in two more cycles, long before the
+      // slot can be loaded, and the slope is folded into the drift so that
+      // each sum adds a single step per output.
+      reg terms_valid_1_reg;
+      reg [SLOT_W-1:0] terms_slot_1_reg;
+      reg signed [15:0] terms_drift_1_reg;
+      reg [15:0] terms_slope_1_reg;
+      reg [4*18-1:0] terms_low_1_reg;
+      reg terms_valid_2_reg;
+      reg [SLOT_W-1:0] terms_slot_2_reg;
+      reg signed [17:0] terms_drift_low_2_reg;
+      reg signed [17:0] terms_drift_high_2_reg;
+      reg [18:0] terms_ahead0_2_reg;
+      reg [18:0] terms_ahead2_2_reg;
+      reg [17:0] terms_low1_2_reg;
+      reg [17:0] terms_low3_2_reg;
+
       always @(posedge clk) begin
-        for (index = 0; index < SLOTS; index = index + 1) begin
-          drift_low_slot_reg[index] <= {{2{drift_slot_reg[index][15]}}, drift_slot_reg[index]}
-              - {2'b00, slope_reg[index]};
-          drift_high_slot_reg[index] <= {{2{drift_slot_reg[index][15]}}, drift_slot_reg[index]}
-              + {2'b00, slope_reg[index]};
-          ahead_slot_reg[index][0+:19] <= {1'b0, sums_slot_reg[index][0+:18]}
-              + {1'b0, {2{drift_slot_reg[index][15]}}, drift_slot_reg[index]};
-          ahead_slot_reg[index][19+:19] <= {1'b0, sums_slot_reg[index][36+:18]}
-              + {1'b0, drift_low_slot_reg[index]};
-          ahead_slot_reg[index][38+:19] <= {1'b0, sums_slot_reg[index][72+:18]}
-              + {1'b0, {2{drift_slot_reg[index][15]}}, drift_slot_reg[index]};
-          ahead_slot_reg[index][57+:19] <= {1'b0, sums_slot_reg[index][108+:18]}
-              + {1'b0, drift_high_slot_reg[index]};
+        if (!rst_n) begin
+          terms_valid_1_reg <= 1'b0;
+          terms_valid_2_reg <= 1'b0;
+        end else begin
+          terms_valid_1_reg <= 1'b0;
+          for (way = 0; way < WAYS; way = way + 1) begin
+            if (beam_valid[way] && beam_unit[way*UNIT_W+:UNIT_W] == unit) begin
+              terms_valid_1_reg <= 1'b1;
+            end
+          end
+          terms_valid_2_reg <= terms_valid_1_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        for (way = 0; way < WAYS; way = way + 1) begin
+          if (beam_valid[way] && beam_unit[way*UNIT_W+:UNIT_W] == unit) begin
+            terms_slot_1_reg  <= beam_slot[way*SLOT_W+:SLOT_W];
+            terms_drift_1_reg <= beam_drift[way*16+:16];
+            terms_slope_1_reg <= slope_reg[beam_slot[way*SLOT_W+:SLOT_W]];
+            for (term = 0; term < 4; term = term + 1) begin
+              terms_low_1_reg[term*18+:18] <= beam_sums[way*144+term*36+:18];
+            end
+          end
+        end
+        terms_slot_2_reg <= terms_slot_1_reg;
+        terms_drift_low_2_reg <= {{2{terms_drift_1_reg[15]}}, terms_drift_1_reg}
+            - {2'b00, terms_slope_1_reg};
+        terms_drift_high_2_reg <= {{2{terms_drift_1_reg[15]}}, terms_drift_1_reg}
+            + {2'b00, terms_slope_1_reg};
+        terms_ahead0_2_reg <= {1'b0, terms_low_1_reg[0+:18]}
+            + {1'b0, {2{terms_drift_1_reg[15]}}, terms_drift_1_reg};
+        terms_ahead2_2_reg <= {1'b0, terms_low_1_reg[36+:18]}
+            + {1'b0, {2{terms_drift_1_reg[15]}}, terms_drift_1_reg};
+        terms_low1_2_reg <= terms_low_1_reg[18+:18];
+        terms_low3_2_reg <= terms_low_1_reg[54+:18];
+        if (terms_valid_2_reg) begin
+          drift_low_slot_reg[terms_slot_2_reg] <= terms_drift_low_2_reg;
+          drift_high_slot_reg[terms_slot_2_reg] <= terms_drift_high_2_reg;
+          ahead_slot_reg[terms_slot_2_reg] <= {
+            {1'b0, terms_low3_2_reg} + {1'b0, terms_drift_high_2_reg},
+            terms_ahead2_2_reg,
+            {1'b0, terms_low1_2_reg} + {1'b0, terms_drift_low_2_reg},
+            terms_ahead0_2_reg
+          };
         end
       end
 
@@ -359,7 +416,7 @@ module dwd_apod_stepper #(
       always @(posedge clk) begin
         for (way = 0; way < WAYS; way = way + 1) begin
           if (pair_valid[way] && (pair_index[way*INDEX_W+:INDEX_W] >> UNIT_W) == lane) begin
-            aperture_slot_reg[pair_slot[way]] <= pair_aperture[way*26+:26];
+            aperture_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_aperture[way*26+:26];
           end
         end
       end
@@ -402,13 +459,13 @@ module dwd_apod_stepper #(
       always @(posedge clk) begin
         for (way = 0; way < WAYS; way = way + 1) begin
           if (pair_valid[way] && pair_index[way*INDEX_W+:INDEX_W] == pair) begin
-            weight0_slot_reg[pair_slot[way]] <= pair_weight0[way*16+:16];
-            step0_slot_reg[pair_slot[way]] <= pair_step0[way*17+:17];
-            step1_slot_reg[pair_slot[way]] <= pair_step1[way*17+:17];
-            accept1_slot_reg[pair_slot[way]] <= pair_accept1[way*26+:26];
-            accept2_slot_reg[pair_slot[way]] <= pair_accept2[way*26+:26];
-            accept_step1_slot_reg[pair_slot[way]] <= pair_accept_step1[way*19+:19];
-            accept_step2_slot_reg[pair_slot[way]] <= pair_accept_step2[way*19+:19];
+            weight0_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_weight0[way*16+:16];
+            step0_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_step0[way*17+:17];
+            step1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_step1[way*17+:17];
+            accept1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept1[way*26+:26];
+            accept2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept2[way*26+:26];
+            accept_step1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_step1[way*19+:19];
+            accept_step2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_step2[way*19+:19];
           end
         end
       end
