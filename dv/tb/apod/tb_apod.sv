@@ -241,7 +241,7 @@ module tb_apod;
   // taken, its first weight, and the cycles in which a weight was wanted but
   // none was offered, in full and in short blocks. Only cycles without back
   // pressure on either stream are counted, since header back pressure alone
-  // can hold the planner.
+  // can hold the planner. Any such cycle after the event's first weight fails.
   longint cycle = 0;
   bit unpressed[0:EVENTS_MAX-1];
   longint taken_cycle[0:EVENTS_MAX-1];
@@ -383,17 +383,27 @@ module tb_apod;
           // An event taken while the previous one still streamed shows the
           // generator's own gap between events
           if (taken_cycle[pending[entry]] < previous_last[pending[entry]])
-            $display("event %0d pace: taken %0d cycles before the previous event's last weight, first weight %0d cycles after it",
-                     pending[entry], previous_last[pending[entry]] - taken_cycle[pending[entry]],
-                     first_cycle[pending[entry]] - previous_last[pending[entry]]);
+            $display(
+                "event %0d pace: taken %0d cycles before the previous event's last weight, first weight %0d cycles after it",
+                pending[entry],
+                previous_last[pending[entry]] - taken_cycle[pending[entry]],
+                first_cycle[pending[entry]] - previous_last[pending[entry]]
+            );
           if (taken_cycle[pending[entry]] + GAP_LEAD <= previous_last[pending[entry]]
               && previous_full[pending[entry]]
               && first_cycle[pending[entry]] != previous_last[pending[entry]] + 1)
-            fail($sformatf("event %0d: gap of %0d cycles after the previous event", pending[entry],
-                           first_cycle[pending[entry]] - previous_last[pending[entry]] - 1));
+            fail($sformatf(
+                 "event %0d: gap of %0d cycles after the previous event",
+                 pending[entry],
+                 first_cycle[pending[entry]] - previous_last[pending[entry]] - 1
+                 ));
           if (full_idle[pending[entry]] != 0)
             fail($sformatf(
                  "event %0d: weights of full blocks came slower than one per cycle", pending[entry]
+                 ));
+          if (short_idle[pending[entry]] != 0)
+            fail($sformatf(
+                 "event %0d: weights of short blocks came slower than one per cycle", pending[entry]
                  ));
         end
         retire(pending[entry]);
@@ -526,7 +536,8 @@ module tb_apod;
         last_weight_full = 1'b0;
       end else begin
         if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
-        if (!in_flight(number - 1)) fail($sformatf("event %0d ended before event %0d's drop", number - 1, number));
+        if (!in_flight(number - 1))
+          fail($sformatf("event %0d ended before event %0d's drop", number - 1, number));
         $display("event %0d dropped %0d cycles after its header", number, overlap_delay);
         drop_tag = tag;
         retire(number);

@@ -17,7 +17,7 @@ UNIT_TESTS += apod_large apod_small apod_overlap_large apod_overlap_small apod_a
 define APOD_RUN
 	$(call run_test,$(1),rm -rf $(BUILD_DIR)/$(1) && \
 	  python3 dv/scripts/apod_study.py --lanes $(LANES_$(2)) --units $(UNITS_$(2)) \
-	    --case $(APOD_CASE) --vectors $(BUILD_DIR)/$(1) && \
+	    --case $(or $(4),$(APOD_CASE)) --vectors $(BUILD_DIR)/$(1) && \
 	  $(SIM) $(call SIM_SEED,$(SEED)) $(call SIM_RANDOM_STATE,$(SEED),dwd_apod) \
 	    $(addprefix --two-state-module ,$(APOD_MODULES)) -I$(RTL_DIR)/include $(APOD_SOURCES) \
 	    --top tb_apod -GLANES=$(LANES_$(2)) -GUNITS=$(UNITS_$(2)) +dir=$(BUILD_DIR)/$(1) $(3))
@@ -36,3 +36,13 @@ run-apod_overlap_%:
 
 run-apod_abandon_%:
 	$(call APOD_RUN,apod_abandon_$*,$*,$(APOD_OVERLAP_ARGS))
+
+# Runs of short blocks without back pressure: last tiles of long lines
+# at most eight blocks a tile (short), and longer runs (runs)
+UNIT_TESTS += apod_short_large apod_short_small apod_runs_large apod_runs_small
+
+run-apod_short_%:
+	$(call APOD_RUN,apod_short_$*,$*,,dv/tests/cases/apod_short.case)
+
+run-apod_runs_%:
+	$(call APOD_RUN,apod_runs_$*,$*,,dv/tests/cases/apod_runs.case)
