@@ -237,7 +237,7 @@ block it sends one header on ``ab_*`` and then ``count`` beats on ``ac_*``,
 one output index per beat, with weight and zero flag of pair ``j*U + u`` at
 index ``j*U + u``. ``ac_last`` marks the last output of the block. The two
 streams are independent valid/ready streams, and headers run ahead of the
-weights by up to two blocks.
+weights by up to eight blocks.
 
 =====================  ========  ===========================================
 signal                 width     meaning
@@ -263,14 +263,18 @@ Hardware outline
 ----------------
 
 A block planner works out every pair of a block in ``P/4`` cycles, four pairs
-per cycle. It first steps through the unit beams with their three anchors
-(``3U`` items, one per cycle), which gives ``C16``, ``H16``, the reciprocal and
-the beam's aperture bounds, and then streams the pairs through four pair
-pipelines, four units of one lane per cycle (units ``4k`` to ``4k+3``). Each
-pair pipeline reads the element words, converts them, forms the rotated
-normals and the acceptance terms, and evaluates the three anchors with a
-window read and interpolation each. The results go into one of two plan
-slots, and the header is offered when the slot is complete. The window table
+per cycle. It walks the blocks by rows, a row being the groups of one tile
+and pass, which share their beams. For each row it first steps through the
+unit beams with their three anchors (``3U`` items, one per cycle), which
+gives ``C16``, ``H16``, the reciprocal and the beam's aperture bounds, into
+one of two beam sets. Then, block by block, it streams the pairs through four
+pair pipelines, four units of one lane per cycle (units ``4k`` to ``4k+3``),
+and every block of the row reads the same beam set. Each pair pipeline reads
+the element words, converts them, forms the rotated normals and the
+acceptance terms, and evaluates the three anchors with a window read and
+interpolation each. The results go into one of eight plan slots, which are
+filled, offered and played in turn, and the header is offered when the slot
+is complete. The window table
 is a flop register file rather than a RAM, because all four pair pipelines
 read it every cycle (twelve positions, two entries each). Its even and odd
 entries are held apart, so the two neighbours of a position come from one
@@ -288,7 +292,7 @@ their step is at most 18 bits, so each is held as two 18-bit halves. The
 lower half runs one output ahead and keeps its carry in a register, and the
 upper half moves by -1, 0 or +1 per output, picked by that carry and the sign
 of the step. The slot holds the lower half and carry of the second output,
-worked out in the cycles after the beam terms are written. A plain 36-bit
+worked out in the two cycles after the beam terms are written. A plain 36-bit
 accumulate is built as a ripple adder by synthesis and missed 480 MHz in the
 flat small top. The anchor offsets ``A16 - C16`` in the pair pipelines are
 also split at bit 18. The lower half, its borrow and both values of the upper
@@ -296,27 +300,49 @@ half are registered, and the next stage picks the upper half by the borrow
 before it normalizes the offset. With the pick in the same cycle as the
 halves, flat synthesis merged them back into one 36-bit ripple chain.
 
-The pairs of a block take ``P/4`` cycles (32 large, 8 small), and the beam
-items of the next block (``3U`` cycles, 24 large and 12 small, and a pipeline
-of about 16) run alongside, so a block is planned every 32 cycles in the large
-build and every 12 in the small one. Full blocks of 64 outputs therefore never
-wait for weights. The acceptance sine of an event is found bit by bit during
-the beam phase of its first block, which it never delays. Without back
-pressure the generator delivers one output per cycle from the first output
-on, which comes 57 cycles (small) or 93 cycles (large) after the event is
-taken. The apodization testbench (``make run-apod_large run-apod_small``)
-reports both figures for its events without back pressure. It fails if a
-block of 64 outputs has a cycle without a weight, and if an event taken at
-least 256 cycles before the last weight of a full block does not deliver its
-first weight in the next cycle.
+The pairs of a block take ``P/4`` cycles (32 large, 8 small). The beam items
+of the next row (``3U`` cycles, 24 large and 12 small, and a pipeline of about
+16) run alongside the pair walks of the current row, so in rows of two or more
+groups a block is planned every 32 cycles in the large build and every 8 in
+the small one. A row of one group waits for its beam walk as well. Full blocks
+of 64 outputs therefore never wait for weights, and each leaves the planner
+time to spare, which it spends filling the plan slots ahead. The acceptance
+sine of an event is found bit by bit during the beam phase of its first row,
+which it never delays. Without back pressure the generator delivers one output
+per cycle from the first output on, which comes 57 cycles (small) or 93 cycles
+(large) after the event is taken. The apodization testbench (``make
+run-apod_large run-apod_small``) reports both figures for its events without
+back pressure. It fails if such an event has a cycle without a weight after
+its first one, and if an event taken at least 256 cycles before the last
+weight of a full block does not deliver its first weight in the next cycle.
 
 A block shorter than 64 outputs (the last tile of a line whose length is not
-a multiple of 64) still costs the planner its full time, and only two blocks
-are planned ahead. Once those are used up, the engine can wait for weights at
-the end of each pass of the last tile, up to about ``32 - count`` cycles per
-block in the large build and ``12 - count`` in the small one. The first event
-of the testbench ends in four blocks of 8 outputs, which leave the engine 55
-cycles without weights in the large build and 7 in the small one.
+a multiple of 64) still costs the planner ``P/4`` cycles. When the last tile
+follows full tiles, its first eight blocks are already planned, so a last tile
+of up to eight blocks never waits for weights, whatever its length. The rated
+points of 8 blocks a tile (128 x 8 and 64 x 16 at 60 MSPS large, 64 x 4
+small) are of this kind. ``make run-apod_short_large run-apod_short_small`` runs
+last tiles of 1 to 16 outputs in eight blocks, and four blocks of 8 outputs in
+a row, and fails on any wait.
+
+Longer runs of short blocks still wait. A last tile of more than eight blocks
+(16 groups or two passes of 8 groups at 30 MSPS) waits once the slots are used
+up, up to ``32 - count`` cycles per block in the large build and ``8 - count``
+in the small one. Lines of one short tile back to back have no full blocks to
+plan ahead behind, so each block costs the planner's pace. ``make
+run-apod_runs_large run-apod_runs_small`` runs both cases and fails today:
+
+================================  =====================  =====================
+event                             idle cycles, large     idle cycles, small
+================================  =====================  =====================
+16 blocks of 2 outputs (tail_2)   241                    49
+4 blocks of 8, one tile           72                     0
+8 blocks of 1, one tile           217                    49
+4 blocks of 2, one tile           90                     18
+8 blocks of 4, one tile           196                    28
+2 blocks of 11, one tile          21                     2
+8 blocks of 16, one tile          112                    0
+================================  =====================  =====================
 
 Table reads of element words 2 and 3 and of the window return the stored bits
 (``[19:0]``, ``[31:0]`` and ``[15:0]``) with the other bits zero. Reads of

@@ -168,7 +168,7 @@ module                       unit             job
 ``dwd_apod``                 apod             event intake, block walk, planner control
 ``dwd_apod_tables``          apod             element words, window table
 ``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
-``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next block)
+``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next row)
 ``dwd_apod_pair``            apod             plan of one (element, beam) pair per cycle
 ``dwd_apod_recip``           apod             normalized reciprocal
 ``dwd_apod_conv``            apod             millimetres to Q.12 sample units
@@ -518,7 +518,8 @@ Each generator sends a block header stream and a per-output stream, all four
 valid/ready. For every block there is one header and then ``count`` output
 beats, and the last beat carries ``*_last``. Focus and apod walk the same
 blocks in the same order, so the window bank pairs their headers and their
-beats one to one. Headers run up to two blocks ahead of the beats.
+beats one to one. Focus headers run up to two blocks ahead of the beats, and
+apod headers up to eight.
 
 =====================  ======  ====  =============================================
 signal                 width   dir   meaning
@@ -783,7 +784,8 @@ focus               last delay per (group, pass),              2,560 x 64       
 apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
                     0 and 1), ``dwd_ram_1r1w``                 32 x 512              32 x 128
 apod                window table, two banks, flops             2 x 256 x 16          2 x 256 x 16
-apod                two beam-term sets, two plan slots, flops  flops                 flops
+apod                two beam-term sets, eight plan slots,      flops                 flops
+                    flops
 window bank         per lane an active and a prefetch window   16 x 2 x 48           8 x 2 x 48
                     of 48 samples, flops                       samples               samples
 window bank         per lane an 8-entry refill queue           flops                 flops

@@ -1,7 +1,8 @@
-// Beam terms of one block for every unit at the three anchors, held in two
-// sets so that the next block's beams are worked out while the pairs of the
-// current block stream. The beam pipeline takes one (unit, anchor) item per
-// cycle, and a set is ready once its last reciprocal is written.
+// Beam terms of one row of blocks (a tile and pass) for every unit at the
+// three anchors, held in two sets so that the next row's beams are worked out
+// while the pairs of the current row stream. The beam pipeline takes one
+// (unit, anchor) item per cycle, and a set is ready once its last reciprocal
+// is written.
 
 module dwd_apod_beam_sets #(
     parameter integer UNITS = 8,
