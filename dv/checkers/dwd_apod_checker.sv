@@ -1,8 +1,10 @@
 // Stream, zero flag and activity mask checks for the apodization generator
 
 module dwd_apod_checker #(
-    parameter integer LANES = 16,
-    parameter integer UNITS = 8
+    parameter integer LANES  = 16,
+    parameter integer UNITS  = 8,
+    parameter integer SLOTS  = 8,
+    parameter integer SLOT_W = 3
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -17,7 +19,12 @@ module dwd_apod_checker #(
     input logic [LANES*UNITS*16-1:0] ac_weight,
     input logic [   LANES*UNITS-1:0] ac_zero,
     input logic                      ac_last,
-    input logic [               1:0] ac_tag
+    input logic [               1:0] ac_tag,
+    input logic                      slot_open,
+    input logic [        SLOT_W-1:0] slot_fill,
+    input logic [         SLOTS-1:0] slot_used,
+    input logic [          SLOT_W:0] slot_header_pending,
+    input logic [          SLOT_W:0] slot_load_pending
 );
 
   localparam integer PAIRS = LANES * UNITS;
@@ -162,6 +169,15 @@ module dwd_apod_checker #(
     end
   end
 
+  // Plan slots open in a free slot, and the ring never holds more slots than
+  // it has
+  slot_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_open |-> !slot_used[slot_fill]);
+
+  slot_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_header_pending <= SLOTS && slot_load_pending <= SLOTS);
+
   // Nothing is offered during reset
   idle_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ab_valid && !ac_valid);
@@ -169,21 +185,28 @@ module dwd_apod_checker #(
 endmodule
 
 bind dwd_apod dwd_apod_checker #(
-    .LANES(LANES),
-    .UNITS(UNITS)
+    .LANES (LANES),
+    .UNITS (UNITS),
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
 ) u_apod_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .drop_valid(drop_valid),
-    .drop_tag  (drop_tag),
-    .ab_valid  (ab_valid),
-    .ab_ready  (ab_ready),
-    .ab_context(ab_context),
-    .ab_active (ab_active),
-    .ac_valid  (ac_valid),
-    .ac_ready  (ac_ready),
-    .ac_weight (ac_weight),
-    .ac_zero   (ac_zero),
-    .ac_last   (ac_last),
-    .ac_tag    (stepper.out_tag_reg)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .drop_valid         (drop_valid),
+    .drop_tag           (drop_tag),
+    .ab_valid           (ab_valid),
+    .ab_ready           (ab_ready),
+    .ab_context         (ab_context),
+    .ab_active          (ab_active),
+    .ac_valid           (ac_valid),
+    .ac_ready           (ac_ready),
+    .ac_weight          (ac_weight),
+    .ac_zero            (ac_zero),
+    .ac_last            (ac_last),
+    .ac_tag             (stepper.out_tag_reg),
+    .slot_open          (fill_open),
+    .slot_fill          (stepper.fill_pointer_reg),
+    .slot_used          (stepper.used_reg),
+    .slot_header_pending(stepper.header_pending_reg),
+    .slot_load_pending  (stepper.load_pending_reg)
 );
