@@ -281,10 +281,15 @@ entries are held apart, so the two neighbours of a position come from one
 read of each half.
 
 The stepper copies a plan slot into its working registers at the start of a
-block. Per pair and output it adds the weight increment and the two
-acceptance increments, and compares ``A12`` against the beam's ``lo`` and
-``hi``. The acceptance sums are saturated to 26 bits at the start of a block,
-which keeps their signs exact over 64 outputs since ``|dd|`` is at most 2^17.
+block. Per pair and output it adds the weight increment and compares ``A12``
+against the beam's ``lo`` and ``hi``. The acceptance test needs no stepping,
+because each sum ``g + i*dd`` is linear in ``i`` and changes sign at most once
+in a block. The pair pipeline saturates ``g`` to plus or minus 2^24, which
+keeps the signs exact over 64 outputs since ``|dd|`` is at most 2^17. In the
+stages that wait for the window read it then finds the first output at which
+the sign changes, by a binary search that settles two bits of the index per
+stage. The slot keeps that limit (0 to 64) and the direction of the change,
+8 bits per sum, and the stepper compares the output index with the limit.
 The aperture bounds are stepped per beam as four linear terms,
 ``C16 -/+ Hm16`` and ``C16 -/+ slope*R``, so that ``lo`` and ``hi`` are a
 minimum and a maximum of two running sums. These sums are 36 bits wide and

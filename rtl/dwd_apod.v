@@ -612,10 +612,10 @@ module dwd_apod #(
   wire [WAYS*16-1:0] pipe_weight0;
   wire [WAYS*17-1:0] pipe_step0;
   wire [WAYS*17-1:0] pipe_step1;
-  wire [WAYS*26-1:0] pipe_accept1;
-  wire [WAYS*26-1:0] pipe_accept2;
-  wire [WAYS*19-1:0] pipe_accept_step1;
-  wire [WAYS*19-1:0] pipe_accept_step2;
+  wire [WAYS*7-1:0] pipe_accept_limit1;
+  wire [WAYS*7-1:0] pipe_accept_limit2;
+  wire [WAYS-1:0] pipe_accept_falling1;
+  wire [WAYS-1:0] pipe_accept_falling2;
   wire [WAYS*26-1:0] pipe_aperture;
   wire [WAYS-1:0] pipe_active;
   wire [WAYS*SLOT_W-1:0] pipe_slot;
@@ -674,10 +674,10 @@ module dwd_apod #(
           .out_weight0(pipe_weight0[way*16+:16]),
           .out_step0(pipe_step0[way*17+:17]),
           .out_step1(pipe_step1[way*17+:17]),
-          .out_accept1(pipe_accept1[way*26+:26]),
-          .out_accept2(pipe_accept2[way*26+:26]),
-          .out_accept_step1(pipe_accept_step1[way*19+:19]),
-          .out_accept_step2(pipe_accept_step2[way*19+:19]),
+          .out_accept_limit1(pipe_accept_limit1[way*7+:7]),
+          .out_accept_limit2(pipe_accept_limit2[way*7+:7]),
+          .out_accept_falling1(pipe_accept_falling1[way]),
+          .out_accept_falling2(pipe_accept_falling2[way]),
           .out_aperture(pipe_aperture[way*26+:26]),
           .out_active(pipe_active[way])
       );
@@ -726,10 +726,10 @@ module dwd_apod #(
       .pair_weight0(pipe_weight0),
       .pair_step0(pipe_step0),
       .pair_step1(pipe_step1),
-      .pair_accept1(pipe_accept1),
-      .pair_accept2(pipe_accept2),
-      .pair_accept_step1(pipe_accept_step1),
-      .pair_accept_step2(pipe_accept_step2),
+      .pair_accept_limit1(pipe_accept_limit1),
+      .pair_accept_limit2(pipe_accept_limit2),
+      .pair_accept_falling1(pipe_accept_falling1),
+      .pair_accept_falling2(pipe_accept_falling2),
       .pair_aperture(pipe_aperture),
       .pair_active(pipe_active),
       .beam_valid(beam_write_valid),

@@ -39,10 +39,10 @@ module dwd_apod_pair #(
     output wire [       15:0] out_weight0,
     output wire [       16:0] out_step0,
     output wire [       16:0] out_step1,
-    output wire [       25:0] out_accept1,
-    output wire [       25:0] out_accept2,
-    output wire [       18:0] out_accept_step1,
-    output wire [       18:0] out_accept_step2,
+    output wire [        6:0] out_accept_limit1,
+    output wire [        6:0] out_accept_limit2,
+    output wire               out_accept_falling1,
+    output wire               out_accept_falling2,
     output wire [       25:0] out_aperture,
     output wire               out_active
 );
@@ -51,6 +51,7 @@ module dwd_apod_pair #(
   localparam signed [27:0] CENTRE = 28'sd8355840;
   localparam signed [27:0] TOP = 28'sd16711680;
   localparam signed [39:0] ACCEPT_LIMIT = 40'sd16777216;
+  localparam integer SEARCH_W = 30;
 
   reg [STAGES-1:0] valid_reg;
   reg [INDEX_W-1:0] index_reg[1:STAGES];
@@ -371,14 +372,57 @@ module dwd_apod_pair #(
     end
   endgenerate
 
-  // Stage 8: window entries on both sides of the position
+  // Stage 8: window entries on both sides of the position, and the start of
+  // the acceptance search
+  //
+  // Each acceptance sum of the block is linear in the output index, so its
+  // sign turns at most once. While the window is read and interpolated we
+  // find the first output at which it turns, two index bits per stage, and
+  // the stepper compares the output index with that limit instead of
+  // stepping the sums. The search keeps the sum at one output before the
+  // resolved part of the index.
+  wire signed [SEARCH_W-1:0] accept_wide[0:1];
+  wire signed [SEARCH_W-1:0] accept_step_wide[0:1];
+  integer side;
+
+  assign accept_wide[0] = {{(SEARCH_W - 26) {accept_7_reg[0][25]}}, accept_7_reg[0]};
+  assign accept_wide[1] = {{(SEARCH_W - 26) {accept_7_reg[1][25]}}, accept_7_reg[1]};
+  assign accept_step_wide[0] = {{(SEARCH_W - 19) {accept_step_7_reg[0][18]}}, accept_step_7_reg[0]};
+  assign accept_step_wide[1] = {{(SEARCH_W - 19) {accept_step_7_reg[1][18]}}, accept_step_7_reg[1]};
+
   reg [15:0] low_8_reg[0:2];
   reg [15:0] high_8_reg[0:2];
   reg [15:0] fraction_8_reg[0:2];
   reg signed [25:0] aperture_8_reg;
   reg possible_8_reg;
-  reg signed [25:0] accept_8_reg[0:1];
-  reg signed [18:0] accept_step_8_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_8_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_step_8_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_triple_8_reg[0:1];
+  reg falling_8_reg[0:1];
+
+  // Acceptance search
+  reg signed [SEARCH_W-1:0] search_9_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_step_9_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_triple_9_reg[0:1];
+  reg falling_9_reg[0:1];
+  reg [1:0] limit_9_reg[0:1];
+  reg beyond_9_reg[0:1];
+  wire signed [SEARCH_W-1:0] search_8_pick[0:1];
+  wire [1:0] search_8_count[0:1];
+  wire search_8_beyond[0:1];
+
+  reg signed [SEARCH_W-1:0] search_10_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_step_10_reg[0:1];
+  reg signed [SEARCH_W-1:0] search_triple_10_reg[0:1];
+  reg falling_10_reg[0:1];
+  reg [3:0] limit_10_reg[0:1];
+  reg beyond_10_reg[0:1];
+  wire signed [SEARCH_W-1:0] search_9_pick[0:1];
+  wire [1:0] search_9_count[0:1];
+
+  reg [6:0] limit_11_reg[0:1];
+  reg falling_11_reg[0:1];
+  wire [1:0] search_10_count[0:1];
 
   always @(posedge clk) begin
     for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
@@ -388,19 +432,56 @@ module dwd_apod_pair #(
     end
     aperture_8_reg <= aperture_7_reg;
     possible_8_reg <= present_7_reg && aperture_possible_7_reg && accept_possible_7_reg;
-    accept_8_reg[0] <= accept_7_reg[0];
-    accept_8_reg[1] <= accept_7_reg[1];
-    accept_step_8_reg[0] <= accept_step_7_reg[0];
-    accept_step_8_reg[1] <= accept_step_7_reg[1];
+    for (side = 0; side < 2; side = side + 1) begin
+      search_8_reg[side] <= accept_wide[side] - accept_step_wide[side];
+      search_step_8_reg[side] <= accept_step_wide[side];
+      search_triple_8_reg[side] <= accept_step_wide[side] + (accept_step_wide[side] <<< 1);
+      falling_8_reg[side] <= accept_step_7_reg[side][18];
+    end
   end
+
+  // Search steps: outputs 16j-1, 4j-1 and j-1 past the resolved index, for
+  // j = 1 to 3. A sum that has not yet turned there moves the index on.
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_search
+      wire signed [SEARCH_W-1:0] first_8 = search_8_reg[slot] + (search_step_8_reg[slot] <<< 4);
+      wire signed [SEARCH_W-1:0] second_8 = search_8_reg[slot] + (search_step_8_reg[slot] <<< 5);
+      wire signed [SEARCH_W-1:0] third_8 = search_8_reg[slot] + (search_triple_8_reg[slot] <<< 4);
+      wire signed [SEARCH_W-1:0] end_8 = search_8_reg[slot] + (search_step_8_reg[slot] <<< 6);
+      wire signed [SEARCH_W-1:0] first_9 = search_9_reg[slot] + (search_step_9_reg[slot] <<< 2);
+      wire signed [SEARCH_W-1:0] second_9 = search_9_reg[slot] + (search_step_9_reg[slot] <<< 3);
+      wire signed [SEARCH_W-1:0] third_9 = search_9_reg[slot] + (search_triple_9_reg[slot] <<< 2);
+      wire signed [SEARCH_W-1:0] first_10 = search_10_reg[slot] + search_step_10_reg[slot];
+      wire signed [SEARCH_W-1:0] second_10 = search_10_reg[slot] + (search_step_10_reg[slot] <<< 1);
+      wire signed [SEARCH_W-1:0] third_10 = search_10_reg[slot] + search_triple_10_reg[slot];
+
+      // Not yet turned: the sign is still that of the block's start side
+      wire before1_8 = first_8[SEARCH_W-1] ^ falling_8_reg[slot];
+      wire before2_8 = second_8[SEARCH_W-1] ^ falling_8_reg[slot];
+      wire before3_8 = third_8[SEARCH_W-1] ^ falling_8_reg[slot];
+      wire before1_9 = first_9[SEARCH_W-1] ^ falling_9_reg[slot];
+      wire before2_9 = second_9[SEARCH_W-1] ^ falling_9_reg[slot];
+      wire before3_9 = third_9[SEARCH_W-1] ^ falling_9_reg[slot];
+      wire before1_10 = first_10[SEARCH_W-1] ^ falling_10_reg[slot];
+      wire before2_10 = second_10[SEARCH_W-1] ^ falling_10_reg[slot];
+      wire before3_10 = third_10[SEARCH_W-1] ^ falling_10_reg[slot];
+
+      assign search_8_pick[slot] = before3_8 ? third_8 : before2_8 ? second_8
+          : before1_8 ? first_8 : search_8_reg[slot];
+      assign search_8_count[slot] = before3_8 ? 2'd3 : before2_8 ? 2'd2 : before1_8 ? 2'd1 : 2'd0;
+      assign search_8_beyond[slot] = end_8[SEARCH_W-1] ^ falling_8_reg[slot];
+      assign search_9_pick[slot] = before3_9 ? third_9 : before2_9 ? second_9
+          : before1_9 ? first_9 : search_9_reg[slot];
+      assign search_9_count[slot] = before3_9 ? 2'd3 : before2_9 ? 2'd2 : before1_9 ? 2'd1 : 2'd0;
+      assign search_10_count[slot] = before3_10 ? 2'd3 : before2_10 ? 2'd2 : before1_10 ? 2'd1 : 2'd0;
+    end
+  endgenerate
 
   // Stage 9: interpolation products
   reg signed [33:0] interp_9_reg[0:2];
   reg [15:0] low_9_reg[0:2];
   reg signed [25:0] aperture_9_reg;
   reg possible_9_reg;
-  reg signed [25:0] accept_9_reg[0:1];
-  reg signed [18:0] accept_step_9_reg[0:1];
 
   always @(posedge clk) begin
     for (anchor = 0; anchor < 3; anchor = anchor + 1) begin
@@ -410,18 +491,20 @@ module dwd_apod_pair #(
     end
     aperture_9_reg <= aperture_8_reg;
     possible_9_reg <= possible_8_reg;
-    accept_9_reg[0] <= accept_8_reg[0];
-    accept_9_reg[1] <= accept_8_reg[1];
-    accept_step_9_reg[0] <= accept_step_8_reg[0];
-    accept_step_9_reg[1] <= accept_step_8_reg[1];
+    for (side = 0; side < 2; side = side + 1) begin
+      search_9_reg[side] <= search_8_pick[side];
+      search_step_9_reg[side] <= search_step_8_reg[side];
+      search_triple_9_reg[side] <= search_triple_8_reg[side];
+      falling_9_reg[side] <= falling_8_reg[side];
+      limit_9_reg[side] <= search_8_count[side];
+      beyond_9_reg[side] <= search_8_beyond[side];
+    end
   end
 
   // Stage 10: anchor weights
   reg [15:0] weight_10_reg[0:2];
   reg signed [25:0] aperture_10_reg;
   reg possible_10_reg;
-  reg signed [25:0] accept_10_reg[0:1];
-  reg signed [18:0] accept_step_10_reg[0:1];
 
   wire [15:0] weight[0:2];
 
@@ -438,10 +521,14 @@ module dwd_apod_pair #(
     end
     aperture_10_reg <= aperture_9_reg;
     possible_10_reg <= possible_9_reg;
-    accept_10_reg[0] <= accept_9_reg[0];
-    accept_10_reg[1] <= accept_9_reg[1];
-    accept_step_10_reg[0] <= accept_step_9_reg[0];
-    accept_step_10_reg[1] <= accept_step_9_reg[1];
+    for (side = 0; side < 2; side = side + 1) begin
+      search_10_reg[side] <= search_9_pick[side];
+      search_step_10_reg[side] <= search_step_9_reg[side];
+      search_triple_10_reg[side] <= search_triple_9_reg[side];
+      falling_10_reg[side] <= falling_9_reg[side];
+      limit_10_reg[side] <= {limit_9_reg[side], search_9_count[side]};
+      beyond_10_reg[side] <= beyond_9_reg[side];
+    end
   end
 
   // Stage 11: stepper state and activity bit
@@ -449,8 +536,6 @@ module dwd_apod_pair #(
   reg signed [16:0] step0_11_reg, step1_11_reg;
   reg signed [25:0] aperture_11_reg;
   reg active_11_reg;
-  reg signed [25:0] accept_11_reg[0:1];
-  reg signed [18:0] accept_step_11_reg[0:1];
 
   always @(posedge clk) begin
     weight0_11_reg <= weight_10_reg[0];
@@ -458,10 +543,10 @@ module dwd_apod_pair #(
     step1_11_reg <= $signed({1'b0, weight_10_reg[2]}) - $signed({1'b0, weight_10_reg[1]});
     aperture_11_reg <= aperture_10_reg;
     active_11_reg <= possible_10_reg && ((weight_10_reg[0] | weight_10_reg[1] | weight_10_reg[2]) != 16'd0);
-    accept_11_reg[0] <= accept_10_reg[0];
-    accept_11_reg[1] <= accept_10_reg[1];
-    accept_step_11_reg[0] <= accept_step_10_reg[0];
-    accept_step_11_reg[1] <= accept_step_10_reg[1];
+    for (side = 0; side < 2; side = side + 1) begin
+      limit_11_reg[side] <= beyond_10_reg[side] ? 7'd64 : {1'b0, limit_10_reg[side], search_10_count[side]};
+      falling_11_reg[side] <= falling_10_reg[side];
+    end
   end
 
   assign out_valid = valid_reg[STAGES-1];
@@ -469,10 +554,10 @@ module dwd_apod_pair #(
   assign out_weight0 = weight0_11_reg;
   assign out_step0 = step0_11_reg;
   assign out_step1 = step1_11_reg;
-  assign out_accept1 = accept_11_reg[0];
-  assign out_accept2 = accept_11_reg[1];
-  assign out_accept_step1 = accept_step_11_reg[0];
-  assign out_accept_step2 = accept_step_11_reg[1];
+  assign out_accept_limit1 = limit_11_reg[0];
+  assign out_accept_limit2 = limit_11_reg[1];
+  assign out_accept_falling1 = falling_11_reg[0];
+  assign out_accept_falling2 = falling_11_reg[1];
   assign out_aperture = aperture_11_reg;
   assign out_active = active_11_reg;
 

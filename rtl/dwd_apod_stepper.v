@@ -2,8 +2,8 @@
 // fills the slots in turn, one per block, each slot's header is offered on
 // ab_* in the same order, and the stepper copies the oldest ready slot into its
 // working registers when the block starts. Each output then adds the weight
-// and acceptance increments per pair and the aperture bound increments per
-// beam.
+// increment per pair and the aperture bound increments per beam, and compares
+// the output index with the pair's two acceptance limits.
 
 `include "dwd_defs.vh"
 
@@ -31,10 +31,10 @@ module dwd_apod_stepper #(
     input  wire [                    WAYS*16-1:0] pair_weight0,
     input  wire [                    WAYS*17-1:0] pair_step0,
     input  wire [                    WAYS*17-1:0] pair_step1,
-    input  wire [                    WAYS*26-1:0] pair_accept1,
-    input  wire [                    WAYS*26-1:0] pair_accept2,
-    input  wire [                    WAYS*19-1:0] pair_accept_step1,
-    input  wire [                    WAYS*19-1:0] pair_accept_step2,
+    input  wire [                     WAYS*7-1:0] pair_accept_limit1,
+    input  wire [                     WAYS*7-1:0] pair_accept_limit2,
+    input  wire [                       WAYS-1:0] pair_accept_falling1,
+    input  wire [                       WAYS-1:0] pair_accept_falling2,
     input  wire [                    WAYS*26-1:0] pair_aperture,
     input  wire [                       WAYS-1:0] pair_active,
     input  wire [                       WAYS-1:0] beam_valid,
@@ -442,18 +442,18 @@ module dwd_apod_stepper #(
       reg [15:0] weight0_slot_reg[0:SLOTS-1];
       reg signed [16:0] step0_slot_reg[0:SLOTS-1];
       reg signed [16:0] step1_slot_reg[0:SLOTS-1];
-      reg signed [25:0] accept1_slot_reg[0:SLOTS-1];
-      reg signed [25:0] accept2_slot_reg[0:SLOTS-1];
-      reg signed [18:0] accept_step1_slot_reg[0:SLOTS-1];
-      reg signed [18:0] accept_step2_slot_reg[0:SLOTS-1];
+      reg [6:0] accept_limit1_slot_reg[0:SLOTS-1];
+      reg [6:0] accept_limit2_slot_reg[0:SLOTS-1];
+      reg accept_falling1_slot_reg[0:SLOTS-1];
+      reg accept_falling2_slot_reg[0:SLOTS-1];
 
       reg [20:0] weight_sum_reg;
       reg signed [16:0] step0_reg;
       reg signed [16:0] step1_reg;
-      reg signed [25:0] accept1_reg;
-      reg signed [25:0] accept2_reg;
-      reg signed [18:0] accept_step1_reg;
-      reg signed [18:0] accept_step2_reg;
+      reg [6:0] accept_limit1_reg;
+      reg [6:0] accept_limit2_reg;
+      reg accept_falling1_reg;
+      reg accept_falling2_reg;
       integer way;
 
       always @(posedge clk) begin
@@ -462,17 +462,21 @@ module dwd_apod_stepper #(
             weight0_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_weight0[way*16+:16];
             step0_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_step0[way*17+:17];
             step1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_step1[way*17+:17];
-            accept1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept1[way*26+:26];
-            accept2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept2[way*26+:26];
-            accept_step1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_step1[way*19+:19];
-            accept_step2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_step2[way*19+:19];
+            accept_limit1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_limit1[way*7+:7];
+            accept_limit2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_limit2[way*7+:7];
+            accept_falling1_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_falling1[way];
+            accept_falling2_slot_reg[pair_slot[way*SLOT_W+:SLOT_W]] <= pair_accept_falling2[way];
           end
         end
       end
 
       wire signed [26:0] aperture_wide = {aperture_run_reg[LANE][25], aperture_run_reg[LANE]};
       wire in_aperture = (aperture_wide >= low_run_reg[UNIT]) && (aperture_wide <= high_run_reg[UNIT]);
-      wire accepted = !accept_enable_run_reg || (!accept1_reg[25] && !accept2_reg[25]);
+      // Each acceptance sum turns at its limit, from rejected to accepted or
+      // the other way round
+      wire accepted1 = (position_reg >= accept_limit1_reg) ^ accept_falling1_reg;
+      wire accepted2 = (position_reg >= accept_limit2_reg) ^ accept_falling2_reg;
+      wire accepted = !accept_enable_run_reg || (accepted1 && accepted2);
       wire [15:0] weight = weight_sum_reg[20:5];
       wire contributes = present_run_reg[UNIT] && in_aperture && accepted && (weight != 16'd0);
       wire signed [16:0] step = (position_reg < 7'd32) ? step0_reg : step1_reg;
@@ -482,14 +486,12 @@ module dwd_apod_stepper #(
           weight_sum_reg <= {weight0_slot_reg[play_slot], 5'b10000};
           step0_reg <= step0_slot_reg[play_slot];
           step1_reg <= step1_slot_reg[play_slot];
-          accept1_reg <= accept1_slot_reg[play_slot];
-          accept2_reg <= accept2_slot_reg[play_slot];
-          accept_step1_reg <= accept_step1_slot_reg[play_slot];
-          accept_step2_reg <= accept_step2_slot_reg[play_slot];
+          accept_limit1_reg <= accept_limit1_slot_reg[play_slot];
+          accept_limit2_reg <= accept_limit2_slot_reg[play_slot];
+          accept_falling1_reg <= accept_falling1_slot_reg[play_slot];
+          accept_falling2_reg <= accept_falling2_slot_reg[play_slot];
         end else if (advance) begin
           weight_sum_reg <= weight_sum_reg + {{4{step[16]}}, step};
-          accept1_reg <= accept1_reg + {{7{accept_step1_reg[18]}}, accept_step1_reg};
-          accept2_reg <= accept2_reg + {{7{accept_step2_reg[18]}}, accept_step2_reg};
         end
       end
 
