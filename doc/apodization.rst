@@ -274,11 +274,10 @@ the element words, converts them, forms the rotated normals and the
 acceptance terms, and evaluates the three anchors with a window read and
 interpolation each. The results go into one of eight plan slots, which are
 filled, offered and played in turn, and the header is offered when the slot
-is complete. The window table
-is a flop register file rather than a RAM, because all four pair pipelines
-read it every cycle (twelve positions, two entries each). Its even and odd
-entries are held apart, so the two neighbours of a position come from one
-read of each half.
+is complete. The window table is a flop register file rather than a RAM,
+because all four pair pipelines read it every cycle (twelve positions, two
+entries each). Its even and odd entries are held apart, so the two neighbours
+of a position come from one read of each half.
 
 The stepper copies a plan slot into its working registers at the start of a
 block. Per pair and output it adds the weight increment and compares ``A12``
