@@ -54,6 +54,7 @@ MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/d
 MUTANTS_SHARE_apod   := 6
 MUTANTS_CONTROL_apod := 3
 MUTANTS_SEED_apod    := 1
+# Redrawn once for one control row with seed 2 when the line of M016 went
 MUTANTS_TESTS_apod   := apod_large apod_small
 MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
   rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
