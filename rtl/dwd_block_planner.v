@@ -1,23 +1,25 @@
-// Block planner of the focusing generator. It takes an event, first runs the
-// first-tile hold pass (the pair delays at both ends of tile 0 for every pass
-// and group), then walks the blocks tile, then pass, then group. For every
-// block it loads the beams and elements it needs and issues anchor rounds to
-// the square-root pool, as long as the anchor store has room. Every block
-// first evaluates all pairs at 0, 32 and 64. Near pairs then get their dense
-// anchors in further rounds, each unit at its own pair's position, with a new
-// beam term wherever a unit's position changes. The anchor codes of a tile
-// come from the evaluations at its first output: the hold pass for tile 0,
-// and a block's round at 64 for the next tile. The planner takes the next
-// event as soon as the last round is issued, so the next event is planned
-// while the steppers finish this one.
+// Block planner of the focusing generator. It has two event contexts. The
+// next event's context takes an event, loads its beams and elements, and runs
+// the first-tile hold pass (the pair delays at both ends of tile 0 for every
+// pass and group) in the pool cycles that the current event leaves idle. The
+// current event's context walks the blocks tile, then pass, then group. For
+// every block it loads the beams and elements it needs and issues anchor
+// rounds to the square-root pool, as long as the anchor store has room. Every
+// block first evaluates all pairs at 0, 32 and 64. Near pairs then get their
+// dense anchors in further rounds, each unit at its own pair's position, with
+// a new beam term wherever a unit's position changes. The anchor codes of a
+// tile come from the evaluations at its first output: the hold pass for tile
+// 0, and a block's round at 64 for the next tile. The next event becomes the
+// current one as soon as the current event's last round is issued and its own
+// hold pass is out.
 module dwd_block_planner #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
     parameter integer SLOT_W = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire abandon,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] dropped,
 
     // Event intake
     input  wire                evt_valid,
@@ -26,15 +28,14 @@ module dwd_block_planner #(
     output wire [         1:0] hdr_tag,
     input  wire [       511:0] hdr_words,
     output reg                 beam_req,
-    output wire [         1:0] beam_tag,
+    output reg  [         1:0] beam_tag,
     output reg  [         4:0] beam_index,
     input  wire [       159:0] beam_words,
     output reg                 elem_read,
     output reg                 elem_word,
-    output wire [         3:0] elem_group,
-    output wire                elem_bank,
+    output reg  [         3:0] elem_group,
+    output reg                 elem_bank,
     input  wire [20*LANES-1:0] elem_data,
-    output wire [         1:0] event_tag,
 
     // Pool
     output reg         [        25:0] scale,
@@ -79,13 +80,19 @@ module dwd_block_planner #(
   `include "dwd_build.vh"
   `include "dwd_focus_anchors.vh"
 
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_SOURCE = 4'd1;
-  localparam [3:0] S_BLOCK = 4'd2;
-  localparam [3:0] S_BEAMS = 4'd3;
-  localparam [3:0] S_ELEMS = 4'd4;
-  localparam [3:0] S_ROUND = 4'd5;
-  localparam [3:0] S_RESET_DRAIN = 4'd6;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_BLOCK = 3'd1;
+  localparam [2:0] S_BEAMS = 3'd2;
+  localparam [2:0] S_ELEMS = 3'd3;
+  localparam [2:0] S_ROUND = 3'd4;
+  localparam [2:0] S_RESET_DRAIN = 3'd5;
+
+  localparam [2:0] N_IDLE = 3'd0;
+  localparam [2:0] N_SOURCE = 3'd1;
+  localparam [2:0] N_BEAMS = 3'd2;
+  localparam [2:0] N_ELEMS = 3'd3;
+  localparam [2:0] N_ROUND = 3'd4;
+  localparam [2:0] N_READY = 3'd5;
 
   localparam [1:0] KIND_PAIR = 2'd0;
   localparam [1:0] KIND_PLANE = 2'd1;
@@ -103,26 +110,10 @@ module dwd_block_planner #(
   localparam [4:0] NORMAL_LAST = 5'd2;
   localparam [6:0] TILE_INDEX = 7'd64;
 
-  reg [3:0] state_reg;
+  reg [2:0] state_reg;
+  reg [2:0] next_state_reg;
 
-  // Event fields
-  reg [1:0] tag_reg;
-  reg [1:0] model_reg;
-  reg [5:0] beams_reg;
-  reg [4:0] groups_reg;
-  reg bank_reg;
-  reg [15:0] n0_reg;
-  reg [13:0] count_m1_reg;
-  reg [15:0] hold_field_reg[0:3];
-  reg [25:0] scale_reg;
-  reg signed [15:0] tx_sin_reg;
-  reg signed [15:0] tx_cos_reg;
-  reg signed [19:0] tx_x_reg;
-  reg signed [19:0] tx_z_reg;
-  reg signed [19:0] src_x_reg;
-  reg signed [19:0] src_z_reg;
-  reg signed [47:0] constant_reg[0:3];
-
+  // Header fields
   wire [31:0] hdr_control = hdr_words[32*`DWD_HDR_CONTROL+:32];
   wire [31:0] hdr_capture = hdr_words[32*`DWD_HDR_CAPTURE+:32];
   wire [31:0] hdr_output = hdr_words[32*`DWD_HDR_OUTPUT+:32];
@@ -139,11 +130,45 @@ module dwd_block_planner #(
   wire [47:0] adjust_term = {{9{adjust[15]}}, adjust, 23'd0};
   wire [47:0] offset_term = {5'd0, hdr_capture[`DWD_CAP_OFFSET], 27'd0};
 
-  // Walk
+  // Fields of the current event
+  reg [1:0] tag_reg;
+  reg [1:0] model_reg;
+  reg [5:0] beams_reg;
+  reg [4:0] groups_reg;
+  reg bank_reg;
+  reg [15:0] n0_reg;
+  reg [13:0] count_m1_reg;
+  reg [25:0] scale_reg;
+  reg signed [15:0] tx_sin_reg;
+  reg signed [15:0] tx_cos_reg;
+  reg signed [19:0] tx_x_reg;
+  reg signed [19:0] tx_z_reg;
+  reg signed [19:0] src_x_reg;
+  reg signed [19:0] src_z_reg;
+
+  // Fields of the next event
+  reg [1:0] next_tag_reg;
+  reg [1:0] next_model_reg;
+  reg [5:0] next_beams_reg;
+  reg [4:0] next_groups_reg;
+  reg next_bank_reg;
+  reg [15:0] next_n0_reg;
+  reg [13:0] next_count_m1_reg;
+  reg [25:0] next_scale_reg;
+  reg signed [15:0] next_tx_sin_reg;
+  reg signed [15:0] next_tx_cos_reg;
+  reg signed [19:0] next_tx_x_reg;
+  reg signed [19:0] next_tx_z_reg;
+  reg signed [19:0] next_src_x_reg;
+  reg signed [19:0] next_src_z_reg;
+
+  reg [15:0] hold_field_reg[0:3];
+  reg signed [47:0] constant_reg[0:3];
+
+  // Walk of the current event
   reg [7:0] tile_reg;
   reg [1:0] pass_reg;
   reg [3:0] group_reg;
-  reg hold_pass_reg;
   reg [4:0] round_reg;
   reg [4:0] step_reg;
   reg [3:0] lane_reg;
@@ -157,7 +182,16 @@ module dwd_block_planner #(
   reg [SLOT_W:0] outstanding_reg;
   reg [7:0] wait_reg;
   reg abandon_reg;
-  reg start_pending_reg;
+
+  // Hold pass of the next event
+  reg [1:0] next_pass_reg;
+  reg [3:0] next_group_reg;
+  reg next_round_reg;
+  reg next_step_reg;
+  reg [3:0] next_lane_reg;
+  reg [3:0] next_load_reg;
+  reg next_start_pending_reg;
+  reg hold_wait_reg;
 
   wire [5:0] beams_m1 = beams_reg - 6'd1;
   wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
@@ -165,6 +199,10 @@ module dwd_block_planner #(
   wire last_group = (group_reg == groups_reg[3:0] - 4'd1);
   wire last_pass = ({1'b0, pass_reg} == passes_m1);
   wire last_tile = (tile_reg == tiles_m1);
+
+  wire next_last_group = (next_group_reg == next_groups_reg[3:0] - 4'd1);
+  wire next_last_pass = ({4'd0, next_pass_reg} == ((next_beams_reg - 6'd1) >> UNIT_W));
+  wire next_last_lane = (next_lane_reg == LAST_LANE);
 
   // Anchor codes of the block's pairs, from its row
   reg [7*PAIRS_ALL-1:0] codes_reg;
@@ -176,7 +214,7 @@ module dwd_block_planner #(
   // Rounds 0 to 2 evaluate every lane at 0, 32 and 64. Round r after them
   // evaluates the lanes with a near pair of r - 1 anchors or more, each at
   // its anchor of rank r - 2.
-  wire dense_round = !hold_pass_reg && (round_reg > NORMAL_LAST);
+  wire dense_round = (round_reg > NORMAL_LAST);
   reg [LANES-1:0] round_lanes;
   integer k;
 
@@ -203,23 +241,32 @@ module dwd_block_planner #(
   // no anchor at 64
   wire short_block = (block_last_reg == NORMAL_LAST) && (count <= 7'd32);
   wire [4:0] block_rounds_m1 = short_block ? 5'd1 : block_last_reg;
-  wire [4:0] rounds_m1 = hold_pass_reg ? 5'd1 : block_rounds_m1;
+  wire [4:0] rounds_m1 = block_rounds_m1;
 
-  // Beams of the pass and elements of the group
+  // Beams of the pass and elements of the group, for each context
   reg signed [19:0] origin_x_reg[0:UNITS-1];
   reg signed [19:0] origin_z_reg[0:UNITS-1];
   reg signed [15:0] dir_sin_reg[0:UNITS-1];
   reg signed [15:0] dir_cos_reg[0:UNITS-1];
   reg signed [19:0] element_x_reg[0:LANES-1];
   reg signed [19:0] element_z_reg[0:LANES-1];
+  reg signed [19:0] next_origin_x_reg[0:UNITS-1];
+  reg signed [19:0] next_origin_z_reg[0:UNITS-1];
+  reg signed [15:0] next_dir_sin_reg[0:UNITS-1];
+  reg signed [15:0] next_dir_cos_reg[0:UNITS-1];
+  reg signed [19:0] next_element_x_reg[0:LANES-1];
+  reg signed [19:0] next_element_z_reg[0:LANES-1];
 
   reg [7:0] present;
+  reg [UNITS-1:0] next_present;
   integer u;
 
   always @* begin
     present = 8'd0;
+    next_present = {UNITS{1'b0}};
     for (u = 0; u < UNITS; u = u + 1) begin
       present[u] = ({4'd0, pass_reg} * UNITS[5:0] + u[5:0] < beams_reg);
+      next_present[u] = ({4'd0, next_pass_reg} * UNITS[5:0] + u[5:0] < next_beams_reg);
     end
   end
 
@@ -247,13 +294,13 @@ module dwd_block_planner #(
     end
   end
 
-  wire [6:0] hold_end = (count_m1_reg > 14'd63) ? 7'd63 : {1'b0, count_m1_reg[5:0]};
-  wire [16:0] hold_m = {1'b0, n0_reg} + ((round_reg == 5'd0) ? 17'd0 : {10'd0, hold_end});
+  wire [6:0] next_hold_end = (next_count_m1_reg > 14'd63) ? 7'd63 : {1'b0, next_count_m1_reg[5:0]};
+  wire [16:0] next_hold_m = {1'b0, next_n0_reg} + (next_round_reg ? {10'd0, next_hold_end} : 17'd0);
   wire [16:0] block_m = {1'b0, n0_reg} + {3'd0, tile_reg, 6'd0};
 
-  wire round_credit = hold_pass_reg || (outstanding_reg != STORE_ROUNDS[SLOT_W:0]);
+  wire round_credit = (outstanding_reg != STORE_ROUNDS[SLOT_W:0]);
   wire round_issue = (state_reg == S_ROUND) && ((step_reg != 5'd0) || round_credit);
-  wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit && !hold_pass_reg;
+  wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit;
 
   // A beam term opens every round and comes again before a lane whose units
   // moved. Pairs issue otherwise.
@@ -263,20 +310,40 @@ module dwd_block_planner #(
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
   wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
 
-  assign evt_ready = (state_reg == S_IDLE) && rst_n;
-  assign hdr_tag = (state_reg == S_IDLE) ? evt_tag : tag_reg;
-  assign beam_tag = tag_reg;
-  assign elem_group = group_reg;
-  assign elem_bank = bank_reg;
+  // The next event takes the pool and the table ports only in cycles that the
+  // current event leaves free. A hold round that the current event cuts into
+  // issues its beam term again before it goes on, because the pool keeps one
+  // beam term per unit.
+  wire next_stop = dropped[next_tag_reg] && (next_state_reg != N_IDLE);
+  wire next_source_issue = (next_state_reg == N_SOURCE) && !round_issue && !next_stop;
+  wire next_round_issue = (next_state_reg == N_ROUND) && !round_issue && !next_stop;
+  wire next_issue = next_source_issue || next_round_issue;
+  wire next_beam_issue = next_round_issue && !next_step_reg;
+  wire next_pair_issue = next_round_issue && next_step_reg;
+  wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
+      next_last_pass;
+  wire beam_port = (state_reg == S_BEAMS) && (load_reg < UNITS[3:0]);
+  wire elem_port = (state_reg == S_ELEMS) && (load_reg < 4'd2);
+  wire next_beam_req = (next_state_reg == N_BEAMS) && (next_load_reg < UNITS[3:0]) && !beam_port;
+  wire next_elem_req = (next_state_reg == N_ELEMS) && (next_load_reg < 4'd2) && !elem_port;
+  wire next_load_tail = ((next_state_reg == N_BEAMS) && (next_load_reg >= UNITS[3:0])) ||
+      ((next_state_reg == N_ELEMS) && (next_load_reg >= 4'd2));
+
   wire event_active = (state_reg != S_IDLE) && (state_reg != S_RESET_DRAIN);
-  assign event_tag = tag_reg;
+  wire next_busy = (next_state_reg != N_IDLE);
+  wire promote = (state_reg == S_IDLE) && (next_state_reg == N_READY) && !next_stop;
+  wire intake = evt_valid && evt_ready;
+
+  assign evt_ready = rst_n && (next_state_reg == N_IDLE) && !hold_wait_reg &&
+      (state_reg != S_RESET_DRAIN);
+  assign hdr_tag = evt_tag;
   assign event_constants = {constant_reg[3], constant_reg[2], constant_reg[1], constant_reg[0]};
   assign results_enable = (state_reg != S_RESET_DRAIN);
 
   // A dropped event stops at the next block boundary. The block already
   // handed to the steppers gets all its rounds, because the steppers count
   // rounds and would wait for the missing ones.
-  wire stop = abandon || abandon_reg;
+  wire stop = dropped[tag_reg] || abandon_reg;
 
   assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
   assign blk_last_round = block_rounds_m1;
@@ -294,48 +361,39 @@ module dwd_block_planner #(
     tag_reg
   };
 
-  // Walk and loads
+  // Walk of the current event
   always @(posedge clk) begin
     if (!rst_n) begin
       // Start with the drain wait, which clears the pool pipelines that
       // have no reset
       state_reg        <= S_RESET_DRAIN;
-      beam_req         <= 1'b0;
-      elem_read        <= 1'b0;
       beams_loaded_reg <= 1'b0;
       elems_loaded_reg <= 1'b0;
       slot_reg         <= {SLOT_W{1'b0}};
       outstanding_reg  <= {(SLOT_W + 1) {1'b0}};
       wait_reg         <= 8'd0;
-      hold_pass_reg    <= 1'b0;
       abandon_reg      <= 1'b0;
     end else begin
-      beam_req <= 1'b0;
-      elem_read <= 1'b0;
       outstanding_reg <= outstanding_reg + {{SLOT_W{1'b0}}, round_open} -
           {{(SLOT_W - 4) {1'b0}}, slot_release};
       if (round_open) begin
         slot_reg <= slot_reg + 1'b1;
       end
-      if (abandon && event_active) begin
+      if (dropped[tag_reg] && event_active) begin
         abandon_reg <= 1'b1;
       end
       case (state_reg)
         S_IDLE: begin
           abandon_reg <= 1'b0;
-          if (evt_valid) begin
-            hold_pass_reg <= 1'b1;
-            tile_reg <= 8'd0;
-            pass_reg <= 2'd0;
-            group_reg <= 4'd0;
+          if (promote) begin
+            tile_reg         <= 8'd0;
+            pass_reg         <= 2'd0;
+            group_reg        <= 4'd0;
             beams_loaded_reg <= 1'b0;
             elems_loaded_reg <= 1'b0;
-            load_reg <= 4'd0;
-            state_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING) ? S_SOURCE : S_BEAMS;
+            load_reg         <= 4'd0;
+            state_reg        <= S_BLOCK;
           end
-        end
-        S_SOURCE: begin
-          state_reg <= S_BEAMS;
         end
         S_BLOCK: begin
           if (stop) begin
@@ -348,10 +406,6 @@ module dwd_block_planner #(
           end
         end
         S_BEAMS: begin
-          if (load_reg < UNITS[3:0]) begin
-            beam_req   <= 1'b1;
-            beam_index <= ({3'd0, pass_reg} << UNIT_W) + {1'b0, load_reg};
-          end
           if (load_reg == BEAMS_DONE) begin
             beams_loaded_reg <= 1'b1;
             loaded_pass_reg  <= pass_reg;
@@ -364,8 +418,6 @@ module dwd_block_planner #(
           end
         end
         S_ELEMS: begin
-          elem_read <= (load_reg < 4'd2);
-          elem_word <= load_reg[0];
           if (load_reg == 4'd3) begin
             elems_loaded_reg <= 1'b1;
             loaded_group_reg <= group_reg;
@@ -389,7 +441,7 @@ module dwd_block_planner #(
               step_reg  <= 5'd0;
               round_reg <= round_reg + 5'd1;
             end else begin
-              // Next (pass, group) of the hold pass or the next block
+              // Next block
               step_reg  <= 5'd0;
               round_reg <= 5'd0;
               load_reg  <= 4'd0;
@@ -401,23 +453,10 @@ module dwd_block_planner #(
                   pass_reg <= pass_reg + 2'd1;
                 end else begin
                   pass_reg <= 2'd0;
-                  if (!hold_pass_reg) begin
-                    tile_reg <= tile_reg + 8'd1;
-                  end
+                  tile_reg <= tile_reg + 8'd1;
                 end
               end
-              if (hold_pass_reg) begin
-                if (last_group && last_pass) begin
-                  hold_pass_reg    <= 1'b0;
-                  beams_loaded_reg <= 1'b0;
-                  elems_loaded_reg <= 1'b0;
-                  state_reg        <= S_BLOCK;
-                end else begin
-                  state_reg <= (last_group && !last_pass) ? S_BEAMS : S_ELEMS;
-                end
-              end else begin
-                state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
-              end
+              state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
             end
           end
         end
@@ -429,162 +468,325 @@ module dwd_block_planner #(
         end
         default: state_reg <= S_IDLE;
       endcase
+    end
+  end
 
-      // A drop in the hold pass leaves at once. Its hold results still in
-      // the pool are cleared by the next event's first evaluation.
-      if (stop && hold_pass_reg && event_active) begin
-        beam_req      <= 1'b0;
-        elem_read     <= 1'b0;
-        hold_pass_reg <= 1'b0;
-        state_reg     <= S_IDLE;
+  // Hold pass of the next event. A drop leaves at once, and its hold results
+  // still in the pool are cleared by the next event's first evaluation.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_state_reg         <= N_IDLE;
+      next_start_pending_reg <= 1'b0;
+      hold_wait_reg          <= 1'b0;
+    end else begin
+      if (next_final) begin
+        hold_wait_reg <= 1'b1;
+      end else if (hold_done) begin
+        hold_wait_reg <= 1'b0;
+      end
+      if (next_issue) begin
+        next_start_pending_reg <= 1'b0;
+      end
+      if (next_beam_req || next_elem_req || next_load_tail) begin
+        next_load_reg <= next_load_reg + 4'd1;
+      end
+      case (next_state_reg)
+        N_IDLE: begin
+          if (intake) begin
+            next_pass_reg <= 2'd0;
+            next_group_reg <= 4'd0;
+            next_round_reg <= 1'b0;
+            next_step_reg <= 1'b0;
+            next_lane_reg <= 4'd0;
+            next_load_reg <= 4'd0;
+            next_start_pending_reg <= 1'b1;
+            next_state_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING) ?
+                N_SOURCE : N_BEAMS;
+          end
+        end
+        N_SOURCE: begin
+          if (next_source_issue) begin
+            next_state_reg <= N_BEAMS;
+          end
+        end
+        N_BEAMS: begin
+          if (next_load_reg == BEAMS_DONE) begin
+            next_load_reg  <= 4'd0;
+            next_state_reg <= N_ELEMS;
+          end
+        end
+        N_ELEMS: begin
+          if (next_load_reg == 4'd3) begin
+            next_load_reg  <= 4'd0;
+            next_round_reg <= 1'b0;
+            next_step_reg  <= 1'b0;
+            next_lane_reg  <= 4'd0;
+            next_state_reg <= N_ROUND;
+          end
+        end
+        N_ROUND: begin
+          if (round_issue) begin
+            next_step_reg <= 1'b0;
+          end else if (next_beam_issue) begin
+            next_step_reg <= 1'b1;
+          end else if (next_pair_issue && !next_last_lane) begin
+            next_lane_reg <= next_lane_reg + 4'd1;
+          end else if (next_pair_issue) begin
+            next_step_reg  <= 1'b0;
+            next_lane_reg  <= 4'd0;
+            next_round_reg <= !next_round_reg;
+            if (next_round_reg) begin
+              // Next (pass, group) of the hold pass
+              if (!next_last_group) begin
+                next_group_reg <= next_group_reg + 4'd1;
+                next_state_reg <= N_ELEMS;
+              end else if (!next_last_pass) begin
+                next_group_reg <= 4'd0;
+                next_pass_reg  <= next_pass_reg + 2'd1;
+                next_state_reg <= N_BEAMS;
+              end else begin
+                next_state_reg <= N_READY;
+              end
+            end
+          end
+        end
+        N_READY: begin
+          if (promote) begin
+            next_state_reg <= N_IDLE;
+          end
+        end
+        default: next_state_reg <= N_IDLE;
+      endcase
+      if (next_stop) begin
+        next_state_reg <= N_IDLE;
       end
     end
   end
 
-  // Event fields at intake
+  // Fields of the next event at intake, handed to the current context when it
+  // is promoted
   always @(posedge clk) begin
-    if (state_reg == S_IDLE && evt_valid) begin
-      tag_reg      <= evt_tag;
-      model_reg    <= hdr_control[`DWD_CTL_TX_MODEL];
-      beams_reg    <= hdr_control[`DWD_CTL_BEAMS];
-      groups_reg   <= hdr_control[`DWD_CTL_GROUPS];
-      bank_reg     <= hdr_control[`DWD_CTL_BANK];
-      n0_reg       <= hdr_output[`DWD_OUT_START];
-      count_m1_reg <= hdr_output[`DWD_OUT_COUNT];
-      scale_reg    <= hdr_scale[25:0];
-      tx_sin_reg   <= hdr_direction[15:0];
-      tx_cos_reg   <= hdr_direction[31:16];
-      tx_x_reg     <= hdr_origin_x[19:0];
-      tx_z_reg     <= hdr_origin_z[19:0];
-      src_x_reg    <= hdr_source_x[19:0];
-      src_z_reg    <= hdr_source_z[19:0];
+    if (intake) begin
+      next_tag_reg      <= evt_tag;
+      next_model_reg    <= hdr_control[`DWD_CTL_TX_MODEL];
+      next_beams_reg    <= hdr_control[`DWD_CTL_BEAMS];
+      next_groups_reg   <= hdr_control[`DWD_CTL_GROUPS];
+      next_bank_reg     <= hdr_control[`DWD_CTL_BANK];
+      next_n0_reg       <= hdr_output[`DWD_OUT_START];
+      next_count_m1_reg <= hdr_output[`DWD_OUT_COUNT];
+      next_scale_reg    <= hdr_scale[25:0];
+      next_tx_sin_reg   <= hdr_direction[15:0];
+      next_tx_cos_reg   <= hdr_direction[31:16];
+      next_tx_x_reg     <= hdr_origin_x[19:0];
+      next_tx_z_reg     <= hdr_origin_z[19:0];
+      next_src_x_reg    <= hdr_source_x[19:0];
+      next_src_z_reg    <= hdr_source_z[19:0];
+    end
+    if (promote) begin
+      tag_reg      <= next_tag_reg;
+      model_reg    <= next_model_reg;
+      beams_reg    <= next_beams_reg;
+      groups_reg   <= next_groups_reg;
+      bank_reg     <= next_bank_reg;
+      n0_reg       <= next_n0_reg;
+      count_m1_reg <= next_count_m1_reg;
+      scale_reg    <= next_scale_reg;
+      tx_sin_reg   <= next_tx_sin_reg;
+      tx_cos_reg   <= next_tx_cos_reg;
+      tx_x_reg     <= next_tx_x_reg;
+      tx_z_reg     <= next_tx_z_reg;
+      src_x_reg    <= next_src_x_reg;
+      src_z_reg    <= next_src_z_reg;
     end
   end
 
-  // Event constants by tag, because rounds of two events can be in the pool
+  // Event constants by tag, because rounds of several events can be in the
+  // pool
   always @(posedge clk) begin
-    if (state_reg == S_IDLE && evt_valid) begin
+    if (intake) begin
       constant_reg[evt_tag]   <= adjust_term - offset_term;
       hold_field_reg[evt_tag] <= hdr_timing[`DWD_TIM_HOLD];
     end
   end
 
-  // Beam and element data, one cycle after each request
+  // Beam and element ports, the current event first. Data arrives one cycle
+  // after each request.
   reg beam_capture_reg;
+  reg beam_capture_next_reg;
   reg [UNIT_W-1:0] beam_capture_unit_reg;
   reg elem_capture_reg;
+  reg elem_capture_next_reg;
   reg elem_capture_word_reg;
+  reg beam_next_reg;
+  reg elem_next_reg;
   integer j;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      beam_req  <= 1'b0;
+      elem_read <= 1'b0;
+    end else begin
+      beam_req  <= beam_port || next_beam_req;
+      elem_read <= elem_port || next_elem_req;
+    end
+    if (beam_port) begin
+      beam_tag   <= tag_reg;
+      beam_index <= ({3'd0, pass_reg} << UNIT_W) + {1'b0, load_reg};
+    end else begin
+      beam_tag   <= next_tag_reg;
+      beam_index <= ({3'd0, next_pass_reg} << UNIT_W) + {1'b0, next_load_reg};
+    end
+    beam_next_reg <= !beam_port;
+    if (elem_port) begin
+      elem_word  <= load_reg[0];
+      elem_group <= group_reg;
+      elem_bank  <= bank_reg;
+    end else begin
+      elem_word  <= next_load_reg[0];
+      elem_group <= next_group_reg;
+      elem_bank  <= next_bank_reg;
+    end
+    elem_next_reg <= !elem_port;
+  end
+
+  always @(posedge clk) begin
     beam_capture_reg      <= beam_req;
+    beam_capture_next_reg <= beam_next_reg;
     beam_capture_unit_reg <= beam_index[UNIT_W-1:0];
     elem_capture_reg      <= elem_read;
+    elem_capture_next_reg <= elem_next_reg;
     elem_capture_word_reg <= elem_word;
-    if (beam_capture_reg) begin
+    if (beam_capture_reg && !beam_capture_next_reg) begin
       origin_x_reg[beam_capture_unit_reg] <= beam_words[19:0];
       origin_z_reg[beam_capture_unit_reg] <= beam_words[51:32];
       dir_sin_reg[beam_capture_unit_reg]  <= beam_words[79:64];
       dir_cos_reg[beam_capture_unit_reg]  <= beam_words[95:80];
     end
+    if (beam_capture_reg && beam_capture_next_reg) begin
+      next_origin_x_reg[beam_capture_unit_reg] <= beam_words[19:0];
+      next_origin_z_reg[beam_capture_unit_reg] <= beam_words[51:32];
+      next_dir_sin_reg[beam_capture_unit_reg]  <= beam_words[79:64];
+      next_dir_cos_reg[beam_capture_unit_reg]  <= beam_words[95:80];
+    end
     if (elem_capture_reg) begin
       for (j = 0; j < LANES; j = j + 1) begin
-        if (elem_capture_word_reg) begin
-          element_z_reg[j] <= elem_data[20*j+:20];
-        end else begin
-          element_x_reg[j] <= elem_data[20*j+:20];
-        end
+        case ({
+          elem_capture_next_reg, elem_capture_word_reg
+        })
+          2'b00:   element_x_reg[j] <= elem_data[20*j+:20];
+          2'b01:   element_z_reg[j] <= elem_data[20*j+:20];
+          2'b10:   next_element_x_reg[j] <= elem_data[20*j+:20];
+          default: next_element_z_reg[j] <= elem_data[20*j+:20];
+        endcase
       end
     end
   end
 
-  // Issue registers
-  wire diverging = (model_reg == `DWD_TX_DIVERGING);
-  wire [3:0] lane = lane_reg;
+  // Issue registers, from the context that issues
+  wire [3:0] lane = next_issue ? next_lane_reg : lane_reg;
+  wire diverging = next_issue ? (next_model_reg == `DWD_TX_DIVERGING) :
+      (model_reg == `DWD_TX_DIVERGING);
+  wire source_term = next_source_issue;
+  wire beam_term = next_issue ? next_beam_issue : beam_issue;
+  wire signed [19:0] sel_tx_x = next_issue ? next_tx_x_reg : tx_x_reg;
+  wire signed [19:0] sel_tx_z = next_issue ? next_tx_z_reg : tx_z_reg;
+  wire signed [15:0] sel_tx_sin = next_issue ? next_tx_sin_reg : tx_sin_reg;
+  wire signed [15:0] sel_tx_cos = next_issue ? next_tx_cos_reg : tx_cos_reg;
+  wire signed [19:0] sel_src_x = next_issue ? next_src_x_reg : src_x_reg;
+  wire signed [19:0] sel_src_z = next_issue ? next_src_z_reg : src_z_reg;
+  wire signed [19:0] sel_element_x = next_issue ? next_element_x_reg[lane[LANE_W-1:0]] :
+      element_x_reg[lane[LANE_W-1:0]];
+  wire signed [19:0] sel_element_z = next_issue ? next_element_z_reg[lane[LANE_W-1:0]] :
+      element_z_reg[lane[LANE_W-1:0]];
+  reg signed [19:0] sel_origin_x[0:UNITS-1];
+  reg signed [19:0] sel_origin_z[0:UNITS-1];
+  reg signed [15:0] sel_dir_sin[0:UNITS-1];
+  reg signed [15:0] sel_dir_cos[0:UNITS-1];
+
+  always @* begin
+    for (u = 0; u < UNITS; u = u + 1) begin
+      sel_origin_x[u] = next_issue ? next_origin_x_reg[u] : origin_x_reg[u];
+      sel_origin_z[u] = next_issue ? next_origin_z_reg[u] : origin_z_reg[u];
+      sel_dir_sin[u]  = next_issue ? next_dir_sin_reg[u] : dir_sin_reg[u];
+      sel_dir_cos[u]  = next_issue ? next_dir_cos_reg[u] : dir_cos_reg[u];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
     end else begin
-      issue_valid <= round_issue || (state_reg == S_SOURCE);
+      issue_valid <= round_issue || next_issue;
     end
     issue_lane <= lane;
-    issue_last <= lane_step_last;
-    issue_tag  <= tag_reg;
-    scale      <= scale_reg;
-    if (hold_pass_reg) begin
-      issue_slot <= {{(SLOT_W - 1) {1'b0}}, start_pending_reg};
+    issue_last <= next_issue ? (next_pair_issue && next_last_lane) : lane_step_last;
+    issue_tag  <= next_issue ? next_tag_reg : tag_reg;
+    scale      <= next_issue ? next_scale_reg : scale_reg;
+
+    // Hold evaluations mark the event's first one, which restarts the hold
+    // maximum, and its last one, which ends the hold pass
+    if (next_issue) begin
+      issue_slot <= {{(SLOT_W - 2) {1'b0}}, next_final, next_start_pending_reg};
     end else if (step_reg == 5'd0) begin
       issue_slot <= slot_reg;
     end
-    issue_hold <= hold_pass_reg;
+    issue_hold <= next_issue;
 
     // The pairs at a tile's first output give the codes of that tile
-    issue_decide <= hold_pass_reg ? (round_reg == 5'd0) : (round_reg == NORMAL_LAST);
-    issue_present <= present[UNITS-1:0];
+    issue_decide <= next_issue ? !next_round_reg : (round_reg == NORMAL_LAST);
+    issue_present <= next_issue ? next_present : present[UNITS-1:0];
     for (u = 0; u < UNITS; u = u + 1) begin
-      if (state_reg == S_SOURCE) begin
+      if (source_term) begin
         issue_m[17*u+:17] <= 17'd0;
-      end else if (hold_pass_reg) begin
-        issue_m[17*u+:17] <= hold_m;
+      end else if (next_issue) begin
+        issue_m[17*u+:17] <= next_hold_m;
       end else begin
         issue_m[17*u+:17] <= block_m + {10'd0, position[u]};
       end
     end
-    if (state_reg == S_SOURCE) begin
+    if (source_term) begin
       issue_kind <= KIND_SOURCE;
-    end else if (beam_issue) begin
+    end else if (beam_term) begin
       issue_kind <= diverging ? KIND_DIVERGE : KIND_PLANE;
     end else begin
       issue_kind <= KIND_PAIR;
     end
     for (u = 0; u < UNITS; u = u + 1) begin
-      if (state_reg == S_SOURCE) begin
-        issue_dx[21*u+:21] <= {tx_x_reg[19], tx_x_reg} - {src_x_reg[19], src_x_reg};
-        issue_dz[21*u+:21] <= {tx_z_reg[19], tx_z_reg} - {src_z_reg[19], src_z_reg};
+      if (source_term) begin
+        issue_dx[21*u+:21] <= {sel_tx_x[19], sel_tx_x} - {sel_src_x[19], sel_src_x};
+        issue_dz[21*u+:21] <= {sel_tx_z[19], sel_tx_z} - {sel_src_z[19], sel_src_z};
         issue_ds[16*u+:16] <= 16'd0;
         issue_dc[16*u+:16] <= 16'd0;
         issue_ks[16*u+:16] <= 16'd0;
         issue_kc[16*u+:16] <= 16'd0;
       end else begin
-        issue_ds[16*u+:16] <= dir_sin_reg[u];
-        issue_dc[16*u+:16] <= dir_cos_reg[u];
-        if (beam_issue) begin
-          issue_dx[21*u+:21] <= {origin_x_reg[u][19], origin_x_reg[u]} -
-              (diverging ? {src_x_reg[19], src_x_reg} : {tx_x_reg[19], tx_x_reg});
-          issue_dz[21*u+:21] <= {origin_z_reg[u][19], origin_z_reg[u]} -
-              (diverging ? {src_z_reg[19], src_z_reg} : {tx_z_reg[19], tx_z_reg});
-          issue_ks[16*u+:16] <= diverging ? dir_sin_reg[u] : tx_sin_reg;
-          issue_kc[16*u+:16] <= diverging ? dir_cos_reg[u] : tx_cos_reg;
+        issue_ds[16*u+:16] <= sel_dir_sin[u];
+        issue_dc[16*u+:16] <= sel_dir_cos[u];
+        if (beam_term) begin
+          issue_dx[21*u+:21] <= {sel_origin_x[u][19], sel_origin_x[u]} -
+              (diverging ? {sel_src_x[19], sel_src_x} : {sel_tx_x[19], sel_tx_x});
+          issue_dz[21*u+:21] <= {sel_origin_z[u][19], sel_origin_z[u]} -
+              (diverging ? {sel_src_z[19], sel_src_z} : {sel_tx_z[19], sel_tx_z});
+          issue_ks[16*u+:16] <= diverging ? sel_dir_sin[u] : sel_tx_sin;
+          issue_kc[16*u+:16] <= diverging ? sel_dir_cos[u] : sel_tx_cos;
         end else begin
-          issue_dx[21*u+:21] <= {origin_x_reg[u][19], origin_x_reg[u]} -
-              {element_x_reg[lane[LANE_W-1:0]][19], element_x_reg[lane[LANE_W-1:0]]};
-          issue_dz[21*u+:21] <= {origin_z_reg[u][19], origin_z_reg[u]} -
-              {element_z_reg[lane[LANE_W-1:0]][19], element_z_reg[lane[LANE_W-1:0]]};
-          issue_ks[16*u+:16] <= dir_sin_reg[u];
-          issue_kc[16*u+:16] <= dir_cos_reg[u];
+          issue_dx[21*u+:21] <= {sel_origin_x[u][19], sel_origin_x[u]} -
+              {sel_element_x[19], sel_element_x};
+          issue_dz[21*u+:21] <= {sel_origin_z[u][19], sel_origin_z[u]} -
+              {sel_element_z[19], sel_element_z};
+          issue_ks[16*u+:16] <= sel_dir_sin[u];
+          issue_kc[16*u+:16] <= sel_dir_cos[u];
         end
       end
     end
   end
 
-  // Position of the beam term each pool unit holds
+  // Position of the beam term each pool unit holds for the current event
   always @(posedge clk) begin
     if (beam_issue) begin
       for (u = 0; u < UNITS; u = u + 1) begin
         beam_position_reg[u] <= position[u];
       end
-    end
-  end
-
-  // The first evaluation of an event restarts the hold maximum in the pool
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_pending_reg <= 1'b0;
-    end else if (state_reg == S_IDLE && evt_valid) begin
-      start_pending_reg <= 1'b1;
-    end else if (round_issue || state_reg == S_SOURCE) begin
-      start_pending_reg <= 1'b0;
     end
   end
 
@@ -602,16 +804,21 @@ module dwd_block_planner #(
 
   assign hold_values = {hold_value_reg[3], hold_value_reg[2], hold_value_reg[1], hold_value_reg[0]};
 
-  // Anchor rows of the event, one per block in walk order. The hold pass
-  // writes the rows of tile 0, and the round at 64 of every block writes the
-  // row of the same (pass, group) on the next tile. A row is complete with
-  // its last lane, and the ring holds the rows of up to one tile ahead.
-  reg [7*PAIRS_ALL-1:0] row_codes_reg;
-  reg [5*LANES-1:0] row_last_reg;
-  reg [64:0] row_union_reg;
-  reg [4:0] row_block_last_reg;
+  // Anchor rows, one per block in walk order. The next event's hold pass
+  // writes the rows of its tile 0 into its own half of the row memory, and
+  // the round at 64 of every block writes the row of the same (pass, group)
+  // on the next tile. A row is complete with its last lane, and each half
+  // holds the rows of up to one tile ahead. Each context assembles its rows
+  // in its own half of the row registers, because their rounds interleave.
+  // The halves swap when the next event becomes the current one.
+  reg [7*PAIRS_ALL-1:0] row_codes_reg[0:1];
+  reg [5*LANES-1:0] row_last_reg[0:1];
+  reg [64:0] row_union_reg[0:1];
+  reg [4:0] row_block_last_reg[0:1];
   reg [NEAR_ADDR_W:0] rows_done_reg;
   reg [NEAR_ADDR_W:0] rows_used_reg;
+  reg [NEAR_ADDR_W:0] next_rows_done_reg;
+  reg half_reg;
   reg near_read_reg;
   reg [7*PAIRS_ALL-1:0] codes_next;
   reg [5*LANES-1:0] row_last_next;
@@ -619,18 +826,24 @@ module dwd_block_planner #(
   reg [4:0] lane_last;
   reg [4:0] code_last;
   wire [ROW_W-1:0] row_data;
-  wire near_take = near_valid && (near_tag == tag_reg) && event_active;
+  wire near_current = (near_tag == tag_reg) && event_active;
+  wire near_next = (near_tag == next_tag_reg) && next_busy;
+  wire near_take = near_valid && (near_current || near_next);
+  wire near_half = near_current ? half_reg : !half_reg;
   wire row_write = near_take && (near_lane == LAST_LANE);
+  wire row_write_next = row_write && !near_current;
   wire near_read = (state_reg == S_BLOCK) && !near_loaded_reg && !near_read_reg &&
       (rows_done_reg != rows_used_reg);
   wire block_take = (state_reg == S_BLOCK) && blk_valid && blk_ready;
   wire row_first = (near_lane == 4'd0);
+  wire [NEAR_ADDR_W:0] row_address = near_current ? {half_reg, rows_done_reg[NEAR_ADDR_W-1:0]} :
+      {!half_reg, next_rows_done_reg[NEAR_ADDR_W-1:0]};
   integer lane_index;
 
   // A near pair takes part up to round count + 1
   always @* begin
-    codes_next = row_codes_reg;
-    row_last_next = row_last_reg;
+    codes_next = row_codes_reg[near_half];
+    row_last_next = row_last_reg[near_half];
     union_lane = 65'd0;
     lane_last = NORMAL_LAST;
     for (u = 0; u < UNITS; u = u + 1) begin
@@ -649,32 +862,40 @@ module dwd_block_planner #(
     end
   end
 
-  wire [64:0] union_next = row_first ? union_lane : (row_union_reg | union_lane);
-  wire [ 4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg;
+  wire [64:0] union_next = row_first ? union_lane : (row_union_reg[near_half] | union_lane);
+  wire [ 4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg[near_half];
   wire [ 4:0] block_last_next = (lane_last > block_last_prior) ? lane_last : block_last_prior;
 
   always @(posedge clk) begin
     if (near_take) begin
-      row_codes_reg      <= codes_next;
-      row_last_reg       <= row_last_next;
-      row_union_reg      <= union_next;
-      row_block_last_reg <= block_last_next;
+      row_codes_reg[near_half]      <= codes_next;
+      row_last_reg[near_half]       <= row_last_next;
+      row_union_reg[near_half]      <= union_next;
+      row_block_last_reg[near_half] <= block_last_next;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rows_done_reg   <= {(NEAR_ADDR_W + 1) {1'b0}};
-      rows_used_reg   <= {(NEAR_ADDR_W + 1) {1'b0}};
-      near_read_reg   <= 1'b0;
-      near_loaded_reg <= 1'b0;
+      rows_done_reg      <= {(NEAR_ADDR_W + 1) {1'b0}};
+      rows_used_reg      <= {(NEAR_ADDR_W + 1) {1'b0}};
+      next_rows_done_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
+      half_reg           <= 1'b0;
+      near_read_reg      <= 1'b0;
+      near_loaded_reg    <= 1'b0;
     end else begin
       near_read_reg <= near_read;
-      if (state_reg == S_IDLE && evt_valid) begin
-        rows_done_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
+      if (intake) begin
+        next_rows_done_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
+      end else if (row_write_next) begin
+        next_rows_done_reg <= next_rows_done_reg + 1'b1;
+      end
+      if (promote) begin
+        half_reg      <= !half_reg;
+        rows_done_reg <= next_rows_done_reg + {{NEAR_ADDR_W{1'b0}}, row_write_next};
         rows_used_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
       end else begin
-        if (row_write) begin
+        if (row_write && near_current) begin
           rows_done_reg <= rows_done_reg + 1'b1;
         end
         if (near_read) begin
@@ -691,15 +912,15 @@ module dwd_block_planner #(
 
   dwd_ram_1r1w #(
       .WIDTH (ROW_W),
-      .DEPTH (NEAR_DEPTH),
-      .ADDR_W(NEAR_ADDR_W)
+      .DEPTH (2 * NEAR_DEPTH),
+      .ADDR_W(NEAR_ADDR_W + 1)
   ) u_rows (
       .clk    (clk),
       .rd_en  (near_read),
-      .rd_addr(rows_used_reg[NEAR_ADDR_W-1:0]),
+      .rd_addr({half_reg, rows_used_reg[NEAR_ADDR_W-1:0]}),
       .rd_data(row_data),
       .wr_en  (row_write),
-      .wr_addr(rows_done_reg[NEAR_ADDR_W-1:0]),
+      .wr_addr(row_address),
       .wr_data({block_last_next, union_next, row_last_next, codes_next})
   );
 

@@ -1,6 +1,6 @@
 // Focusing coefficient generator. The planner walks the blocks of an event
-// and issues anchor rounds to the square-root pool, and takes the next event
-// as soon as the last round is out. The steppers fill in every output between
+// and issues anchor rounds to the square-root pool, and runs the next event's
+// hold pass in the pool cycles the current event leaves idle. The steppers fill in every output between
 // anchors and write the delays into a buffer of two blocks, so a block header
 // leaves as soon as its first output is known, well before the engine starts
 // that block. A drop marks its tag, and every stage discards that tag's work
@@ -63,7 +63,6 @@ module dwd_focus #(
   // to hide the first tile of the next event
   localparam integer SLOT_W = 5;
 
-  wire [1:0] event_tag;
   wire planner_ready;
   wire event_take = evt_valid && evt_ready;
 
@@ -190,7 +189,7 @@ module dwd_focus #(
   ) u_planner (
       .clk              (clk),
       .rst_n            (rst_n),
-      .abandon          (dropped_reg[event_tag]),
+      .dropped          (dropped_reg),
       .evt_valid        (evt_valid && !tag_busy),
       .evt_ready        (planner_ready),
       .evt_tag          (evt_tag),
@@ -205,7 +204,6 @@ module dwd_focus #(
       .elem_group       (elem_group),
       .elem_bank        (elem_bank),
       .elem_data        (elem_data),
-      .event_tag        (event_tag),
       .scale            (scale),
       .event_constants  (event_constants),
       .results_enable   (results_enable),

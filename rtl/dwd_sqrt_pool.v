@@ -6,8 +6,7 @@
 // from its own pair of rounds. Every evaluation carries its event tag, so
 // rounds of two events can share the pipelines. The evaluations at the first
 // output of a tile report the anchor code of every pair for that tile, and
-// the hold pass reports its largest pair delay when the first result after
-// it leaves.
+// the hold pass reports its largest pair delay after its last evaluation.
 module dwd_sqrt_pool #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -95,6 +94,7 @@ module dwd_sqrt_pool #(
   wire [3:0] unit0_lane;
   wire unit0_last;
   wire unit0_decide;
+  wire unit0_final;
   wire [7*UNITS-1:0] unit_code;
   wire [UNITS-1:0] conv_unit_last;
   wire unit0_hold;
@@ -157,17 +157,22 @@ module dwd_sqrt_pool #(
       wire out_last = out_info[1];
       wire out_decide = out_info[0];
 
-      // Beam terms and the diverging constant
-      reg [33:0] source_reg;
+      // Beam terms, and the diverging constant of every tag, because the next
+      // event's hold pass runs between the current event's rounds
+      reg [33:0] source_reg[0:3];
       reg signed [47:0] beam_value_reg;
       reg signed [26:0] beam_slope_reg;
       reg signed [28:0] beam_curve_reg;
 
-      wire signed [34:0] source_offset = $signed({1'b0, out_root}) - $signed({1'b0, source_reg});
+      wire signed [34:0] source_offset = $signed(
+          {1'b0, out_root}
+      ) - $signed(
+          {1'b0, source_reg[out_tag]}
+      );
 
       always @(posedge clk) begin
         if (take && out_kind == KIND_SOURCE) begin
-          source_reg <= out_root;
+          source_reg[out_tag] <= out_root;
         end
         if (take && out_kind == KIND_PLANE) begin
           beam_value_reg <= out_proj[51:4];
@@ -248,6 +253,7 @@ module dwd_sqrt_pool #(
         assign unit0_tag = out_tag;
         assign unit0_last = out_last;
         assign unit0_decide = out_decide;
+        assign unit0_final = out_slot[1];
       end
 
       // Anchor store, even and odd rounds
@@ -343,35 +349,26 @@ module dwd_sqrt_pool #(
     near_codes <= unit_code;
   end
 
-  // End of a hold pass: the first result without the hold mark. The units
-  // are then reduced to one maximum over a few cycles, which is well before
-  // the first block's second round completes and its first header can go.
-  reg hold_open_reg;
-  reg [1:0] hold_tag_reg;
+  // End of a hold pass: its last evaluation carries a mark. The units are
+  // then reduced to one maximum over a few cycles, which is well before the
+  // first block's second round completes and its first header can go.
   reg [UNIT_W:0] reduce_reg;
   reg signed [47:0] reduce_max_reg;
   reg reduce_seen_reg;
-  wire hold_end = unit0_take && !unit0_hold && hold_open_reg;
+  wire hold_end = unit0_take && unit0_hold && unit0_kind == KIND_PAIR && unit0_final;
   wire [UNIT_W-1:0] reduce_unit = reduce_reg[UNIT_W-1:0];
   wire signed [47:0] unit_max = hold_max[48*reduce_unit+:48];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_open_reg <= 1'b0;
-      reduce_reg    <= {(UNIT_W + 1) {1'b0}};
-      hold_done     <= 1'b0;
+      reduce_reg <= {(UNIT_W + 1) {1'b0}};
+      hold_done  <= 1'b0;
     end else begin
       hold_done <= 1'b0;
-      if (unit0_take && unit0_hold) begin
-        hold_open_reg <= 1'b1;
-        hold_tag_reg  <= unit0_tag;
-      end else if (hold_end) begin
-        hold_open_reg <= 1'b0;
-      end
       if (hold_end) begin
         reduce_reg <= UNITS[UNIT_W:0];
         reduce_seen_reg <= 1'b0;
-        hold_done_tag <= hold_tag_reg;
+        hold_done_tag <= unit0_tag;
       end else if (reduce_reg != {(UNIT_W + 1) {1'b0}}) begin
         reduce_reg <= reduce_reg - 1'b1;
         if (hold_seen[reduce_unit] && (!reduce_seen_reg || unit_max > reduce_max_reg)) begin

@@ -3,26 +3,32 @@
 module dwd_planner_perf_monitor #(
     parameter integer LANES = 16
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       event_start,
-    input logic [1:0] event_tag,
-    input logic       event_active,
-    input logic       idle,
-    input logic       hold_pass,
-    input logic       block_state,
-    input logic       block_offered,
-    input logic       block_taken,
-    input logic       loading,
-    input logic       round_state,
-    input logic       round_issue,
-    input logic       round_full,
-    input logic       block_done,
-    input logic [1:0] tag,
-    input logic [7:0] tile,
-    input logic [1:0] pass,
-    input logic [3:0] group,
-    input logic       skin,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               event_start,
+    input logic [        1:0] event_tag,
+    input logic               next_idle,
+    input logic               next_loading,
+    input logic               next_rounds,
+    input logic               next_issue,
+    input logic               next_ready,
+    input logic [        1:0] next_tag,
+    input logic               plan_start,
+    input logic               event_active,
+    input logic               idle,
+    input logic               block_state,
+    input logic               block_offered,
+    input logic               block_taken,
+    input logic               loading,
+    input logic               round_state,
+    input logic               round_issue,
+    input logic               round_full,
+    input logic               block_done,
+    input logic [        1:0] tag,
+    input logic [        7:0] tile,
+    input logic [        1:0] pass,
+    input logic [        3:0] group,
+    input logic               skin,
     input logic [5*LANES-1:0] lane_last
 );
 
@@ -36,7 +42,7 @@ module dwd_planner_perf_monitor #(
     end
   end
 
-  // Where a planner cycle goes, first match wins
+  // Where a planner cycle of the current event goes, first match wins
   localparam integer KINDS = 8;
   localparam integer KIND_LOADS = 0;
   localparam integer KIND_FULL = 1;
@@ -82,51 +88,78 @@ module dwd_planner_perf_monitor #(
   endfunction
 
   longint now;
-  longint start_at;
+  longint hold_start_at;
+  longint ready_at;
   longint idle_before;
-  longint cycles      [KINDS];
+  longint hold_loads;
+  longint hold_rounds;
+  longint hold_waits;
+  longint cycles        [KINDS];
   logic   in_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now <= 0;
-      start_at <= -1;
+      hold_start_at <= -1;
+      ready_at <= -1;
       idle_before = 0;
+      hold_loads  = 0;
+      hold_rounds = 0;
+      hold_waits  = 0;
       in_hold <= 1'b0;
       for (int k = 0; k < KINDS; k++) cycles[k] = 0;
     end else begin
       now <= now + 1;
 
-      // The hold pass of an event, then its blocks
-      if (in_hold && !(hold_pass && event_active)) begin
-        if (shown)
-          $display(
-              "focus tag %0d planner hold pass: %0d cycles, %s",
-              tag,
-              now - start_at,
-              kind_list(
-                  cycles[0], cycles[1], cycles[2], cycles[3], cycles[4], cycles[5], cycles[6]
-              )
-          );
-        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
-      end
-
+      // The next event's hold pass, from intake to its last evaluation. The
+      // pool is taken by the current event in its waits.
       if (event_start) begin
-        start_at <= now;
+        hold_start_at <= now;
         if (shown)
           $display(
               "focus tag %0d planner: event taken after %0d idle cycles", event_tag, idle_before
           );
         idle_before = 0;
-        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
-      end else if (kind == KIND_IDLE) begin
+        hold_loads  = 0;
+        hold_rounds = 0;
+        hold_waits  = 0;
+      end else if (next_idle) begin
         idle_before = idle_before + 1;
-      end else begin
+      end else if (next_loading) begin
+        hold_loads = hold_loads + 1;
+      end else if (next_rounds && next_issue) begin
+        hold_rounds = hold_rounds + 1;
+      end else if (next_rounds) begin
+        hold_waits = hold_waits + 1;
+      end
+      if (in_hold && next_ready) begin
+        ready_at <= now;
+        if (shown)
+          $display(
+              "focus tag %0d planner hold pass: %0d cycles, loads %0d, full rounds %0d, pool busy %0d",
+              next_tag,
+              now - hold_start_at,
+              hold_loads,
+              hold_rounds,
+              hold_waits
+          );
+      end
+      in_hold <= !next_idle && !next_ready;
+
+      // Blocks of the current event
+      if (plan_start) begin
+        if (shown)
+          $display(
+              "focus tag %0d planner: current after %0d cycles waiting behind the last event",
+              next_tag,
+              now - ready_at
+          );
+        for (int k = 0; k < KINDS; k++) cycles[k] = 0;
+      end else if (kind != KIND_IDLE) begin
         cycles[kind] = cycles[kind] + 1;
       end
-      in_hold <= hold_pass && event_active;
 
-      if (block_done && !hold_pass) begin
+      if (block_done) begin
         if (shown)
           $display(
               "focus tag %0d planner block tile %0d pass %0d group %0d: %0s, %0d near lanes, %s",
@@ -152,15 +185,21 @@ bind dwd_block_planner dwd_planner_perf_monitor #(
 ) u_planner_perf_monitor (
     .clk          (clk),
     .rst_n        (rst_n),
-    .event_start  ((state_reg == S_IDLE) && evt_valid),
+    .event_start  (intake),
     .event_tag    (evt_tag),
+    .next_idle    (next_state_reg == N_IDLE),
+    .next_loading ((next_state_reg == N_BEAMS) || (next_state_reg == N_ELEMS)),
+    .next_rounds  ((next_state_reg == N_ROUND) || (next_state_reg == N_SOURCE)),
+    .next_issue   (next_issue),
+    .next_ready   (next_state_reg == N_READY),
+    .next_tag     (next_tag_reg),
+    .plan_start   (promote),
     .event_active (event_active),
     .idle         (state_reg == S_IDLE),
-    .hold_pass    (hold_pass_reg),
     .block_state  (state_reg == S_BLOCK),
     .block_offered(blk_valid),
     .block_taken  (blk_valid && blk_ready),
-    .loading      ((state_reg == S_BEAMS) || (state_reg == S_ELEMS) || (state_reg == S_SOURCE)),
+    .loading      ((state_reg == S_BEAMS) || (state_reg == S_ELEMS)),
     .round_state  (state_reg == S_ROUND),
     .round_issue  (round_issue),
     .round_full   (!dense_round),
