@@ -23,6 +23,13 @@ BEAM_WORDS = 5
 DROP_KEYS = ("drop_after_outputs", "drop_after_cycles", "stray_drop_after_cycles")
 NEVER = 0xFFFFFFFF
 
+# An event right behind a longer one can bound how many cycles after the
+# last output of the event ahead its first header may come, and how many
+# idle cycles its own outputs may have after that. An event with its own
+# backpressure holds the consumer's ready back by that many percent while its
+# outputs stream, in place of the testbench's setting.
+TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
+
 
 def build_event(spec, lanes):
     elements = spec["groups"] * lanes
@@ -150,6 +157,7 @@ def main():
     block_counts = []
     output_counts = []
     drops = []
+    timing = []
     for k, spec in enumerate(specs):
         spec["tag"] = k % 4
         ev = build_event(spec, lanes)
@@ -167,6 +175,9 @@ def main():
         block_counts.append(len(h))
         output_counts.append(len(o))
         drops += [spec.get(key, NEVER) for key in DROP_KEYS]
+        if TIMING_KEYS[0] in spec and k == 0:
+            raise ValueError(f"{spec['name']}: a header bound needs an event ahead")
+        timing += [spec.get(key, NEVER) for key in TIMING_KEYS]
         print(f"event {k}: {spec['name']}: {len(h)} blocks, {len(o)} outputs")
 
     width = 20 * pairs
@@ -181,6 +192,7 @@ def main():
     counts = [len(specs), len(headers), len(outputs)] + block_counts + output_counts
     (out / "counts.hex").write_text("".join(f"{c:08x}\n" for c in counts))
     (out / "drops.hex").write_text("".join(f"{d:08x}\n" for d in drops))
+    (out / "timing.hex").write_text("".join(f"{d:08x}\n" for d in timing))
     return 0
 
 

@@ -2,8 +2,9 @@
 # Focusing generator testbench for one build (large or small)
 set -euo pipefail
 
-build=${1:?usage: run.sh large|small OUT_DIR}
-out=${2:?usage: run.sh large|small OUT_DIR}
+build=${1:?usage: run.sh large|small OUT_DIR [CASES]}
+out=${2:?usage: run.sh large|small OUT_DIR [CASES]}
+cases=${3:-}
 : "${FOCUS_SIM:?FOCUS_SIM must hold the simulator command with top, parameters and seed}"
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 rtl=${FOCUS_RTL:-$root/rtl}
@@ -15,7 +16,8 @@ case $build in
 esac
 
 mkdir -p "$out"
-python3 "$root/dv/tb/focus/gen_focus.py" --lanes "$lanes" --units "$units" --out "$out"
+python3 "$root/dv/tb/focus/gen_focus.py" --lanes "$lanes" --units "$units" --out "$out" \
+  ${cases:+--cases "$cases"}
 
 files="$out/files.f"
 : > "$files"

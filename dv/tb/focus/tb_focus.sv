@@ -104,6 +104,9 @@ module tb_focus;
   reg [DELAY_W:0] exp_output[0:MAX_OUTPUTS-1];
   reg [31:0] counts[0:2+2*MAX_EVENTS];
   reg [31:0] drops[0:3*MAX_EVENTS-1];
+  reg [31:0] timing[0:3*MAX_EVENTS-1];
+  integer header_late;
+  integer idle;
   string dir;
 
   integer events;
@@ -126,6 +129,8 @@ module tb_focus;
   reg [MAX_EVENTS-1:0] stray_sent = '0;
   integer cycles = 0;
   integer last_output_cycle = 0;
+  integer first_header_cycle[0:MAX_EVENTS-1];
+  integer last_output_of[0:MAX_EVENTS-1];
 
   function automatic bit event_done(input integer k);
     return accepted[k] && headers_seen >= header_goal[k] && outputs_seen >= output_goal[k];
@@ -149,9 +154,14 @@ module tb_focus;
   reg fb_random = 1'b0;
   reg fc_random = 1'b0;
 
+  // Backpressure of the event whose outputs stream
+  integer stall;
+
   always @(posedge clk) begin
-    fb_random <= ($urandom_range(99) >= backpressure);
-    fc_random <= ($urandom_range(99) >= backpressure);
+    stall = timing[3*output_event(outputs_seen)+2];
+    if (stall == -1) stall = backpressure;
+    fb_random <= ($urandom_range(99) >= stall);
+    fc_random <= ($urandom_range(99) >= stall);
   end
 
   always @* begin
@@ -191,6 +201,7 @@ module tb_focus;
         if (accepted[d] && headers_seen == header_start(d)) begin
           $display("event %0d: first header %0d cycles after it was taken", d,
                    cycles - accept_cycle[d]);
+          first_header_cycle[d] = cycles;
         end
       end
       next_headers = next_headers + 1;
@@ -219,6 +230,9 @@ module tb_focus;
           errors = errors + 1;
         end
         checks = checks + 1;
+      end
+      for (d = 0; d < events; d = d + 1) begin
+        if (outputs_seen == output_goal[d] - 1) last_output_of[d] = cycles;
       end
       next_outputs = next_outputs + 1;
       last_output_cycle = cycles;
@@ -321,6 +335,7 @@ module tb_focus;
     $readmemh({dir, "/headers.hex"}, exp_header);
     $readmemh({dir, "/outputs.hex"}, exp_output);
     $readmemh({dir, "/drops.hex"}, drops);
+    $readmemh({dir, "/timing.hex"}, timing);
     events = counts[0];
     header_total = counts[1];
     output_total = counts[2];
@@ -393,6 +408,33 @@ module tb_focus;
       if (drops[3*k+2] != 32'hFFFFFFFF && !stray_sent[k]) begin
         $error("event %0d ended before its stray drop", k);
         errors = errors + 1;
+      end
+    end
+
+    // Events right behind a longer one: the first header must come within
+    // its bound after the last output of the event ahead, and the event's
+    // outputs must follow with no more idle cycles than its bound
+    for (k = 1; k < events; k = k + 1) begin
+      if (timing[3*k] != 32'hFFFFFFFF) begin
+        if (drop_sent[k] || drop_sent[k-1] || !accepted[k] || !event_done(k)) begin
+          $error("event %0d: its timing after event %0d was not measured", k, k - 1);
+          errors = errors + 1;
+        end else begin
+          header_late = first_header_cycle[k] - last_output_of[k-1];
+          idle = last_output_of[k] - last_output_of[k-1] - (output_goal[k] - output_start[k]);
+          $display("event %0d: first header %0d cycles after the last output of event %0d, %0d idle cycles in its outputs",
+                   k, header_late, k - 1, idle);
+          if (header_late > int'(timing[3*k])) begin
+            $error("event %0d: first header more than %0d cycles after the last output of event %0d",
+                   k, timing[3*k], k - 1);
+            errors = errors + 1;
+          end
+          if (idle > int'(timing[3*k+1])) begin
+            $error("event %0d: more than %0d idle cycles in its outputs", k, timing[3*k+1]);
+            errors = errors + 1;
+          end
+        end
+        checks = checks + 1;
       end
     end
 

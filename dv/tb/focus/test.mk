@@ -2,7 +2,7 @@
 
 RTL_DIR ?= rtl
 
-UNIT_TESTS += focus-study focus-small focus-large
+UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behind-large
 
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_sqrt_pool dwd_sqrt_unit dwd_delay_stepper \
   dwd_focus_eval dwd_focus_mult dwd_focus_delay dwd_focus_divider dwd_focus_convert \
@@ -18,6 +18,11 @@ run-focus-study:
 run-focus-small run-focus-large: run-focus-%:
 	$(call run_test,focus-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/$*)
 
+# A short event right behind a long one, with its first header and idle
+# cycles bounded
+run-focus-behind-small run-focus-behind-large: run-focus-behind-%:
+	$(call run_test,focus-behind-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/behind-$* $(abspath dv/tests/cases/focus_behind.json))
+
 # Direct run with a non-zero exit on any mismatch
-focus: run-focus-study run-focus-small run-focus-large
+focus: run-focus-study run-focus-small run-focus-large run-focus-behind-small run-focus-behind-large
 	@! ls $(BUILD_DIR)/results/focus-*.fail 2>/dev/null
