@@ -101,7 +101,7 @@ module dwd_planner_perf_monitor #(
     if (!rst_n) begin
       now <= 0;
       hold_start_at <= -1;
-      ready_at <= -1;
+      ready_at = -1;
       idle_before = 0;
       hold_loads  = 0;
       hold_rounds = 0;
@@ -133,7 +133,7 @@ module dwd_planner_perf_monitor #(
         hold_waits = hold_waits + 1;
       end
       if (in_hold && next_ready) begin
-        ready_at <= now;
+        ready_at = now;
         if (shown)
           $display(
               "focus tag %0d planner hold pass: %0d cycles, loads %0d, full rounds %0d, pool busy %0d",
