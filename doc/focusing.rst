@@ -391,9 +391,9 @@ latest one to the lanes that follow. An evaluation takes 94 cycles. Its
 anchor data go into a store of 32 rounds (two RAMs per unit, even and odd
 rounds), which hides that latency, and the planner issues a round only while
 the store has a free round. The store is sized for the lead the planner needs
-at the end of an event, when it runs the next event's hold pass and first
-tile while the engine finishes the last blocks of the current one. With 16
-rounds, rated cases lost 29 to 255 cycles per event waiting for delays.
+at the end of an event, when it plans the next event's first tile while the
+engine finishes the last blocks of the current one. With 16 rounds, rated
+cases lost 29 to 255 cycles per event waiting for delays.
 
 Every block starts with three rounds at 0, 32 and 64, one beam term and then
 every lane. A block without near pairs ends there. After them come the
@@ -448,9 +448,10 @@ still in the pool, and the span controller then waits until the count of
 finished rounds has caught up with the next block's first round.
 
 Every evaluation carries its event tag through the pool, and the event
-constant ``C`` is kept per tag, so the last rounds of one event and the first
-of the next can be in the pipelines together. The scale ``S`` is registered
-with each issue, because the evaluation takes it in the cycle of its operands.
+constant ``C`` and the diverging source term are kept per tag, so rounds of
+two events can be in the pipelines together and can even alternate. The scale
+``S`` is registered with each issue, because the evaluation takes it in the
+cycle of its operands.
 
 With ``k`` lanes holding near pairs that start at their closest approach
 (centre 0), the pool and the span controller need these cycles:
@@ -487,27 +488,43 @@ not cover shows up as engine cycles waiting for delays (see
 Events
 ~~~~~~
 
-The planner takes the next event as soon as it has issued the last round of
-the previous one, so event N+1 is planned while the steppers and the engine
-finish event N. The first thing the planner does for an event is the hold
-pass. It then goes on to the first block, which waits for the row of pass 0
-and group 0, one evaluation latency after the start of the hold pass. The
-pool keeps the largest pair value of the hold pass per unit,
-and the first evaluation of an event (its first beam or source term) restarts
-that maximum, in order with the results of the event before. When the first
-result without the hold mark leaves the pool, the pool reduces the units to
-one maximum and the planner stores the hold of that tag. That result is the
-first block's first beam term, so the hold is known at least one round before
-the block's first output can be stepped and its header sent.
+The planner has two event contexts. The next event's context takes an event
+as soon as the one before it has become current, loads its beams and elements
+into registers of its own and runs the event's hold pass. The current event's
+context plans blocks. The pool and the beam and element ports go to the
+current event whenever it wants them, and the hold pass gets the cycles it
+leaves free: its waits for the block queue and the anchor store, its element
+loads, and the time after its last round. A hold round that the current
+event cuts into issues its beam term again and goes on with the next lane,
+because each pool unit holds one beam term. When the current event has issued
+its last round and the hold pass is out, the next event becomes current and
+starts on its first block, which waits only for the row of pass 0 and group 0.
+
+The rows of the next event's tile 0 go into their own half of the row memory,
+and each context assembles its rows in its own row registers, because a round
+at 64 of the current event can arrive between two lanes of a hold round. The
+halves swap when the next event becomes current, so rows of the hold pass
+that are still in the pool at that moment land where the new current event
+reads them.
+
+The pool keeps the largest pair value of the hold pass per unit. The first
+evaluation of the hold pass (its first beam or source term) restarts that
+maximum, and its last evaluation carries a mark. When the marked result
+leaves the pool, the pool reduces the units to one maximum and the planner
+stores the hold of that tag. The next event is taken only once that hold is
+stored, so one hold pass at most is in the pool. The hold is known long before
+the first block's first output can be stepped and its header sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
-pass), the hold pass takes 8 x 18 = 144 cycles. A first block near the skin
-then issues its 15 rounds, and its first output waits for the first dense
-round, one evaluation latency after its issue. In the unit testbenches
-(``make run-focus-small run-focus-large``) the first header of an event
-follows 270 to 450 cycles after the take. The events that do not find the
-unit idle are taken while 58 to 292 outputs of the one before are still to
-come.
+pass), the hold pass issues 8 x 18 = 144 evaluations. An event that finds the
+planner idle has its hold pass out after 184 cycles (316 large), and a first block
+near the skin then issues its 15 rounds, whose first output waits for the
+first dense round, one evaluation latency after its issue. An event taken
+behind a running one gets its hold pass through in that event's idle pool
+cycles. In ``top_rate_back_to_back_large`` the hold pass of an event of 128
+outputs behind one of 256 took 1,675 cycles from the take, 294 of them
+issuing, and was out about 4,000 cycles before the event ahead issued its last
+round.
 
 A tag is taken again only when none of its earlier work is left in the unit.
 The unit counts, per tag, the blocks between the planner and the exit of
@@ -520,10 +537,10 @@ Drops
 event. Nothing is flushed. Every stage discards the dropped tag's work as it
 passes, so the events before and after it go on untouched:
 
-* The planner, when the dropped event is its own, stops at once in the hold
-  pass or before the next block. A block already handed to the steppers still
-  gets all its rounds, because the span controller counts rounds and would
-  wait for missing ones.
+* The planner's next-event context stops at once when its event is dropped,
+  and the current-event context stops before the next block. A block already
+  handed to the steppers still gets all its rounds, because the span
+  controller counts rounds and would wait for missing ones.
 * The steppers step the blocks of a dropped tag as usual but write no delay
   and no header.
 * The delay buffer and the header queue drop entries of that tag at their
@@ -606,6 +623,17 @@ out exact. A drop of a tag that no event in the unit holds is sent in the
 middle of two events and must change nothing. The points are given per event
 in the case file (``drop_after_outputs``, ``drop_after_cycles``,
 ``stray_drop_after_cycles``).
+
+A second set of events, ``dv/tests/cases/focus_behind.json`` (``make
+run-focus-behind-small run-focus-behind-large``), puts a short event from the
+skin right behind a long one, with the consumer always ready for both. The
+short event's first header must come no later than the last output of the
+long one (``first_header_after``), and its 512 outputs may idle for 10 cycles
+(``idle_cycles``, 2 %). An event can also set its own ``backpressure``. The
+header bound holds on both builds. The idle bound does not: the short event
+idles for 136 cycles in the large build (199 before the planner had a second
+event context) and 120 in the small one, and ``known_issues.rst`` lists the
+case.
 
 Accuracy study
 --------------

@@ -155,7 +155,7 @@ module                       unit             job
                                               ``landed_samples``
 ``dwd_focus``                focus            element table, event intake, delay buffer,
                                               header FIFO
-``dwd_block_planner``        focus            block walk, first-tile hold, anchor rounds
+``dwd_block_planner``        focus            next event's hold pass, block walk, anchor rounds
 ``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
 ``dwd_focus_eval``           focus            one anchor evaluation
 ``dwd_focus_mult``           focus            signed multiplier, carry-save tree, 6 cycles
@@ -778,7 +778,8 @@ focus               delay buffer, two blocks, with last and    2,563 x 128      
 focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
-focus               anchor rows per block, planner ring        1,046 x 64            334 x 32
+focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
+                    half per event context
 focus               last delay per (group, pass),              2,560 x 64            640 x 32
                     ``dwd_ram_1r1w``
 apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
@@ -848,12 +849,13 @@ of a tile come from the evaluations at its first output, the hold pass for
 tile 0 and each block's round at 64 for the next tile, and the planner keeps
 them in a ring of one row per block. An anchor store of 32 rounds per unit
 hides the evaluation latency of 94 cycles and lets the planner get through
-the next event's hold pass and first tile while the current event drains.
+the next event's first tile while the current event drains.
 The span controller walks the union of a block's anchor positions and
 converts one lane per cycle into two shadow copies per pair, and a pair loads
-only the shadows converted for it. The planner starts on the next event as
-soon as the last round of the previous one is issued, and every evaluation
-carries its event tag, so the pool runs on across events.
+only the shadows converted for it. The planner holds two events. The next
+one runs its hold pass in the pool cycles that the current one leaves idle,
+and becomes current as soon as the current one has issued its last round.
+Every evaluation carries its event tag, so the pool runs on across events.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,9 +921,12 @@ near skin, groups 3 and 4    0                4, 27 and 30, 1       64 outputs, 
                                                                     waits
 ===========================  ===============  ====================  ===============  ====================================
 
-The hold pass of every event takes the planner 316 cycles (43 loads and 16
-rounds of 17) in the large build and 184 (39 loads and 16 rounds of 9) in the
-small one, before the event's first block.
+The hold pass of every event issues 16 rounds of 17 evaluations in the large
+build and 16 of 9 in the small one. On the tree these tables come from, it ran
+only once the previous event's last round was issued, for 316 cycles (184
+small) before the event's first block. The planner now runs it in a second
+event context, in the pool cycles that the current event leaves idle (see
+``focusing.rst``).
 
 We read these figures as follows.
 
@@ -950,13 +955,29 @@ We read these figures as follows.
   outputs 2 and 32, where spans of 1 to 8 outputs come faster than the span
   controller converts them through its two shadows. The engine sees these waits
   when the focusing lead is short, which happens when an event starts as soon as
-  the previous one ends. The planner takes an event, and starts its 316-cycle
-  hold pass, only once the previous event's last round has been issued. In
-  ``top_rate_back_to_back_large`` the first-tile headers reach the window bank
-  a median 15 cycles before the block's first beat (71 in the ``_tail`` case),
-  and the near-skin blocks of events 2 and 4 only 29. This costs 123 of the 146
-  idle cycles of those events, and 123 of 370 in event 1 of
+  the previous one ends. The planner took an event, and started its 316-cycle
+  hold pass, only once the previous event's last round had been issued. In
+  ``top_rate_back_to_back_large`` the first-tile headers reached the window
+  bank a median 15 cycles before the block's first beat (71 in the ``_tail``
+  case), and the near-skin blocks of events 2 and 4 only 29. This cost 123 of
+  the 146 idle cycles of those events, and 123 of 370 in event 1 of
   ``top_rate_random_large_large`` (158 outputs).
+* With the hold pass in the second event context, the first-tile headers of
+  events 2 and 4 of ``top_rate_back_to_back_large`` lead by 45 cycles, and
+  those events reach 92.0 % (89.2 % before). What is left is 52 cycles of span
+  conversion in each of the two near-skin blocks. The steppers put out one
+  output per cycle, as fast as the engine takes them, so they win back a lead
+  only while the engine waits, and the event ahead leaves them about 45
+  cycles. In ``top_rate_random_large_large`` the short events after
+  long ones reach 95.2, 98.9, 96.5 and 96.7 % (89.3, 91.5, 92.7 and 95.1 %
+  before). These figures are from ``make run-top_rate_back_to_back_large
+  run-top_rate_random_large_large``.
+* A block queue of eight entries instead of four, tried once on
+  ``top_rate_128x8_60_tail_large``, let the planner and the steppers run
+  through the last tile ahead of the engine (the header queue filled) and
+  left every idle cycle of that case as it was. The delays waits of its last
+  tile therefore do not come from the focusing generator's lead, and the
+  queue stays at four.
 * With the lead restored, as in ``top_rate_back_to_back_long`` (whose events
   are spaced by their captures), an event of 128 outputs idles for 21 cycles:
   6 for delays in the block right after the near-skin blocks, and 15 for one
