@@ -601,7 +601,10 @@ compares every header, delay and beat tag with the stream that
 ``dv/checkers/dwd_focus_checker.sv`` asserts the handshakes, the tags, the
 step invariant within blocks and across tiles, and ``fb_first_delay``. It
 also asserts that a block has dense rounds only with a near pair and that its
-anchor positions include 0, 32 and 64.
+anchor positions include 0, 32 and 64. A second checker in the same file,
+bound into the planner, asserts that the two event contexts never issue in
+the same cycle, that no event is taken while a hold pass is still in the
+pool, and that neither half of the row memory holds more rows than it has.
 
 The events cover blocks in which every lane, some lanes (down to two) or no
 lane has a near pair, lanes that hold near and far pairs side by side, one

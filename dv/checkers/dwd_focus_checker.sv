@@ -245,3 +245,75 @@ bind dwd_focus dwd_focus_checker #(
     .plan_union     (plan_union),
     .plan_codes     (plan_codes)
 );
+
+// Assertions on the planner's two event contexts
+module dwd_planner_checker #(
+    parameter integer NEAR_DEPTH  = 32,
+    parameter integer NEAR_ADDR_W = 5
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 round_issue,
+    input wire                 next_issue,
+    input wire                 next_final,
+    input wire                 hold_wait,
+    input wire                 hold_done,
+    input wire                 evt_ready,
+    input wire                 promote,
+    input wire                 current_idle,
+    input wire                 row_write_next,
+    input wire                 next_busy,
+    input wire [NEAR_ADDR_W:0] rows_done,
+    input wire [NEAR_ADDR_W:0] rows_used,
+    input wire [NEAR_ADDR_W:0] next_rows_done
+);
+
+  // The pool takes one context per cycle
+  a_one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(round_issue && next_issue));
+
+  // One hold pass in the pool at a time: no event is taken between a hold
+  // pass's last evaluation and its hold
+  a_hold_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) next_final |=> hold_wait);
+  a_hold_blocks_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !evt_ready);
+  a_hold_done_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_done |-> hold_wait);
+
+  // The next event becomes current only behind an idle current context
+  a_promote_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
+
+  // Rows of the next event only while it is held, and no half of the row
+  // memory ever holds more rows than it has
+  a_next_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write_next |-> next_busy);
+  a_rows_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_done - rows_used <= NEAR_DEPTH[NEAR_ADDR_W:0]);
+  a_rows_next :
+  assert property (@(posedge clk) disable iff (!rst_n) next_rows_done <= NEAR_DEPTH[NEAR_ADDR_W:0]);
+
+endmodule
+
+bind dwd_block_planner dwd_planner_checker #(
+    .NEAR_DEPTH (NEAR_DEPTH),
+    .NEAR_ADDR_W(NEAR_ADDR_W)
+) u_planner_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .round_issue   (round_issue),
+    .next_issue    (next_issue),
+    .next_final    (next_final),
+    .hold_wait     (hold_wait_reg),
+    .hold_done     (hold_done),
+    .evt_ready     (evt_ready),
+    .promote       (promote),
+    .current_idle  (state_reg == S_IDLE),
+    .row_write_next(row_write_next),
+    .next_busy     (next_busy),
+    .rows_done     (rows_done_reg),
+    .rows_used     (rows_used_reg),
+    .next_rows_done(next_rows_done_reg)
+);
