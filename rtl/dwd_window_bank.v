@@ -1,6 +1,6 @@
 // Shared sample windows of the L lanes and the single advance decision of the
-// engine. Block headers from focus and apod start the prefetch of the next
-// block's windows while the current block runs, and per-output delays and
+// engine. Block headers from focus and apod start the prefetch of the next two
+// blocks' windows while the current block runs, and per-output delays and
 // weights pass three stages (base, step, offsets) ahead of the decision. The
 // engine advances one output when its delays and weights are there, every
 // active lane holds base..base+31, and at a block start the accumulators and
@@ -120,6 +120,15 @@ module dwd_window_bank #(
   // decisions
   localparam [1:0] ACC_HOLDOFF = 2'd3;
 
+  // Block ids count modulo 8 and pick one of four slots. The active block
+  // and the two prefetch blocks hold three slots, and the wider id keeps a
+  // late answer to a released window from matching a new block.
+  localparam integer ID_W = 3;
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+  // Scan steps of two units each
+  localparam integer STEP_W = UNIT_W - 1;
+
   localparam [1:0] HDR_IDLE = 2'd0;
   localparam [1:0] HDR_SCAN = 2'd1;
   localparam [1:0] HDR_DONE = 2'd2;
@@ -139,43 +148,45 @@ module dwd_window_bank #(
 
   // Header intake
   reg  [            1:0] hdr_state_reg;
-  reg  [     UNIT_W-1:0] hdr_unit_reg;
+  reg  [     STEP_W-1:0] hdr_step_reg;
   reg  [INT_W*LANES-1:0] hdr_min_reg;
-  reg  [            1:0] next_id_reg;
+  reg  [       ID_W-1:0] next_id_reg;
 
-  // Two block slots, by the low bit of the block id
-  reg  [    2*CTX_W-1:0] slot_context_reg;
-  reg  [    2*PAIRS-1:0] slot_active_reg;
-  reg  [    2*LANES-1:0] slot_lanes_reg;
-  reg  [       2*16-1:0] slot_hold_reg;
-  reg  [            1:0] slot_hold_met_reg;
+  // Four block slots, by the low bits of the block id
+  reg  [SLOTS*CTX_W-1:0] slot_context_reg;
+  reg  [SLOTS*PAIRS-1:0] slot_active_reg;
+  reg  [SLOTS*LANES-1:0] slot_lanes_reg;
+  reg  [   SLOTS*16-1:0] slot_hold_reg;
+  reg  [      SLOTS-1:0] slot_hold_met_reg;
 
   // Windows
-  reg                    p_live_reg;
-  reg  [            1:0] p_id_reg;
-  reg                    p_complete_reg;
+  reg                    p0_live_reg;
+  reg  [       ID_W-1:0] p0_id_reg;
+  reg                    p0_complete_reg;
+  reg                    p1_live_reg;
+  reg  [       ID_W-1:0] p1_id_reg;
   reg                    w_live_reg;
   reg                    w_retired_reg;
-  reg  [            1:0] w_id_reg;
+  reg  [       ID_W-1:0] w_id_reg;
   reg  [            6:0] w_reach_reg;
 
   // Front stages
-  reg  [            1:0] prep_id_reg;
+  reg  [       ID_W-1:0] prep_id_reg;
   reg  [            5:0] prep_index_reg;
   reg                    r1_valid_reg;
-  reg  [            1:0] r1_id_reg;
+  reg  [       ID_W-1:0] r1_id_reg;
   reg  [            5:0] r1_index_reg;
   reg                    r1_last_reg;
   reg                    r2_valid_reg;
-  reg  [            1:0] r2_id_reg;
+  reg  [       ID_W-1:0] r2_id_reg;
   reg  [            5:0] r2_index_reg;
   reg                    r2_last_reg;
   reg                    r3_valid_reg;
-  reg  [            1:0] r3_id_reg;
+  reg  [       ID_W-1:0] r3_id_reg;
   reg  [            5:0] r3_index_reg;
   reg                    r3_last_reg;
   reg                    c_valid_reg;
-  reg  [            1:0] c_id_reg;
+  reg  [       ID_W-1:0] c_id_reg;
   reg  [            5:0] c_index_reg;
   reg                    c_last_reg;
 
@@ -220,19 +231,27 @@ module dwd_window_bank #(
   end
 
   // Slot fields
-  wire [CTX_W-1:0] c_context = slot_context_reg[c_id_reg[0]*CTX_W+:CTX_W];
+  wire [CTX_W-1:0] c_context = slot_context_reg[c_id_reg[SLOT_W-1:0]*CTX_W+:CTX_W];
 
   // The front stage's tag is kept in a register of its own, because the late
   // test of every lane starts from it and has no time for the slot select
   reg [TAG_W-1:0] c_tag_reg;
   wire [TAG_W-1:0] c_tag = c_tag_reg;
 
-  wire [LANES-1:0] p_lanes = slot_lanes_reg[p_id_reg[0]*LANES+:LANES];
-  wire [LANES-1:0] w_lanes = slot_lanes_reg[w_id_reg[0]*LANES+:LANES];
-  wire [TAG_W-1:0] p_tag = slot_context_reg[p_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
-  wire [TAG_W-1:0] w_tag = slot_context_reg[w_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
-  wire [GROUP_W-1:0] p_group = slot_context_reg[p_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
-  wire [GROUP_W-1:0] w_group = slot_context_reg[w_id_reg[0]*CTX_W+CTX_GROUP+:GROUP_W];
+  wire [SLOT_W-1:0] p0_slot = p0_id_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] p1_slot = p1_id_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] w_slot = w_id_reg[SLOT_W-1:0];
+  wire [LANES-1:0] p0_lanes = slot_lanes_reg[p0_slot*LANES+:LANES];
+  wire [LANES-1:0] p1_lanes = slot_lanes_reg[p1_slot*LANES+:LANES];
+  wire [LANES-1:0] w_lanes = slot_lanes_reg[w_slot*LANES+:LANES];
+  wire [TAG_W-1:0] p0_tag = slot_context_reg[p0_slot*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] p1_tag = slot_context_reg[p1_slot*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] w_tag = slot_context_reg[w_slot*CTX_W+CTX_TAG+:TAG_W];
+  wire [GROUP_W-1:0] p0_group = slot_context_reg[p0_slot*CTX_W+CTX_GROUP+:GROUP_W];
+  wire [GROUP_W-1:0] p1_group = slot_context_reg[p1_slot*CTX_W+CTX_GROUP+:GROUP_W];
+  wire [GROUP_W-1:0] w_group = slot_context_reg[w_slot*CTX_W+CTX_GROUP+:GROUP_W];
+  wire [6:0] p0_count = slot_context_reg[p0_slot*CTX_W+CTX_COUNT+:7];
+  wire [6:0] p1_count = slot_context_reg[p1_slot*CTX_W+CTX_COUNT+:7];
 
   // Dropped work on the input streams is taken and thrown away
   wire [TAG_W-1:0] fb_tag = fb_context[CTX_TAG+:TAG_W];
@@ -242,13 +261,15 @@ module dwd_window_bank #(
   wire fc_discard = fc_valid && dropped_reg[fc_tag];
   wire ac_discard = ac_valid && dropped_reg[ac_tag];
 
-  // Header intake: the lane minima of the first delays take one unit per
-  // cycle, and the header is taken once the prefetch window is free. A
+  // Header intake: the lane minima of the first delays take two units per
+  // cycle, and the header is taken once a prefetch window is free. A
   // generator may withdraw a header after a drop, so the scan restarts
   // whenever the pair it started on is no longer offered.
   wire hdr_offer = fb_valid && ab_valid && !dropped_reg[fb_tag] && !dropped_reg[ab_tag];
-  wire hdr_take = (hdr_state_reg == HDR_DONE) && hdr_offer && !p_live_reg;
-  wire [31:0] hdr_unit = {{(32 - UNIT_W) {1'b0}}, hdr_unit_reg};
+  wire hdr_take;
+  wire swap_now;
+  wire [UNIT_W-1:0] hdr_even_unit = {hdr_step_reg, 1'b0};
+  wire [UNIT_W-1:0] hdr_odd_unit = {hdr_step_reg, 1'b1};
   wire [CTX_W-1:0] hdr_context = fb_context;
   wire hdr_first_block = (hdr_context[CTX_TILE+:8] == 8'd0) &&
       (hdr_context[CTX_PASS+:2] == 2'd0) && (hdr_context[CTX_GROUP+:4] == 4'd0);
@@ -257,19 +278,19 @@ module dwd_window_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       hdr_state_reg <= HDR_IDLE;
-      hdr_unit_reg  <= {UNIT_W{1'b0}};
+      hdr_step_reg  <= {STEP_W{1'b0}};
     end else begin
       case (hdr_state_reg)
         HDR_IDLE: begin
           if (hdr_offer) begin
             hdr_state_reg <= HDR_SCAN;
-            hdr_unit_reg  <= {UNIT_W{1'b0}};
+            hdr_step_reg  <= {STEP_W{1'b0}};
           end
         end
         HDR_SCAN: begin
           if (!hdr_offer) hdr_state_reg <= HDR_IDLE;
-          else if (hdr_unit == UNITS - 1) hdr_state_reg <= HDR_DONE;
-          hdr_unit_reg <= hdr_unit_reg + 1'b1;
+          else if (&hdr_step_reg) hdr_state_reg <= HDR_DONE;
+          hdr_step_reg <= hdr_step_reg + 1'b1;
         end
         default: begin
           if (hdr_take || !hdr_offer) hdr_state_reg <= HDR_IDLE;
@@ -279,6 +300,8 @@ module dwd_window_bank #(
   end
 
   reg [  INT_W*LANES-1:0] hdr_min_next;
+  reg [        INT_W-1:0] hdr_even;
+  reg [        INT_W-1:0] hdr_odd;
   reg [        INT_W-1:0] hdr_value;
   reg [        UNITS-1:0] hdr_lane_active;
   reg [DELAY_W*UNITS-1:0] hdr_lane_delay;
@@ -289,9 +312,12 @@ module dwd_window_bank #(
     for (j = 0; j < LANES; j = j + 1) begin
       hdr_lane_active = ab_active[j*UNITS+:UNITS];
       hdr_lane_delay = fb_first_delay[j*UNITS*DELAY_W+:UNITS*DELAY_W];
-      hdr_value = hdr_lane_active[hdr_unit_reg] ?
-          hdr_lane_delay[hdr_unit_reg*DELAY_W+FRAC_W+:INT_W] : {INT_W{1'b1}};
-      if (hdr_unit_reg == 0 || hdr_value < hdr_min_reg[j*INT_W+:INT_W]) begin
+      hdr_even = hdr_lane_active[hdr_even_unit] ?
+          hdr_lane_delay[hdr_even_unit*DELAY_W+FRAC_W+:INT_W] : {INT_W{1'b1}};
+      hdr_odd = hdr_lane_active[hdr_odd_unit] ?
+          hdr_lane_delay[hdr_odd_unit*DELAY_W+FRAC_W+:INT_W] : {INT_W{1'b1}};
+      hdr_value = (hdr_odd < hdr_even) ? hdr_odd : hdr_even;
+      if (hdr_step_reg == 0 || hdr_value < hdr_min_reg[j*INT_W+:INT_W]) begin
         hdr_min_next[j*INT_W+:INT_W] = hdr_value;
       end else begin
         hdr_min_next[j*INT_W+:INT_W] = hdr_min_reg[j*INT_W+:INT_W];
@@ -316,37 +342,57 @@ module dwd_window_bank #(
     end
   end
 
-  // A dropped block in the prefetch window gives its id and slot back, so the
-  // slot of the active block is never reused while that block runs
-  wire p_dead = p_live_reg && dropped_reg[p_tag];
+  // Dropped blocks in the prefetch windows give their ids back when no live
+  // block follows them. A dropped first window with a live second one leaves
+  // its id unused, so a header waits while its slot would be the active
+  // block's.
+  wire p0_dead = p0_live_reg && dropped_reg[p0_tag];
+  wire p1_dead = p1_live_reg && dropped_reg[p1_tag];
+  wire p_shift = swap_now || p0_dead;
+  wire p1_gone = !p1_live_reg || p1_dead;
+  wire give_back_p0 = p0_dead && p1_gone;
+  wire give_back_p1 = !p0_dead && p1_dead;
+  wire give_back = give_back_p0 || give_back_p1;
+  wire [ID_W-1:0] give_back_id = give_back_p0 ? p0_id_reg : p1_id_reg;
+  wire [SLOT_W-1:0] next_slot = next_id_reg[SLOT_W-1:0];
+  wire slot_clash = w_live_reg && (next_slot == w_slot);
+
+  // A header can load the window that a block start frees in the same cycle.
+  // Drops wait a cycle, so the ids they give back are settled first.
+  wire p0_stays = p_shift ? !p1_gone : p0_live_reg;
+  wire p1_stays = !p_shift && p1_live_reg;
+  wire take_p0 = !p0_stays;
+
+  assign hdr_take = (hdr_state_reg == HDR_DONE) && hdr_offer && !p1_stays && !p0_dead &&
+      !p1_dead && !slot_clash;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_id_reg <= 2'd0;
-    end else if (p_dead) begin
-      next_id_reg <= p_id_reg;
+      next_id_reg <= {ID_W{1'b0}};
+    end else if (give_back) begin
+      next_id_reg <= give_back_id;
     end else if (hdr_take) begin
-      next_id_reg <= next_id_reg + 2'd1;
+      next_id_reg <= next_id_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (hdr_take) begin
-      slot_context_reg[next_id_reg[0]*CTX_W+:CTX_W] <= hdr_context;
-      slot_active_reg[next_id_reg[0]*PAIRS+:PAIRS]  <= ab_active;
-      slot_lanes_reg[next_id_reg[0]*LANES+:LANES]   <= hdr_lanes;
-      slot_hold_reg[next_id_reg[0]*16+:16]          <= fb_hold_sample;
+      slot_context_reg[next_slot*CTX_W+:CTX_W] <= hdr_context;
+      slot_active_reg[next_slot*PAIRS+:PAIRS]  <= ab_active;
+      slot_lanes_reg[next_slot*LANES+:LANES]   <= hdr_lanes;
+      slot_hold_reg[next_slot*16+:16]          <= fb_hold_sample;
     end
   end
 
   // First-block hold, sticky once met
-  reg [      1:0] hold_now;
+  reg [SLOTS-1:0] hold_now;
   reg [TAG_W-1:0] hold_tag;
 
   always @(*) begin : hold_test
     integer t;
 
-    for (t = 0; t < 2; t = t + 1) begin
+    for (t = 0; t < SLOTS; t = t + 1) begin
       hold_tag = slot_context_reg[t*CTX_W+CTX_TAG+:TAG_W];
       hold_now[t] = ended_reg[hold_tag] ||
           ((landed_tag_reg == hold_tag) && (landed_samples_reg >= slot_hold_reg[t*16+:16]));
@@ -355,17 +401,17 @@ module dwd_window_bank #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_hold_met_reg <= 2'b00;
+      slot_hold_met_reg <= {SLOTS{1'b0}};
     end else begin
       slot_hold_met_reg <= slot_hold_met_reg | hold_now;
-      if (hdr_take) slot_hold_met_reg[next_id_reg[0]] <= !hdr_first_block;
+      if (hdr_take) slot_hold_met_reg[next_slot] <= !hdr_first_block;
     end
   end
 
   // Beats of a dropped block vanish from the front stages
-  wire [TAG_W-1:0] r1_tag = slot_context_reg[r1_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
-  wire [TAG_W-1:0] r2_tag = slot_context_reg[r2_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
-  wire [TAG_W-1:0] r3_tag = slot_context_reg[r3_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] r1_tag = slot_context_reg[r1_id_reg[SLOT_W-1:0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] r2_tag = slot_context_reg[r2_id_reg[SLOT_W-1:0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] r3_tag = slot_context_reg[r3_id_reg[SLOT_W-1:0]*CTX_W+CTX_TAG+:TAG_W];
   wire r1_live = r1_valid_reg && !dropped_reg[r1_tag];
   wire r2_live = r2_valid_reg && !dropped_reg[r2_tag];
   wire r3_live = r3_valid_reg && !dropped_reg[r3_tag];
@@ -373,7 +419,7 @@ module dwd_window_bank #(
 
   // Front stages move when the stage ahead empties, and apod beats join at
   // the last one. Beats go to the block of their own tag at the prep stage.
-  wire [TAG_W-1:0] prep_tag = slot_context_reg[prep_id_reg[0]*CTX_W+CTX_TAG+:TAG_W];
+  wire [TAG_W-1:0] prep_tag = slot_context_reg[prep_id_reg[SLOT_W-1:0]*CTX_W+CTX_TAG+:TAG_W];
   wire prep_open = prep_id_reg != next_id_reg;
   wire prep_dead = prep_open && dropped_reg[prep_tag];
   wire ac_pairs = ac_valid && !dropped_reg[ac_tag] && (ac_tag == r3_tag);
@@ -389,19 +435,19 @@ module dwd_window_bank #(
   wire c_first = (c_index_reg == 6'd0);
 
   // The prep stage skips a dropped block, and goes back to the released id
-  // when it had reached the prefetch block
-  reg [1:0] prep_id_next;
+  // when it had reached a released block
+  reg [ID_W-1:0] prep_id_next;
   reg prep_restart;
 
   always @(*) begin
-    if (p_dead && (prep_dead || !prep_open)) begin
-      prep_id_next = p_id_reg;
+    if (give_back && (prep_dead || !prep_open)) begin
+      prep_id_next = give_back_id;
       prep_restart = 1'b1;
     end else if (prep_dead) begin
-      prep_id_next = prep_id_reg + 2'd1;
+      prep_id_next = prep_id_reg + 1'b1;
       prep_restart = 1'b1;
     end else begin
-      prep_id_next = prep_id_reg + {1'b0, fc_move && fc_last};
+      prep_id_next = prep_id_reg + {{(ID_W - 1) {1'b0}}, fc_move && fc_last};
       prep_restart = fc_move && fc_last;
     end
   end
@@ -412,16 +458,16 @@ module dwd_window_bank #(
   reg [PAIRS-1:0] prep_active_reg;
 
   always @(posedge clk) begin
-    if (hdr_take && (next_id_reg == prep_id_next)) begin
+    if (hdr_take && (next_slot == prep_id_next[SLOT_W-1:0])) begin
       prep_active_reg <= ab_active;
     end else begin
-      prep_active_reg <= slot_active_reg[prep_id_next[0]*PAIRS+:PAIRS];
+      prep_active_reg <= slot_active_reg[prep_id_next[SLOT_W-1:0]*PAIRS+:PAIRS];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prep_id_reg    <= 2'd0;
+      prep_id_reg    <= {ID_W{1'b0}};
       prep_index_reg <= 6'd0;
       r1_valid_reg   <= 1'b0;
       r2_valid_reg   <= 1'b0;
@@ -462,10 +508,10 @@ module dwd_window_bank #(
   end
 
   // Front stage tag, written as the slot context it mirrors
-  wire c_slot_next = r3_move ? r3_id_reg[0] : c_id_reg[0];
+  wire [SLOT_W-1:0] c_slot_next = r3_move ? r3_id_reg[SLOT_W-1:0] : c_id_reg[SLOT_W-1:0];
 
   always @(posedge clk) begin
-    if (hdr_take && (next_id_reg[0] == c_slot_next)) begin
+    if (hdr_take && (next_slot == c_slot_next)) begin
       c_tag_reg <= hdr_context[CTX_TAG+:TAG_W];
     end else begin
       c_tag_reg <= slot_context_reg[c_slot_next*CTX_W+CTX_TAG+:TAG_W];
@@ -476,16 +522,16 @@ module dwd_window_bank #(
   // the next cycle
   wire             x_from_r3 = c_take;
   wire             x_valid = x_from_r3 ? (r3_live && ac_pairs) : c_live;
-  wire [      1:0] x_id = x_from_r3 ? r3_id_reg : c_id_reg;
+  wire [ ID_W-1:0] x_id = x_from_r3 ? r3_id_reg : c_id_reg;
   wire             x_first = x_from_r3 ? (r3_index_reg == 6'd0) : c_first;
   wire [LANES-1:0] x_step = x_from_r3 ? r3_step : c_step;
-  wire [CTX_W-1:0] x_context = slot_context_reg[x_id[0]*CTX_W+:CTX_W];
-  wire [LANES-1:0] x_lanes = slot_lanes_reg[x_id[0]*LANES+:LANES];
+  wire [CTX_W-1:0] x_context = slot_context_reg[x_id[SLOT_W-1:0]*CTX_W+:CTX_W];
+  wire [LANES-1:0] x_lanes = slot_lanes_reg[x_id[SLOT_W-1:0]*LANES+:LANES];
   wire             x_claims = x_first && x_context[CTX_FIRST_GROUP];
-  wire             swap_now = go_reg && c_first;
+  assign swap_now = go_reg && c_first;
 
-  reg  [LANES-1:0] lane_ok;
-  reg  [      1:0] need;
+  reg [LANES-1:0] lane_ok;
+  reg [      1:0] need;
 
   always @(*) begin : cover_test
     integer j;
@@ -498,10 +544,10 @@ module dwd_window_bank #(
     end
   end
 
-  wire cover_ok = x_first ? (p_complete_reg && p_live_reg && (p_id_reg == x_id)) : &lane_ok;
+  wire cover_ok = x_first ? (p0_complete_reg && p0_live_reg && (p0_id_reg == x_id)) : &lane_ok;
   wire acc_ok = !x_claims || ((holdoff_reg == 2'd0) &&
                               (&(acc_free_reg | ~x_context[CTX_BEAM_MASK+:UNITS])));
-  wire hold_ok = !x_first || slot_hold_met_reg[x_id[0]];
+  wire hold_ok = !x_first || slot_hold_met_reg[x_id[SLOT_W-1:0]];
   wire go_next = x_valid && cover_ok && acc_ok && hold_ok;
 
   always @(posedge clk) begin
@@ -518,25 +564,34 @@ module dwd_window_bank #(
   end
 
   // Outputs the active block has left from the front stage on, so at most as
-  // many window steps. A cycle late it only overstates the reach.
+  // many window steps. The output that goes in this cycle is taken off, so
+  // the reach is exact a cycle later and the active window fetches no word
+  // past it that the prefetch window left out.
   always @(posedge clk) begin
-    w_reach_reg <= c_context[CTX_COUNT+:7] - {1'b0, c_index_reg};
+    w_reach_reg <= c_context[CTX_COUNT+:7] - {1'b0, c_index_reg} - {6'd0, go_reg};
   end
 
-  // Window ownership: the prefetch window becomes the active one at the first
-  // output of its block. A dropped block gives up either window at once.
+  // Window ownership: the first prefetch window becomes the active one at the
+  // first output of its block, and the second one moves up. A dropped block
+  // gives up its window at once.
   always @(posedge clk) begin
     if (!rst_n) begin
-      p_live_reg     <= 1'b0;
-      p_id_reg       <= 2'd0;
-      p_complete_reg <= 1'b0;
-      w_live_reg     <= 1'b0;
-      w_retired_reg  <= 1'b0;
-      w_id_reg       <= 2'd0;
+      p0_live_reg     <= 1'b0;
+      p0_id_reg       <= {ID_W{1'b0}};
+      p0_complete_reg <= 1'b0;
+      p1_live_reg     <= 1'b0;
+      p1_id_reg       <= {ID_W{1'b0}};
+      w_live_reg      <= 1'b0;
+      w_retired_reg   <= 1'b0;
+      w_id_reg        <= {ID_W{1'b0}};
     end else begin
-      p_complete_reg <= p_live_reg && !swap_now && (&(p_full_next | ~p_lanes));
-      if (swap_now || p_dead) begin
-        p_live_reg <= 1'b0;
+      p0_complete_reg <= p0_live_reg && !p_shift && (&(p_full_next | ~p0_lanes));
+      if (p_shift) begin
+        p0_live_reg <= !p1_gone;
+        p0_id_reg   <= p1_id_reg;
+        p1_live_reg <= 1'b0;
+      end else if (p1_dead) begin
+        p1_live_reg <= 1'b0;
       end
       if (swap_now) begin
         w_live_reg    <= 1'b1;
@@ -545,9 +600,13 @@ module dwd_window_bank #(
       end else if ((go_reg && c_last_reg) || dropped_reg[w_tag]) begin
         w_retired_reg <= 1'b1;
       end
-      if (hdr_take) begin
-        p_live_reg <= 1'b1;
-        p_id_reg   <= next_id_reg;
+      if (hdr_take && take_p0) begin
+        p0_live_reg <= 1'b1;
+        p0_id_reg   <= next_id_reg;
+      end
+      if (hdr_take && !take_p0) begin
+        p1_live_reg <= 1'b1;
+        p1_id_reg   <= next_id_reg;
       end
     end
   end
@@ -626,7 +685,8 @@ module dwd_window_bank #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire w_fetch = w_live_reg && !w_retired_reg && w_lanes[lane] && !dropped_reg[w_tag];
-      wire p_fetch = p_live_reg && p_lanes[lane] && !dropped_reg[p_tag];
+      wire p0_fetch = p0_live_reg && p0_lanes[lane] && !dropped_reg[p0_tag];
+      wire p1_fetch = p1_live_reg && p1_lanes[lane] && !dropped_reg[p1_tag];
 
       dwd_window_prep #(
           .UNITS(UNITS)
@@ -669,13 +729,22 @@ module dwd_window_bank #(
           .w_tag         (w_tag),
           .w_group       (w_group),
           .w_reach       (w_reach_reg),
-          .p_load        (hdr_take),
           .p_start       (hdr_start[lane*17+:17]),
-          .p_live        (p_live_reg),
-          .p_fetch       (p_fetch),
-          .p_id          (p_id_reg),
-          .p_tag         (p_tag),
-          .p_group       (p_group),
+          .p_shift       (p_shift),
+          .p0_load       (hdr_take && take_p0),
+          .p0_live       (p0_live_reg),
+          .p0_fetch      (p0_fetch),
+          .p0_id         (p0_id_reg),
+          .p0_tag        (p0_tag),
+          .p0_group      (p0_group),
+          .p0_count      (p0_count),
+          .p1_load       (hdr_take && !take_p0),
+          .p1_live       (p1_live_reg),
+          .p1_fetch      (p1_fetch),
+          .p1_id         (p1_id_reg),
+          .p1_tag        (p1_tag),
+          .p1_group      (p1_group),
+          .p1_count      (p1_count),
           .landed_samples(landed_samples_reg),
           .landed_tag    (landed_tag_reg),
           .ended         (ended_reg),

@@ -1,8 +1,10 @@
 // Window storage and refill of one lane. The active window is a shift register
-// of samples from the window base with its refill buffer behind it, and the
-// prefetch window fills for the next block and is copied over at the block's
-// first output. Both fill from the lane's channel memory port, the active
-// window first, and only with words the capture has already landed.
+// of samples from the window base with its refill buffer behind it. Two
+// prefetch windows fill for the next two blocks, each only as far as its block
+// can reach. At a block's first output the first prefetch window is copied
+// into the active one and the second moves up into the first. All three fill
+// from the lane's channel memory port in age order, and only with words the
+// capture has already landed.
 
 `include "dwd_defs.vh"
 
@@ -23,19 +25,29 @@ module dwd_window_lane #(
     // Active window
     input wire                           w_live,
     input wire                           w_fetch,
-    input wire [                    1:0] w_id,
+    input wire [                    2:0] w_id,
     input wire [         `DWD_TAG_W-1:0] w_tag,
     input wire [`DWD_GROUP_W(LANES)-1:0] w_group,
     input wire [                    6:0] w_reach,
 
-    // Prefetch window
-    input wire                           p_load,
+    // Prefetch windows, the first one next to start. A header loads the
+    // first free one, and the second moves up when the first is released.
     input wire [                   16:0] p_start,
-    input wire                           p_live,
-    input wire                           p_fetch,
-    input wire [                    1:0] p_id,
-    input wire [         `DWD_TAG_W-1:0] p_tag,
-    input wire [`DWD_GROUP_W(LANES)-1:0] p_group,
+    input wire                           p_shift,
+    input wire                           p0_load,
+    input wire                           p0_live,
+    input wire                           p0_fetch,
+    input wire [                    2:0] p0_id,
+    input wire [         `DWD_TAG_W-1:0] p0_tag,
+    input wire [`DWD_GROUP_W(LANES)-1:0] p0_group,
+    input wire [                    6:0] p0_count,
+    input wire                           p1_load,
+    input wire                           p1_live,
+    input wire                           p1_fetch,
+    input wire [                    2:0] p1_id,
+    input wire [         `DWD_TAG_W-1:0] p1_tag,
+    input wire [`DWD_GROUP_W(LANES)-1:0] p1_group,
+    input wire [                    6:0] p1_count,
 
     // Capture progress
     input wire [          15:0] landed_samples,
@@ -82,12 +94,17 @@ module dwd_window_lane #(
   reg [         POS_W-1:0] w_rpos_reg;
   reg [              15:0] w_word_reg;
 
-  // Prefetch window
-  reg [SAMPLE_W*DEPTH-1:0] p_sample_reg;
-  reg [         DEPTH-1:0] p_late_reg;
-  reg [         POS_W-1:0] p_wpos_reg;
-  reg [         POS_W-1:0] p_rpos_reg;
-  reg [              15:0] p_word_reg;
+  // Prefetch windows
+  reg [SAMPLE_W*DEPTH-1:0] p0_sample_reg;
+  reg [         DEPTH-1:0] p0_late_reg;
+  reg [         POS_W-1:0] p0_wpos_reg;
+  reg [         POS_W-1:0] p0_rpos_reg;
+  reg [              15:0] p0_word_reg;
+  reg [SAMPLE_W*DEPTH-1:0] p1_sample_reg;
+  reg [         DEPTH-1:0] p1_late_reg;
+  reg [         POS_W-1:0] p1_wpos_reg;
+  reg [         POS_W-1:0] p1_rpos_reg;
+  reg [              15:0] p1_word_reg;
 
   // Request register
   reg                      rq_valid_reg;
@@ -96,7 +113,7 @@ module dwd_window_lane #(
   reg [              15:0] rq_word_reg;
 
   // Destination of every request in flight, answered in order
-  reg [           2*8-1:0] queue_id_reg;
+  reg [           3*8-1:0] queue_id_reg;
   reg [       TAG_W*8-1:0] queue_tag_reg;
   reg [           4*8-1:0] queue_mask_reg;
   reg [               2:0] queue_head_reg;
@@ -138,11 +155,25 @@ module dwd_window_lane #(
     end
   endfunction
 
+  // A block of c outputs moves its base by at most c - 1, so its windows
+  // never show a position past 30 + c
+  function room_ok;
+    input [POS_W-1:0] position;
+    input [6:0] count;
+    reg signed [POS_W:0] reach;
+    begin
+      reach = $signed({2'd0, count}) + 9'sd30;
+      room_ok = ($signed(position) <= ROOM_LIMIT) &&
+          ($signed({position[POS_W-1], position}) <= reach);
+    end
+  endfunction
+
   wire [1:0] w_phase = ~w_group[1:0];
-  wire [1:0] p_phase = ~p_group[1:0];
+  wire [1:0] p0_phase = ~p0_group[1:0];
+  wire [1:0] p1_phase = ~p1_group[1:0];
 
   // Answer at the head of the queue
-  wire [1:0] head_id = queue_id_reg[queue_head_reg*2+:2];
+  wire [2:0] head_id = queue_id_reg[queue_head_reg*3+:3];
   wire [TAG_W-1:0] head_tag = queue_tag_reg[queue_head_reg*TAG_W+:TAG_W];
   wire [3:0] head_mask = queue_mask_reg[queue_head_reg*4+:4];
   wire answer_outside = (answer_status_reg == `DWD_RD_OUTSIDE);
@@ -152,33 +183,39 @@ module dwd_window_lane #(
   wire shift = go && !first && step;
   // A dropped block can leave answers in flight after its id is reused, and
   // the tag tells them apart
-  wire to_p = answer_valid_reg && p_live && (head_id == p_id) && (head_tag == p_tag);
+  wire to_p0 = answer_valid_reg && p0_live && (head_id == p0_id) && (head_tag == p0_tag);
+  wire to_p1 = answer_valid_reg && p1_live && (head_id == p1_id) && (head_tag == p1_tag);
   wire to_w = answer_valid_reg && w_live && (head_id == w_id) && (head_tag == w_tag) && !swap;
 
-  // Request choice
+  // Request choice, oldest window first
   wire load_rq = !rq_valid_reg || rq_ready;
   wire queue_space = (queue_count_reg < QUEUE);
   // The active window stops at the last sample its block can still reach, so
-  // the refill slots near the end of a block go to the prefetch window
+  // the refill slots near the end of a block go to the prefetch windows
   wire [8:0] w_reach_limit = {2'd0, w_reach} + 9'd32;
   wire [8:0] w_position = {w_rpos_reg[POS_W-1], w_rpos_reg};
   wire w_reach_ok = $signed(w_position) < $signed(w_reach_limit);
   wire w_room = ($signed(w_rpos_reg) <= ROOM_LIMIT) && w_reach_ok;
-  wire p_room = ($signed(p_rpos_reg) <= ROOM_LIMIT);
   wire w_can = w_fetch && w_room && queue_space && landed_ok(
       w_tag, w_phase, w_word_reg, ended, landed_tag, landed_samples
   );
-  wire p_can = p_fetch && p_room && queue_space && landed_ok(
-      p_tag, p_phase, p_word_reg, ended, landed_tag, landed_samples
+  wire p0_room = room_ok(p0_rpos_reg, p0_count);
+  wire p1_room = room_ok(p1_rpos_reg, p1_count);
+  wire p0_can = p0_fetch && p0_room && queue_space && landed_ok(
+      p0_tag, p0_phase, p0_word_reg, ended, landed_tag, landed_samples
+  );
+  wire p1_can = p1_fetch && p1_room && queue_space && landed_ok(
+      p1_tag, p1_phase, p1_word_reg, ended, landed_tag, landed_samples
   );
   wire w_issue = load_rq && w_can;
-  wire p_issue = load_rq && !w_can && p_can;
+  wire p0_issue = load_rq && !w_can && p0_can;
+  wire p1_issue = load_rq && !w_can && !p0_can && p1_can;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rq_valid_reg <= 1'b0;
     end else if (load_rq) begin
-      rq_valid_reg <= w_issue || p_issue;
+      rq_valid_reg <= w_issue || p0_issue || p1_issue;
     end
   end
 
@@ -187,15 +224,19 @@ module dwd_window_lane #(
       rq_tag_reg   <= w_tag;
       rq_group_reg <= w_group;
       rq_word_reg  <= w_word_reg;
-    end else if (p_issue) begin
-      rq_tag_reg   <= p_tag;
-      rq_group_reg <= p_group;
-      rq_word_reg  <= p_word_reg;
+    end else if (p0_issue) begin
+      rq_tag_reg   <= p0_tag;
+      rq_group_reg <= p0_group;
+      rq_word_reg  <= p0_word_reg;
+    end else if (p1_issue) begin
+      rq_tag_reg   <= p1_tag;
+      rq_group_reg <= p1_group;
+      rq_word_reg  <= p1_word_reg;
     end
   end
 
   // Queue of destinations
-  wire push = w_issue || p_issue;
+  wire push = w_issue || p0_issue || p1_issue;
   wire pop = answer_valid_reg;
 
   always @(posedge clk) begin
@@ -212,13 +253,17 @@ module dwd_window_lane #(
 
   always @(posedge clk) begin
     if (w_issue) begin
-      queue_id_reg[queue_tail_reg*2+:2]          <= w_id;
+      queue_id_reg[queue_tail_reg*3+:3]          <= w_id;
       queue_tag_reg[queue_tail_reg*TAG_W+:TAG_W] <= w_tag;
       queue_mask_reg[queue_tail_reg*4+:4]        <= after_start(w_phase, w_word_reg);
-    end else if (p_issue) begin
-      queue_id_reg[queue_tail_reg*2+:2]          <= p_id;
-      queue_tag_reg[queue_tail_reg*TAG_W+:TAG_W] <= p_tag;
-      queue_mask_reg[queue_tail_reg*4+:4]        <= after_start(p_phase, p_word_reg);
+    end else if (p0_issue) begin
+      queue_id_reg[queue_tail_reg*3+:3]          <= p0_id;
+      queue_tag_reg[queue_tail_reg*TAG_W+:TAG_W] <= p0_tag;
+      queue_mask_reg[queue_tail_reg*4+:4]        <= after_start(p0_phase, p0_word_reg);
+    end else if (p1_issue) begin
+      queue_id_reg[queue_tail_reg*3+:3]          <= p1_id;
+      queue_tag_reg[queue_tail_reg*TAG_W+:TAG_W] <= p1_tag;
+      queue_mask_reg[queue_tail_reg*4+:4]        <= after_start(p1_phase, p1_word_reg);
     end
   end
 
@@ -235,12 +280,11 @@ module dwd_window_lane #(
     answer_status_reg <= rs_status;
   end
 
-  // Prefetch window next state
-  reg [SAMPLE_W*DEPTH-1:0] p_sample_next;
-  reg [         DEPTH-1:0] p_late_next;
-  reg [         POS_W-1:0] p_wpos_next;
-  reg [         POS_W-1:0] p_rpos_next;
-  reg [              15:0] p_word_next;
+  // Prefetch windows next state
+  reg [SAMPLE_W*DEPTH-1:0] p0_sample_next;
+  reg [         DEPTH-1:0] p0_late_next;
+  reg [SAMPLE_W*DEPTH-1:0] p1_sample_next;
+  reg [         DEPTH-1:0] p1_late_next;
   reg [         POS_W-1:0] p_target;
   reg [         POS_W-1:0] w_target;
 
@@ -248,43 +292,81 @@ module dwd_window_lane #(
     integer i;
     integer k;
 
-    p_sample_next = p_sample_reg;
-    p_late_next   = p_late_reg;
-    p_target      = {POS_W{1'b0}};
+    p0_sample_next = p0_sample_reg;
+    p0_late_next   = p0_late_reg;
+    p1_sample_next = p1_sample_reg;
+    p1_late_next   = p1_late_reg;
+    p_target       = {POS_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       for (k = 0; k < 4; k = k + 1) begin
         p_target = i[POS_W-1:0] - k[POS_W-1:0];
-        if (to_p && (p_wpos_reg == p_target)) begin
-          p_sample_next[i*SAMPLE_W+:SAMPLE_W] = answer_data_reg[k*SAMPLE_W+:SAMPLE_W];
-          p_late_next[i] = answer_late[k];
+        if (to_p0 && (p0_wpos_reg == p_target)) begin
+          p0_sample_next[i*SAMPLE_W+:SAMPLE_W] = answer_data_reg[k*SAMPLE_W+:SAMPLE_W];
+          p0_late_next[i] = answer_late[k];
+        end
+        if (to_p1 && (p1_wpos_reg == p_target)) begin
+          p1_sample_next[i*SAMPLE_W+:SAMPLE_W] = answer_data_reg[k*SAMPLE_W+:SAMPLE_W];
+          p1_late_next[i] = answer_late[k];
         end
       end
     end
-    p_wpos_next = p_wpos_reg + (to_p ? 8'd4 : 8'd0);
-    p_rpos_next = p_rpos_reg + (p_issue ? 8'd4 : 8'd0);
-    p_word_next = p_word_reg + {15'd0, p_issue};
   end
 
+  wire [POS_W-1:0] p0_wpos_next = p0_wpos_reg + (to_p0 ? 8'd4 : 8'd0);
+  wire [POS_W-1:0] p0_rpos_next = p0_rpos_reg + (p0_issue ? 8'd4 : 8'd0);
+  wire [15:0] p0_word_next = p0_word_reg + {15'd0, p0_issue};
+  wire [POS_W-1:0] p1_wpos_next = p1_wpos_reg + (to_p1 ? 8'd4 : 8'd0);
+  wire [POS_W-1:0] p1_rpos_next = p1_rpos_reg + (p1_issue ? 8'd4 : 8'd0);
+  wire [15:0] p1_word_next = p1_word_reg + {15'd0, p1_issue};
+
+  // The second window moves up in the cycle the first one is released
   always @(posedge clk) begin
-    p_sample_reg <= p_sample_next;
-    p_late_reg   <= p_late_next;
+    if (p_shift) begin
+      p0_sample_reg <= p1_sample_next;
+      p0_late_reg   <= p1_late_next;
+    end else begin
+      p0_sample_reg <= p0_sample_next;
+      p0_late_reg   <= p0_late_next;
+    end
+    p1_sample_reg <= p1_sample_next;
+    p1_late_reg   <= p1_late_next;
   end
 
   // The first word of a prefetch starts at the base, so its samples before
   // the base land at negative positions and are dropped
   always @(posedge clk) begin
     if (!rst_n) begin
-      p_wpos_reg <= 8'd0;
-      p_rpos_reg <= 8'd0;
-      p_word_reg <= 16'd0;
-    end else if (p_load) begin
-      p_wpos_reg <= -{6'd0, p_start[1:0]};
-      p_rpos_reg <= -{6'd0, p_start[1:0]};
-      p_word_reg <= {p_start[16], p_start[16:2]};
+      p0_wpos_reg <= 8'd0;
+      p0_rpos_reg <= 8'd0;
+      p0_word_reg <= 16'd0;
+    end else if (p0_load) begin
+      p0_wpos_reg <= -{6'd0, p_start[1:0]};
+      p0_rpos_reg <= -{6'd0, p_start[1:0]};
+      p0_word_reg <= {p_start[16], p_start[16:2]};
+    end else if (p_shift) begin
+      p0_wpos_reg <= p1_wpos_next;
+      p0_rpos_reg <= p1_rpos_next;
+      p0_word_reg <= p1_word_next;
     end else begin
-      p_wpos_reg <= p_wpos_next;
-      p_rpos_reg <= p_rpos_next;
-      p_word_reg <= p_word_next;
+      p0_wpos_reg <= p0_wpos_next;
+      p0_rpos_reg <= p0_rpos_next;
+      p0_word_reg <= p0_word_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_wpos_reg <= 8'd0;
+      p1_rpos_reg <= 8'd0;
+      p1_word_reg <= 16'd0;
+    end else if (p1_load) begin
+      p1_wpos_reg <= -{6'd0, p_start[1:0]};
+      p1_rpos_reg <= -{6'd0, p_start[1:0]};
+      p1_word_reg <= {p_start[16], p_start[16:2]};
+    end else begin
+      p1_wpos_reg <= p1_wpos_next;
+      p1_rpos_reg <= p1_rpos_next;
+      p1_word_reg <= p1_word_next;
     end
   end
 
@@ -301,8 +383,8 @@ module dwd_window_lane #(
     w_fill   = w_wpos_reg - {7'd0, shift};
     w_target = {POS_W{1'b0}};
     if (swap) begin
-      w_sample_next = p_sample_next;
-      w_late_next   = p_late_next;
+      w_sample_next = p0_sample_next;
+      w_late_next   = p0_late_next;
     end else begin
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (shift && (i < DEPTH - 1)) begin
@@ -337,9 +419,9 @@ module dwd_window_lane #(
       w_rpos_reg <= 8'd0;
       w_word_reg <= 16'd0;
     end else if (swap) begin
-      w_wpos_reg <= p_wpos_next;
-      w_rpos_reg <= p_rpos_next;
-      w_word_reg <= p_word_next;
+      w_wpos_reg <= p0_wpos_next;
+      w_rpos_reg <= p0_rpos_next;
+      w_word_reg <= p0_word_next;
     end else begin
       w_wpos_reg <= w_fill + (to_w ? 8'd4 : 8'd0);
       w_rpos_reg <= w_rpos_reg - {7'd0, shift} + (w_issue ? 8'd4 : 8'd0);
@@ -374,10 +456,10 @@ module dwd_window_lane #(
   assign w_level[0]  = ($signed(w_wpos_reg) >= LEVEL_0);
   assign w_level[1]  = ($signed(w_wpos_reg) >= LEVEL_1);
   assign w_level[2]  = ($signed(w_wpos_reg) >= LEVEL_2);
-  assign p_level[0]  = ($signed(p_wpos_reg) >= LEVEL_0);
-  assign p_level[1]  = ($signed(p_wpos_reg) >= LEVEL_1);
-  assign p_full_next = p_level[0] || (to_p && ($signed(p_wpos_reg) >= LEVEL_LAST_WORD));
-  assign overrun     = answer_lost && (to_p || to_w);
+  assign p_level[0]  = ($signed(p0_wpos_reg) >= LEVEL_0);
+  assign p_level[1]  = ($signed(p0_wpos_reg) >= LEVEL_1);
+  assign p_full_next = p_level[0] || (to_p0 && ($signed(p0_wpos_reg) >= LEVEL_LAST_WORD));
+  assign overrun     = answer_lost && (to_p0 || to_p1 || to_w);
   assign overrun_tag = head_tag;
 
 endmodule

@@ -61,19 +61,19 @@ module dwd_window_bank_checker #(
     input logic                go_reg,
     input logic                hdr_take,
     input logic                c_first,
-    input logic [         1:0] c_id_reg,
+    input logic [         2:0] c_id_reg,
     input logic [         1:0] c_tag,
     input logic [   LANES-1:0] c_step,
     input logic [16*LANES-1:0] c_min,
-    input logic [         1:0] next_id_reg,
+    input logic [         2:0] next_id_reg,
     input logic                fc_move,
     input logic                r3_move,
     input logic                r3_last_reg,
-    input logic [         1:0] r3_id_reg,
+    input logic [         2:0] r3_id_reg,
     input logic [         5:0] prep_index_reg,
-    input logic [         1:0] prep_id_reg,
-    input logic [    2*34-1:0] slot_context_reg,
-    input logic [ 2*LANES-1:0] slot_lanes_reg
+    input logic [         2:0] prep_id_reg,
+    input logic [    4*34-1:0] slot_context_reg,
+    input logic [ 4*LANES-1:0] slot_lanes_reg
 );
 
   localparam integer GROUP_W = `DWD_GROUP_W(LANES);
@@ -138,8 +138,8 @@ module dwd_window_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       hdr_take |-> fb_valid && fb_ready && ab_valid && ab_ready && (fb_context == ab_context));
 
-  wire [33:0] prep_context = slot_context_reg[prep_id_reg[0]*34+:34];
-  wire [33:0] r3_context = slot_context_reg[r3_id_reg[0]*34+:34];
+  wire [33:0] prep_context = slot_context_reg[prep_id_reg[1:0]*34+:34];
+  wire [33:0] r3_context = slot_context_reg[r3_id_reg[1:0]*34+:34];
 
   fc_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,7 +157,7 @@ module dwd_window_bank_checker #(
   // The front stage's tag register mirrors its slot context
   c_tag_mirrors_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_tag == slot_context_reg[c_id_reg[0]*34+:2])
+                   c_tag == slot_context_reg[c_id_reg[1:0]*34+:2])
   else $error("front stage tag %0d differs from its slot context", c_tag);
 
   // Nothing of a dropped event goes out after the drop cycle, since the beam
@@ -209,8 +209,8 @@ module dwd_window_bank_checker #(
               least = fb_first_delay[(j*UNITS+u)*20+4+:16];
           end
         end
-        header_min[next_id_reg][j*16+:16] <= least;
-        header_lanes[next_id_reg][j] <= any;
+        header_min[next_id_reg[1:0]][j*16+:16] <= least;
+        header_lanes[next_id_reg[1:0]][j] <= any;
       end
     end
   end
@@ -219,14 +219,14 @@ module dwd_window_bank_checker #(
   // or 1 per output
   logic [16*LANES-1:0] last_min;
   logic [16*LANES-1:0] beat_min;
-  logic [         1:0] beat_id;
+  logic [         2:0] beat_id;
 
   always_ff @(posedge clk) begin
     if (rst_n && go_reg) begin
       for (int j = 0; j < LANES; j++) begin
-        if (header_lanes[c_id_reg][j]) begin
+        if (header_lanes[c_id_reg[1:0]][j]) begin
           if (c_first) begin
-            assert (c_min[j*16+:16] == header_min[c_id_reg][j*16+:16])
+            assert (c_min[j*16+:16] == header_min[c_id_reg[1:0]][j*16+:16])
             else $error("window_bank: lane %0d first base differs from the block header", j);
           end else begin
             assert ((c_min[j*16+:16] - last_min[j*16+:16]) == {15'd0, c_step[j]})
@@ -303,7 +303,7 @@ module dwd_window_bank_checker #(
       group = ln_context[12+:GROUP_W];
       phase = (3 - group) & 3;
       for (int j = 0; j < LANES; j++) begin
-        if (header_lanes[beat_id][j]) begin
+        if (header_lanes[beat_id[1:0]][j]) begin
           for (int k = 0; k < 32; k++) begin
             int sample;
             int word;
@@ -338,7 +338,7 @@ module dwd_window_bank_checker #(
   always_ff @(posedge clk) begin
     if (rst_n && ln_valid) begin
       for (int j = 0; j < LANES; j++) begin
-        if (!header_lanes[beat_id][j]) begin
+        if (!header_lanes[beat_id[1:0]][j]) begin
           assert (&ln_zero[j*UNITS+:UNITS])
           else $error("window_bank: lane %0d has no active pair but is not gated", j);
         end

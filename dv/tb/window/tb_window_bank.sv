@@ -932,27 +932,61 @@ module tb_window_bank #(
     end
   end
 
+  // An overwritten word must be flagged when some beat shows one of its
+  // samples. A lost word that no beat reaches may still be fetched, because
+  // the windows fetch whole words.
+  function automatic bit lost_word_needed(int e);
+    for (int b = 0; b < blocks_of(e); b++) begin
+      int g;
+      int n;
+      g = group_of(e, b);
+      n = 64 * tile_of(e, b) + count_of(e, b) - 1;
+      for (int j = 0; j < LANES; j++) begin
+        int top;
+        bit any;
+        top = -(1 << 30);
+        any = 1'b0;
+        for (int u = 0; u < UNITS; u++) begin
+          if (active_of(e, b, j, u)) begin
+            int d;
+            d = delay_of(e, g, j, pass_of(e, b) * UNITS + u, n) / 16 - 3;
+            if (!any || d < top) top = d;
+            any = 1'b1;
+          end
+        end
+        if (any && ((top + 31 + ((3 - g) & 3)) >>> 2) >= ev_lost_word[e]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   initial begin
     int lost;
+    int lost_needed;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     while (expect_event < events && cycle < TIMEOUT) @(posedge clk);
     repeat (20) @(posedge clk);
     lost = 0;
-    for (int e = 0; e < events; e++) if (ev_lost_word[e] >= 0) lost++;
+    lost_needed = 0;
+    for (int e = 0; e < events; e++) begin
+      if (ev_lost_word[e] >= 0) lost++;
+      if (ev_lost_word[e] >= 0 && lost_word_needed(e)) lost_needed++;
+    end
     if (expect_event < events) begin
       $error("timed out at event %0d block %0d index %0d (streams at %0d %0d %0d %0d, fired %0d)",
              expect_event, expect_block, expect_index, fb_event, ab_event, fc_event, ac_event,
              fire_next);
       $display(
-          "p_live %b p_id %0d w_id %0d next_id %0d prep_id %0d hdr %0d r1 %b r2 %b c %b c_id %0d c_index %0d go %b dropped %b p_complete %b hold_met %b",
-          dut.p_live_reg, dut.p_id_reg, dut.w_id_reg, dut.next_id_reg, dut.prep_id_reg,
-          dut.hdr_state_reg, dut.r1_valid_reg, dut.r2_valid_reg, dut.c_valid_reg, dut.c_id_reg,
-          dut.c_index_reg, dut.go_reg, dut.dropped_reg, dut.p_complete_reg, dut.slot_hold_met_reg);
+          "p0 %b %0d p1 %b %0d w_id %0d next_id %0d prep_id %0d hdr %0d r1 %b r2 %b c %b c_id %0d c_index %0d go %b dropped %b p0_complete %b hold_met %b",
+          dut.p0_live_reg, dut.p0_id_reg, dut.p1_live_reg, dut.p1_id_reg, dut.w_id_reg,
+          dut.next_id_reg, dut.prep_id_reg, dut.hdr_state_reg, dut.r1_valid_reg, dut.r2_valid_reg,
+          dut.c_valid_reg, dut.c_id_reg, dut.c_index_reg, dut.go_reg, dut.dropped_reg,
+          dut.p0_complete_reg, dut.slot_hold_met_reg);
       errors++;
     end
-    if (flags_seen != lost) begin
-      $error("%0d overrun flags, expected %0d", flags_seen, lost);
+    if (flags_seen < lost_needed || flags_seen > lost) begin
+      $error("%0d overrun flags, expected %0d to %0d", flags_seen, lost_needed, lost);
       errors++;
     end
     if (rated) begin
