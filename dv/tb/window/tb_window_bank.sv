@@ -5,7 +5,8 @@ module tb_window_bank #(
     parameter integer UNITS = 8,
     // 0 random events, 1 utilization at the cost limit, 2 overrun and drop,
     // 3 overruns and aborts with the dropped work withdrawn, 4 utilization
-    // with the channel memory's refill timing
+    // with the channel memory's refill timing, 5 runs of short blocks against
+    // the arrival tracker's lookup timing
     parameter integer SCENARIO = 0
 );
 
@@ -15,6 +16,7 @@ module tb_window_bank #(
   localparam integer EVENTS_MAX = 12;
   localparam integer LATENCY = 3;
   localparam integer TIMEOUT = 400000;
+  localparam integer SHORT_MARGIN = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -171,6 +173,7 @@ module tb_window_bank #(
   bit stalls;
   bit rated;
   bit paced;
+  bit short_run;
 
   function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c,
                                       int unsigned d);
@@ -263,12 +266,31 @@ module tb_window_bank #(
 
   // Scenario set-up
   initial begin
-    rated  = (SCENARIO == 1 || SCENARIO == 4);
-    paced  = (SCENARIO == 4);
-    gaps   = !rated;
-    stalls = !rated;
+    rated     = (SCENARIO == 1 || SCENARIO == 4);
+    paced     = (SCENARIO == 4);
+    short_run = (SCENARIO == 5);
+    gaps      = !rated && !short_run;
+    stalls    = !rated && !short_run;
     for (int t = 0; t < 4; t++) tag_event[t] = -1;
-    if (rated) begin
+    if (short_run) begin
+      // One tile of 1 to 16 outputs per event, both ends of the range
+      // always, every pair one sample further per output, and the whole
+      // capture landed before the first block
+      events = EVENTS_MAX;
+      for (int e = 0; e < events; e++) begin
+        ev_groups[e] = GROUPS_MAX;
+        ev_beams[e] = 2 * UNITS;
+        ev_tiles[e] = 1;
+        ev_outputs[e] = (e == 0) ? 1 : (e == 1) ? 16 : (e == 2) ? 8 : 1 + $urandom % 16;
+        ev_cps[e] = 2;
+        ev_lane_span[e] = 24;
+        ev_spread[e] = 16;
+        ev_rate_low[e] = 256;
+        ev_far[e] = 0;
+        ev_length[e] = 160;
+        ev_lost_word[e] = -1;
+      end
+    end else if (rated) begin
       events = 1;
       ev_groups[0] = GROUPS_MAX;
       ev_beams[0] = UNITS;
@@ -325,6 +347,7 @@ module tb_window_bank #(
         if (delay_of(e, g, j, b, last) / 16 + 5 > need) need = delay_of(e, g, j, b, last) / 16 + 5;
       end
       ev_hold[e] = rated ? need + 32 : need / 2 + $urandom % (need / 2 + 1);
+      if (short_run) ev_hold[e] = ev_length[e];
     end
   end
 
@@ -360,7 +383,7 @@ module tb_window_bank #(
       cap_start <= 1'b1;
       cap_tag <= fire_next[1:0];
       fire_next <= fire_next + 1;
-      gap_until <= cycle + 50 + $urandom % 300;
+      gap_until <= cycle + (short_run ? 20 : 50 + $urandom % 300);
     end
     for (int e = 0; e < events; e++) begin
       if (ev_fire[e] >= 0 && cycle == ev_fire[e] + ev_length[e] * ev_cps[e]) begin
@@ -606,6 +629,13 @@ module tb_window_bank #(
   // times congruent to it modulo 4, so a quarter of the cycles write.
   logic [LANES-1:0] lookup_valid;
 
+  // The tracker also looks up the next word of the same window at an
+  // acceptance, so that word can be accepted in the following cycle
+  logic [LANES-1:0] ahead_valid;
+  logic [1:0] ahead_tag[LANES];
+  int ahead_group[LANES];
+  int ahead_word[LANES];
+
   function automatic int write_group_at(int t);
     int g;
     if (t < 0) return -1;
@@ -624,12 +654,27 @@ module tb_window_bank #(
         rq_ready[j] = rq_ready[j] && rq_valid[j] && lookup_valid[j] && write_group_at(cycle) < 0 &&
             write_group_at(cycle - 1) != g;
       end
+      if (short_run) begin
+        rq_ready[j] = rq_ready[j] && rq_valid[j] && (lookup_valid[j] || (ahead_valid[j] &&
+            ahead_tag[j] == rq_tag[j*2+:2] && ahead_group[j] == g &&
+            ahead_word[j] == $signed(rq_word[j*16+:16])));
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) lookup_valid <= '0;
-    else lookup_valid <= rq_valid & ~rq_ready;
+    if (!rst_n) begin
+      lookup_valid <= '0;
+      ahead_valid  <= '0;
+    end else begin
+      lookup_valid <= rq_valid & ~rq_ready;
+      ahead_valid  <= rq_valid & rq_ready;
+    end
+    for (int j = 0; j < LANES; j++) begin
+      ahead_tag[j]   <= rq_tag[j*2+:2];
+      ahead_group[j] <= rq_group[j*GROUP_W+:GROUP_W];
+      ahead_word[j]  <= $signed(rq_word[j*16+:16]) + 1;
+    end
   end
 
   always @(posedge clk) begin
@@ -713,8 +758,9 @@ module tb_window_bank #(
         if (ln_valid && ln_context[26+u] && ln_context[24] && ln_last) begin
           for (int k = 0; k < 2; k++) begin
             if (buffer_state[u][k] == 1 && buffer_tag[u][k] == ln_context[1:0]) begin
-              buffer_state[u][k]   = 2;
-              buffer_free_at[u][k] = cycle + 20 + $urandom % (rated ? 200 : 400);
+              buffer_state[u][k] = 2;
+              buffer_free_at[u][k] = cycle + (short_run ? 10 + ln_context[22:16] :
+                  20 + $urandom % (rated ? 200 : 400));
               break;
             end
           end
@@ -735,6 +781,45 @@ module tb_window_bank #(
   int blocks_seen = 0;
   int start_waits = 0;
   int block_waits = 0;
+  int ev_first_beat[EVENTS_MAX];
+  int ev_last_beat[EVENTS_MAX];
+  int ev_beats[EVENTS_MAX];
+
+  initial begin
+    for (int e = 0; e < EVENTS_MAX; e++) begin
+      ev_first_beat[e] = -1;
+      ev_last_beat[e]  = -1;
+      ev_beats[e]      = 0;
+    end
+  end
+
+  // Port cycles that a block's window takes in one lane: its words from the
+  // first base to 31 samples past the last one, each accepted in the cycle
+  // after the one before, and one lookup cycle ahead of the first
+  function automatic int port_cycles(int e, int b, int j);
+    int g;
+    int phase;
+    int base;
+    int first_word;
+    int last_word;
+    bit any;
+    g = group_of(e, b);
+    phase = (3 - g) & 3;
+    base = 1 << 30;
+    any = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      if (active_of(e, b, j, u)) begin
+        int d;
+        d   = delay_of(e, g, j, pass_of(e, b) * UNITS + u, 64 * tile_of(e, b)) / 16 - 3;
+        any = 1'b1;
+        if (d < base) base = d;
+      end
+    end
+    if (!any) return 0;
+    first_word = (base + phase) >>> 2;
+    last_word  = (base + count_of(e, b) + 30 + phase) >>> 2;
+    return last_word - first_word + 2;
+  endfunction
 
   task automatic advance_expect();
     expect_index++;
@@ -883,6 +968,11 @@ module tb_window_bank #(
       end
       last_beat = cycle;
       busy++;
+      if (e >= 0) begin
+        if (ev_first_beat[e] < 0) ev_first_beat[e] = cycle;
+        ev_last_beat[e] = cycle;
+        ev_beats[e]++;
+      end
       check_beat();
     end
     if (rst_n && flag_valid_window) begin
@@ -998,6 +1088,42 @@ module tb_window_bank #(
       if (ratio < 0.98) begin
         $error("utilization below 98%%");
         errors++;
+      end
+    end
+    if (short_run) begin
+      for (int e = 0; e < events; e++) begin
+        int idle;
+        int block_port;
+        int lane_port;
+        int overlap;
+        int allowed;
+        idle = ev_last_beat[e] - ev_first_beat[e] + 1 - ev_beats[e];
+        block_port = 0;
+        lane_port = 0;
+        overlap = 0;
+        for (int b = 1; b < blocks_of(e); b++) begin
+          int most;
+          most = 0;
+          for (int j = 0; j < LANES; j++) begin
+            if (port_cycles(e, b, j) > most) most = port_cycles(e, b, j);
+          end
+          block_port += most;
+          overlap += count_of(e, b - 1);
+        end
+        for (int j = 0; j < LANES; j++) begin
+          int sum;
+          sum = 0;
+          for (int b = 1; b < blocks_of(e); b++) sum += port_cycles(e, b, j);
+          if (sum > lane_port) lane_port = sum;
+        end
+        allowed = ((block_port > overlap) ? block_port - overlap : 0) + SHORT_MARGIN;
+        $display(
+            "short event %0d: %0d blocks of %0d outputs, %0d idle cycles, port %0d by block, %0d by lane, beats %0d, allowed %0d",
+            e, blocks_of(e), ev_outputs[e], idle, block_port, lane_port, overlap, allowed);
+        if (ev_first_beat[e] < 0 || idle > allowed) begin
+          $error("event %0d of short blocks waited %0d cycles, more than %0d", e, idle, allowed);
+          errors++;
+        end
       end
     end
     $display("%0d beats checked, %0d errors", checked, errors);

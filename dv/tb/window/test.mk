@@ -1,7 +1,7 @@
 # Window bank testbench: random events, utilization at the cost limit, overrun
-# with drop, drops whose work the generators withdraw, and utilization with the
-# channel memory's refill timing, on both builds with a random register start
-# state
+# with drop, drops whose work the generators withdraw, utilization with the
+# channel memory's refill timing, and runs of short blocks, on both builds with
+# a random register start state
 
 RTL_DIR     ?= rtl
 WINDOW_TB   := dv/tb/window
@@ -16,8 +16,9 @@ WINDOW_SCENARIO_utilization := 1
 WINDOW_SCENARIO_overrun     := 2
 WINDOW_SCENARIO_withdraw    := 3
 WINDOW_SCENARIO_refill      := 4
+WINDOW_SCENARIO_short       := 5
 
-UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill,$(foreach b,$(BUILDS),window_$(s)_$(b)))
+UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill short,$(foreach b,$(BUILDS),window_$(s)_$(b)))
 
 run-window_%:
 	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(SEED)))
@@ -25,5 +26,5 @@ run-window_%:
 # Direct run with a non-zero exit on the first failing build, scenario or seed
 WINDOW_SEEDS ?= 1 2 3
 window:
-	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3 4,$(foreach s,$(WINDOW_SEEDS), \
+	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3 4 5,$(foreach s,$(WINDOW_SEEDS), \
 	  echo "window $(b) scenario $(c) seed $(s)"; $(call WINDOW_SIM,$(b),$(c),$(s)) > /dev/null;)))
