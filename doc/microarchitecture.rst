@@ -119,11 +119,11 @@ it sends the capture context to the ingest, which trims, mutes and packs four
 samples of a channel into each 64-bit word and writes it to that lane's bank.
 A fired event with a capture is offered to the focusing and apodization
 generators, which take it in the same cycle and walk its blocks in the same
-order. The window bank pairs their block headers, prefetches each block's
-windows from the channel memory while the previous block runs, and makes the
-single advance decision of the engine. Every beam unit takes every beat, and
-each accumulates its pass over the groups and drains the finished tile to its
-IQ demodulator. The DMA packs the samples into 2 KiB staging slots, writes
+order. The window bank pairs their block headers, prefetches the windows of
+the next two blocks from the channel memory while the current block runs, and
+makes the single advance decision of the engine. Every beam unit takes every
+beat, and each accumulates its pass over the groups and drains the finished
+tile to its IQ demodulator. The DMA packs the samples into 2 KiB staging slots, writes
 them out (reading frame memory back first when compounding) and reports the
 event complete to the sequencer, which writes the status record.
 
@@ -552,12 +552,11 @@ signal                 width   dir   meaning
 =====================  ======  ====  =============================================
 
 The window bank starts on a header when ``fb_valid`` and ``ab_valid`` are both
-high, spends ``U`` cycles finding each lane's minimum first delay over its
-active pairs, and then raises ``fb_ready`` and ``ab_ready`` together, in a
-cycle where both valids are still high (the scan starts over otherwise). Only
-the
-checker compares ``ab_context`` with ``fb_context`` and ``ac_last`` with
-``fc_last``.
+high, spends ``U/2`` cycles finding each lane's minimum first delay over its
+active pairs (two units per cycle), and then raises ``fb_ready`` and
+``ab_ready`` together, in a cycle where both valids are still high (the scan
+starts over otherwise). Only the checker compares ``ab_context`` with
+``fb_context`` and ``ac_last`` with ``fc_last``.
 
 Window bank to beam units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -787,8 +786,8 @@ apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),  
 apod                window table, two banks, flops             2 x 256 x 16          2 x 256 x 16
 apod                two beam-term sets, eight plan slots,      flops                 flops
                     flops
-window bank         per lane an active and a prefetch window   16 x 2 x 48           8 x 2 x 48
-                    of 48 samples, flops                       samples               samples
+window bank         per lane an active and two prefetch        16 x 3 x 48           8 x 3 x 48
+                    windows of 48 samples, flops               samples               samples
 window bank         per lane an 8-entry refill queue           flops                 flops
 coefficient table   FIR, two banks of 16 phases x 8 taps,      2 x 128 x 16          2 x 128 x 16
                     flops
@@ -826,11 +825,35 @@ acceptance it also looks up the next word of the same window, so a lane that
 goes on with that word is accepted in the next cycle, and any other request
 takes two cycles. No refill is accepted in a write cycle, and a request
 looked up in a write cycle to its group waits one more cycle. The window lane
-alternates the active window's refills with the prefetch words, and every
-switch between the two windows costs the extra cycle. At the cost limit
-(``G x P = 8`` at 60 MSPS) the next block's prefetch of 8 or 9 words
-therefore fills in late in the block. Its header must be taken soon after
-the block starts, or the next block start waits for the prefetch.
+serves the active window first, then the first and the second prefetch
+window, and every switch between windows costs the extra cycle. At the cost
+limit (``G x P = 8`` at 60 MSPS) the next block's prefetch of 8 or 9 words
+therefore fills in late in the block, and its header must be taken soon after
+the block before it starts.
+
+Short blocks are where the prefetch matters most. A block of ``c`` outputs
+moves its window base by at most ``c - 1`` samples, so each of its windows
+covers the samples from the first base to 30 + ``c`` past it. A prefetch
+window fetches exactly the words that hold them, and the active window goes
+on only as far as the outputs still to come can reach. For a block of 8
+outputs that is 10 or 11 words, and with the lookup of the first word it
+keeps a lane's port busy for 11 or 12 cycles, longer than the block itself.
+A run of such blocks is therefore bound by the port. We keep it busy by
+taking headers two blocks ahead. The window bank takes a header as soon as one
+of its two prefetch windows is free, which can be the cycle that a block
+starts and frees one, and the second prefetch window moves up into the first
+at every block start. A block that is longer than its port time finds its
+windows complete when its turn comes.
+
+The window testbench's ``window_short_*`` cases run events of 1 to 16
+outputs per block with delays and weights always ready and the memory timed
+as the tracker without writes. An event fails if its idle cycles exceed what
+its ports force. That is the sum over its blocks after the first of the
+slowest lane's port cycles for the block, less the beats of all blocks but
+the last (never below zero), plus 6 cycles for the last word's answer (3),
+its register, the window level and the registered complete flag. The slowest
+lane is taken block by block because a block starts only when every lane
+holds its window.
 
 Square-root pool
 ~~~~~~~~~~~~~~~~
@@ -871,26 +894,24 @@ class. One case runs alone as ``make run-<case>_<build>``.
 
 At 98 % an event of 1,032 outputs at 128 x 8 (8,256 beats) may idle for 168
 cycles, and one of 128 outputs (1,024 beats) for 20. These are the events of
-the four tests that miss the target, all from ``make test-rate``:
+three tests that miss the target, all from ``make test-rate``:
 
 ======================================  ======  =======  ======  ======  ========  ======  =====================
 test                                    events  outputs  util %  delays  prefetch  refill  idle cycles by class
 ======================================  ======  =======  ======  ======  ========  ======  =====================
-``top_rate_128x8_60_tail_large``        0, 1    1,032    95.40   252     144       2       first tile 6,
-                                                                                           middle 48, last 344
-``top_rate_128x8_60_tail_large``        2       1,032    95.40   286     110       2       first tile 6,
+``top_rate_128x8_60_tail_large``        0, 1    1,032    95.45   246     142       6       first tile 2,
+                                                                                           middle 50, last 342
+``top_rate_128x8_60_tail_large``        2       1,032    95.45   282     108       4       first tile 2,
                                                                                            middle 40, last 352
-``top_rate_64x4_60_small_tail_small``   0, 1    1,032    95.47   248     136       8       middle 41, last 351
-``top_rate_64x4_60_small_tail_small``   2       1,032    95.49   266     118       6       middle 40, last 350
-``top_rate_back_to_back_large``         0       128      97.99   6       15        0       first tile 6, last 15
-``top_rate_back_to_back_large``         1, 3    256      98.23   6       30        1       first tile 6,
-                                                                                           middle 22, last 9
-``top_rate_back_to_back_large``         2, 4    128      87.52   104     42        0       first tile 9, near
-                                                                                           skin 123, last 14
-``top_rate_back_to_back_large``         5       256      98.75   6       20        0       first tile 6,
-                                                                                           middle 16, last 4
-``top_rate_back_to_back_long_large``    0-22    128      97.99   6       15        0       first tile 6, last 15
-``top_rate_back_to_back_long_large``    23      128      98.27   6       12        0       first tile 6, last 12
+``top_rate_64x4_60_small_tail_small``   0, 1    1,032    95.48   253     133       5       middle 31, last 360
+``top_rate_64x4_60_small_tail_small``   2       1,032    95.51   275     110       3       middle 29, last 359
+``top_rate_back_to_back_large``         0       128      98.37   2       15        0       first tile 2, last 15
+``top_rate_back_to_back_large``         1, 3    256      98.79   2       23        0       first tile 2,
+                                                                                           middle 18, last 5
+``top_rate_back_to_back_large``         2, 4    128      87.37   104     44        0       first tile 5, near
+                                                                                           skin 127, last 16
+``top_rate_back_to_back_large``         5       256      99.13   2       16        0       first tile 2,
+                                                                                           middle 13, last 3
 ======================================  ======  =======  ======  ======  ========  ======  =====================
 
 No event of these tests waited for weights, the accumulators or the
@@ -911,9 +932,9 @@ normal, 64 outputs           0                4, 27, 1, then 32     64 outputs  
                                               waiting
 last tile, 8 outputs         40 delays,       as normal             8 outputs,       ``top_rate_128x8_60_tail_large``
                              14 prefetch                            56 past the end
-last tile, 8 outputs         41.5 delays,     as normal             8 outputs,       ``top_rate_64x4_60_small_tail_small``
-                             14 prefetch                            56 past the end
-near skin, groups 3 and 4    49 and 46        4 loads, 51 rounds,   64 outputs,      ``top_rate_back_to_back_large``,
+last tile, 8 outputs         41 delays,       as normal             8 outputs,       ``top_rate_64x4_60_small_tail_small``
+                             15 prefetch                            56 past the end
+near skin, groups 3 and 4    53 and 46        4 loads, 51 rounds,   64 outputs,      ``top_rate_back_to_back_large``,
                              delays,          30 near-lane rounds,  60 conversion    events 2 and 4
                              14 prefetch      1 hand-off            waits
 near skin, groups 3 and 4    0                4, 27 and 30, 1       64 outputs,      ``top_rate_random_small_small``
@@ -936,19 +957,19 @@ We read these figures as follows.
   55 to 69 cycles before the block's first beat (60 to 64 small).
 * A last tile of ``c`` outputs still takes the stepper 64 steps, so it costs up
   to ``64 - c`` engine cycles per (pass, group) once the lead is used up. This
-  is 344 to 352 of the 398 idle cycles of each large ``_tail`` event and 350 to
-  351 of 392 in the small one. It is also most of the loss in the random-length
-  cases, for example 402 of 420 idle cycles in event 3 of
+  is 342 to 352 of the 394 idle cycles of each large ``_tail`` event and 359 to
+  360 of 388 to 391 in the small one. It is also most of the loss in the
+  random-length cases, for example 404 of 418 idle cycles in event 3 of
   ``top_rate_random_short_small_small`` (194 outputs, a last tile of 2).
-* Each block of 8 outputs also waits 14 cycles for its window, because the
-  window bank takes a block's header only when the block before it starts, and
-  the next window cannot fill within 8 outputs. Over the 8 blocks of a last
-  tile that is 112 cycles, against the 168 that a 1,032-output event may lose
-  in all. A stepper that stopped at the last output would therefore leave the
-  ``_tail`` cases close to the target, and the window bank's prefetch becomes
-  the next limit. This is an estimate from the figures above, not a run. The
-  planner's three rounds per block (51 cycles, 27 small) would come next for a
-  run of short blocks.
+* Each block of 8 outputs also waits 14 or 15 cycles for its window. Its
+  focusing header is offered only 24 to 28 cycles before the block's first
+  beat, the scan takes 5 (3 small), and the window's 10 or 11 words then take
+  about 22 cycles to arrive. Over a last tile that is 98 cycles (107 small),
+  against the 168 that a 1,032-output event may lose in all. The window bank takes headers two
+  blocks ahead, so once the focusing generator offers the headers of short
+  blocks earlier, these waits shrink to what the port forces, as they do in
+  ``window_short_*``. The planner's three rounds per block (51 cycles, 27
+  small) would come next for a run of short blocks.
 * A first-tile block near the skin needs 12 spans. The pool delivers its rounds
   in time (no anchor waits), but the stepper waits 60 cycles per block (52
   small) for span conversions. The waits fall on the span starts between
@@ -979,9 +1000,9 @@ We read these figures as follows.
   tile therefore do not come from the focusing generator's lead, and the
   queue stays at four.
 * With the lead restored, as in ``top_rate_back_to_back_long`` (whose events
-  are spaced by their captures), an event of 128 outputs idles for 21 cycles:
-  6 for delays in the block right after the near-skin blocks, and 15 for one
-  prefetch in the second tile. That is one cycle over its budget of 20.
+  are spaced by their captures), an event of 128 outputs idles for 17 cycles:
+  2 for delays in the block right after the near-skin blocks, and 15 for one
+  prefetch in the second tile. That is within its budget of 20.
 
 DMA staging
 ~~~~~~~~~~~
