@@ -344,8 +344,9 @@ module dwd_window_bank #(
 
   // Dropped blocks in the prefetch windows give their ids back when no live
   // block follows them. A dropped first window with a live second one leaves
-  // its id unused, so a header waits while its slot would be the active
-  // block's.
+  // its id unused, so a header waits while its slot would be that of an
+  // active block still running. A retired block's slot is free, which matters
+  // when a block is dropped as it starts and its id is given back.
   wire p0_dead = p0_live_reg && dropped_reg[p0_tag];
   wire p1_dead = p1_live_reg && dropped_reg[p1_tag];
   wire p_shift = swap_now || p0_dead;
@@ -355,7 +356,7 @@ module dwd_window_bank #(
   wire give_back = give_back_p0 || give_back_p1;
   wire [ID_W-1:0] give_back_id = give_back_p0 ? p0_id_reg : p1_id_reg;
   wire [SLOT_W-1:0] next_slot = next_id_reg[SLOT_W-1:0];
-  wire slot_clash = w_live_reg && (next_slot == w_slot);
+  wire slot_clash = w_live_reg && !w_retired_reg && (next_slot == w_slot);
 
   // A header can load the window that a block start frees in the same cycle.
   // Drops wait a cycle, so the ids they give back are settled first.

@@ -18,10 +18,16 @@ WINDOW_SCENARIO_withdraw    := 3
 WINDOW_SCENARIO_refill      := 4
 WINDOW_SCENARIO_short       := 5
 
-UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill short,$(foreach b,$(BUILDS),window_$(s)_$(b)))
+# The withdraw scenario again at a seed whose large run drops a block in the
+# cycle it starts, with no block behind it, so its id goes back to the window
+# that has just become the active one
+WINDOW_SCENARIO_dropstart   := 3
+WINDOW_SEED_dropstart       := 16
+
+UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill short dropstart,$(foreach b,$(BUILDS),window_$(s)_$(b)))
 
 run-window_%:
-	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(SEED)))
+	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(or $(WINDOW_SEED_$(firstword $(subst _, ,$*))),$(SEED))))
 
 # Direct run with a non-zero exit on the first failing build, scenario or seed
 WINDOW_SEEDS ?= 1 2 3
