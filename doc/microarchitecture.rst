@@ -834,8 +834,8 @@ the block before it starts.
 Short blocks are where the prefetch matters most. A block of ``c`` outputs
 moves its window base by at most ``c - 1`` samples, so each of its windows
 covers the samples from the first base to 30 + ``c`` past it. A prefetch
-window fetches exactly the words that hold them, and the active window goes
-on only as far as the outputs still to come can reach. For a block of 8
+window fetches only the words that hold them, up to its 48 samples, and the
+active window goes on only as far as the outputs still to come can reach. For a block of 8
 outputs that is 10 or 11 words, and with the lookup of the first word it
 keeps a lane's port busy for 11 or 12 cycles, longer than the block itself.
 A run of such blocks is therefore bound by the port. We keep it busy by
@@ -894,7 +894,8 @@ class. One case runs alone as ``make run-<case>_<build>``.
 
 At 98 % an event of 1,032 outputs at 128 x 8 (8,256 beats) may idle for 168
 cycles, and one of 128 outputs (1,024 beats) for 20. These are the events of
-three tests that miss the target, all from ``make test-rate``:
+three tests that miss the target, all from ``make test-rate``. The
+random-length cases, which miss it too, come up in the notes below.
 
 ======================================  ======  =======  ======  ======  ========  ======  =====================
 test                                    events  outputs  util %  delays  prefetch  refill  idle cycles by class
