@@ -48,6 +48,7 @@ MUTANTS_FILES_ingest   := rtl/dwd_ingest.v rtl/dwd_ingest_trim.v rtl/dwd_ingest_
 MUTANTS_SHARE_window_bank   := 3
 MUTANTS_CONTROL_window_bank := 2
 MUTANTS_SEED_window_bank    := 1
+# Redrawn once for one datapath row with seed 2 when the line of M014 went
 MUTANTS_TESTS_window_bank   := $(foreach s,random utilization overrun,$(foreach b,large small,window_$(s)_$(b)))
 MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_bank.v
 
