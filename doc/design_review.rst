@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
-A second reading of the plan and the requirements added S1 to S5. Each row
+A second reading of the plan and the requirements added S1 to S5. A review
+of the staging change added D1 to D4, a reading of the RTL added C1 to C6,
+and the rated-throughput measurements and the sign-off runs added T1 to T3
+and X1 to X3. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
 ``make test-rate``, outside CI because of their run time, and their results
@@ -186,8 +189,156 @@ are in ``known_issues.rst``.
        with an element 2 sample lengths off the beam origin is 5 steps off at
        output 16, and the pool has no room for more anchors.
      - high
-     - On the first tile of a line near the skin, pairs closer than 16
-       samples to their element at the first output get ten more anchors,
-       evaluated for those lanes only.
+     - A pair that comes within 16 samples of its element over a tile,
+       decided per pair and tile from its closest approach, gets dense
+       anchors around that point (see C5).
      - ``focus-study`` (near-skin rows and the ``--sweep`` of n0),
        ``model_selftest`` and the ``top_near_skin_*`` cases.
+
+   * - D1
+     - 32 channels x 32 beams at 60 MSPS in RF (16 bytes per cycle) with
+       480 cycles of latency. A burst holds an outstanding slot for the
+       latency plus its own beats, so 1 KiB bursts carry 15 bytes per cycle
+       and the engine is throttled.
+     - high
+     - Segments end on 2 KiB boundaries (128-beat bursts, 27 bytes per
+       cycle).
+     - ``dma_*``, ``top_rate_16x32_60``, ``top_rate_32x32_60`` (lines
+       bit-exact, no sample lost, lanes below the 98 % floor, see the known
+       issues).
+   * - D2
+     - The same point with lines on 1 KiB-aligned addresses. All 32 beams
+       close a segment within about one tile, and 51 slots are needed
+       against 40.
+     - high
+     - Twice as many slots as beams (64 large, 32 small), each with its
+       read-back area.
+     - ``dma_segments_in_step_*`` (every beam closes a segment in one tile,
+       no wait for a slot), ``top_rate_32x32_60`` (2 KiB-aligned lines).
+   * - D3
+     - The same point in accumulate mode with 256-bit single-port macros.
+       Send reads, read-back writes and new-word writes need 2 accesses per
+       cycle on average and 2.5 at peak on two banks.
+     - high
+     - Every slot's words, new and read-back, are spread over eight banks by
+       word index with a rotation per beam, with a short queue per bank.
+     - ``dma_full_rate_*`` (fails if the sender idles while a burst is
+       ready), ``top_rate_32x32_60_accumulate``.
+   * - D4
+     - Line address 16 mod 32, or IQ with decimation 3, 5, 6 or 7. A tile
+       ends in the middle of a 256-bit word, and with no write mask the
+       second half wipes the first.
+     - high
+     - A residue register per beam holds a half word until the same beam
+       fills it, the line ends or the event is dropped, so only whole words
+       are written.
+     - ``dma_half_words_*``, ``top_line_offset16_rf``,
+       ``top_line_offset16_iq``, ``top_line_boundary``.
+   * - C1
+     - A software abort while a descriptor fetch is in flight cancelled the
+       fetch and left the head at that slot, which later ran with a clean
+       status.
+     - high
+     - The fetch runs to its end and the entry is committed aborted, so the
+       slot completes ABORTED with fire number 0 and the head passes it.
+     - ``seq_*`` (abort in a held fetch, a sweep of the abort cycle, the last
+       descriptor before the tail), ``top_abort_fetch_*``,
+       ``top_abort_after_completion``.
+   * - C2
+     - A compounding read slot freed by a drop while its read was queued
+       could be allocated again under its old read-queue entry, so the new
+       event's sum missed its partial data. A read out on the bus at the drop
+       kept its slot forever and the event never completed.
+     - high
+     - A dropped slot stays allocated until its queue entry is skipped or its
+       read lands.
+     - ``dma_drop_reuse_*``, ``dma_drop_in_flight_*``,
+       ``top_compound_overrun_follow``, ``top_compound_abort_follow``,
+       mutant ``M033``.
+   * - C3
+     - The hazard term for a write in the send register was reached by no
+       test, so removing it passed every test.
+     - medium
+     - The term was right. A test now needs it.
+     - ``dma_send_hazard_*``, mutant ``M034``.
+   * - C4
+     - The testbench's frame memory applied a write at its last data beat,
+       so a compounding read issued before the write response could still
+       see the new bytes, and ``top_compound_inflight`` counted timing only.
+     - medium
+     - Frame memory takes a read's data at its address handshake and
+       commits a write when its response is taken, so a read that does not
+       wait fails on data.
+     - ``top_compound_inflight``, mutant ``M035`` (the hold removed).
+   * - C5
+     - Dense anchors went only to pairs within 16 samples of their element
+       at the line's first output. A virtual-apex scan on a linear array, or
+       an element table in front of the beam origins, was off by hundreds of
+       steps where a line passes an element later.
+     - high
+     - The dense anchors are decided per pair and tile from the pair's
+       closest approach to its element, and sit around that point.
+     - ``focus-study`` (17 geometries, among them a virtual apex, arrays in
+       front of the origins and lines steered to 45 degrees from the skin),
+       ``model_selftest`` (every delay of seven study geometries),
+       ``top_virtual_apex``, ``top_steered_45``.
+   * - C6
+     - The forwarding proof assumed a property proved only to depth 10, the
+       drain was proved to depth 10, and the tracker proofs drove lane 0
+       only.
+     - medium
+     - Both accumulator properties are proved by induction with the
+       reference queue tied to the buffer states, and the tracker on a lane
+       chosen freely at reset. An undecided proof fails.
+     - ``make formal`` (``dv/formal/README.rst``).
+   * - T1
+     - 128 x 8 at 60 MSPS with lines of 1,032 outputs. A last tile of 8
+       outputs took the focusing generator a whole block of rounds and 64
+       stepper cycles per (pass, group), and lanes were busy 95.4 %.
+     - medium
+     - A short last tile ends at its last output and skips the spans past it,
+       a block of 32 outputs or fewer skips its round at 64, apodization
+       holds eight planned blocks, and each lane has two prefetch windows.
+     - ``top_rate_128x8_60_tail`` (small meets 98 %, large 97.4 %, see the
+       known issues), ``top_rate_random_*``, ``apod_short_*``,
+       ``window_short_*``.
+   * - T2
+     - Short events back to back. The planner took an event, and began its
+       hold pass, only after the previous event's last round, so the first
+       tile waited, and lanes were busy 87.5 % in events of 128 outputs.
+     - medium
+     - A second event context runs the next event's hold pass in pool cycles
+       the current event leaves idle. The span conversions of the near-skin
+       first tile remain, so the target is still missed there.
+     - ``top_rate_back_to_back``, ``top_rate_back_to_back_long``,
+       ``focus-behind-*``, ``top_rate_random_large`` (see the known issues).
+   * - T3
+     - Runs of more than eight short blocks, or single-tile lines back to
+       back, outrun the apodization planner, which takes 32 cycles (large)
+       per block.
+     - medium
+     - None yet. The eight plan slots cover a short last tile behind full
+       tiles at every rated point.
+     - ``apod_runs_*`` (fails, see the known issues).
+   * - X1
+     - The flat small top missed 480 MHz by 109.0 ps, because flat synthesis
+       merged the carry-select halves of the apodization anchor offsets into
+       one 36-bit ripple chain.
+     - high
+     - The lower half's borrow is registered and the upper half picked in
+       the next stage.
+     - ``make synth SYN_TOP=dwd_top SYN_BUILD=small`` (+38.7 ps).
+   * - X2
+     - DMA staging in 256 register-file macros of 1 KiB (128 small) did not
+       route, with 18,525 violations on the macro pins.
+     - high
+     - Staging moved to 256-bit single-port macros, 32 large and 16 small,
+       in the eight banks of D3.
+     - ``make pnr PNR_TOP=dwd_dma PNR_BUILD=small`` (see ``syn/README.rst``).
+   * - X3
+     - Coverage ran outside CI, because a second instrumented build of the
+       suite took CI past half an hour.
+     - medium
+     - The top-level tests of ``make test`` run on the coverage builds, one
+       per configuration, and the figure comes from those runs.
+     - ``make test`` and ``make coverage`` in CI.
