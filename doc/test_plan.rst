@@ -31,24 +31,36 @@ Tests
        outside capture, overwritten), early capture end, odd lengths.
    * - ``focus-study``, ``focus-*``
      - The focusing arithmetic against exact geometry, and the RTL delays
-       bit-exact against the study's integer model.
+       bit-exact against the study's integer model. ``focus-behind-*`` runs
+       a short event from the skin right behind a long one and bounds the
+       short event's first header and idle outputs.
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
        ``apod_abandon_*`` drop an event while the next one is planned
-       behind it.
+       behind it. ``apod_short_*`` and ``apod_runs_*`` stream runs of short
+       blocks with the consumer always ready and fail on any cycle without
+       a weight.
    * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``,
        ``window_withdraw_*``, ``window_refill_*``
      - Window base, refills, prefetch and swap, the engine advance, lane
        utilization at the cost limit (also against the channel memory's port
        timing), overrun with drop, and headers and beats withdrawn after a
-       drop.
+       drop. ``window_short_*`` runs tiles of 1 to 16 outputs and bounds the
+       idle cycles by the channel memory's port timing, and
+       ``window_dropstart_*`` drops a block in the cycle it starts.
    * - ``tile_acc_*``, ``formal`` (tile accumulator)
      - Read-modify-write with forwarding and buffer handover, simulated and
        proved.
    * - ``dma_*``
      - Segments, 2 KiB boundaries, staging, accumulate ordering against
-       in-flight writes, event completion.
+       in-flight writes, event completion. ``dma_drop_reuse_*`` and
+       ``dma_drop_in_flight_*`` drop an accumulate event with reads queued or
+       on the bus, ``dma_send_hazard_*`` meets a read with its block's write
+       in the send register, ``dma_segments_in_step_*`` closes every beam's
+       segment in one tile, ``dma_full_rate_*`` fails if the sender idles
+       while a burst is ready, and ``dma_half_words_*`` writes lines at 16
+       mod 32 and IQ tiles with decimation 3, 5, 6 and 7.
    * - ``top_*_large``, ``top_*_small`` (``make test-top``)
      - The whole block against the model, one case file per scenario, with
        random bus latency and back pressure. Every line word, status record,
