@@ -20,11 +20,19 @@ def read_list(path):
     return files
 
 
+# Records of an lcov file that carry no line or branch count
+INFO_OTHER = ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")
+
+
 def read_info(path, rtl):
     """Line and branch counts per RTL file from an lcov file."""
     lines, branches = {}, {}
     source = None
     for number, text in enumerate(path.read_text().splitlines(), 1):
+        if text == "end_of_record" or text.startswith(INFO_OTHER):
+            continue
+        if not text.startswith(("SF:", "DA:", "BRDA:")):
+            raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
         if text.startswith("SF:"):
             name = Path(text[3:]).as_posix()
             source = name if name in rtl else None
@@ -82,11 +90,14 @@ def read_points(path):
 
 def read_dat(path):
     """Points of a Verilator coverage file as (fields, count)."""
-    for text in path.read_text(errors="replace").splitlines():
-        if text.startswith("C '"):
-            body, _, count = text[3:].rpartition("' ")
-            fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
-            yield fields, int(count)
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if text.startswith("#") and number == 1:
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            raise SystemExit(f"{path}:{number}: cannot parse '{text[:80]}'")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        yield fields, int(match.group(2))
 
 
 def read_user_counts(path):
@@ -227,26 +238,47 @@ def main():
     run_problems = []
     problems = []
 
-    # Every expected run must have finished with a pass and left its counts
-    runs = [line.strip() for line in Path(args.runs).read_text().splitlines() if line.strip()]
+    # Every expected run must have finished, and every passing run must have
+    # left its counts. A failing run fails as its own test and its counts are
+    # left out of the figures.
+    runs_path = Path(args.runs)
+    runs = []
+    if runs_path.exists():
+        runs = [line.strip() for line in runs_path.read_text().splitlines() if line.strip()]
+    else:
+        run_problems.append(f"missing {runs_path}")
     if not runs:
         run_problems.append("no coverage runs expected")
-    failed_runs = 0
+    failed_runs = []
+    passed_runs = {build: [] for build in builds}
     for run in runs:
+        build = run.split("/", 1)[0]
+        if build not in passed_runs or "/" not in run:
+            run_problems.append(f"run {run} names no build of {' '.join(builds)}")
+            continue
         rc = args.dir / f"{run}.rc"
         if not rc.exists():
             run_problems.append(f"run {run} did not finish")
-            failed_runs += 1
             continue
         code = rc.read_text().strip()
         if code != "0":
-            run_problems.append(f"run {run} exited {code or 'without a code'}")
-            failed_runs += 1
+            failed_runs.append(f"{run} (exit {code or 'without a code'})")
         elif not (args.dir / f"{run}.dat").exists():
-            run_problems.append(f"run {run} left no coverage data")
-            failed_runs += 1
-    print(f"{len(runs)} runs, {len(runs) - failed_runs} passed")
+            run_problems.append(f"run {run} passed but left no coverage data")
+        else:
+            passed_runs[build].append(args.dir / f"{run}.dat")
+    print(f"{len(runs)} runs, {sum(len(p) for p in passed_runs.values())} passed with coverage data")
+    for text in failed_runs:
+        print(f"  failed, left out of the figures: {text}")
     print()
+
+    # Merged data older than a run it should hold is stale
+    for build, dats in passed_runs.items():
+        merged_dat = args.dir / build / "merged.dat"
+        if merged_dat.exists():
+            newest = max((dat.stat().st_mtime for dat in dats), default=0.0)
+            if merged_dat.stat().st_mtime < newest:
+                problems.append(f"{merged_dat} is older than the runs of the {build} build")
 
     rtl = read_list(args.rtl_list)
     exclusions = Exclusions(read_exclusions(args.exclusions))
@@ -273,7 +305,18 @@ def main():
             problems.append(f"exclusion {name}:{first}-{last} matches no coverage point")
     print(f"{len(exclusions.rules)} exclusions")
 
-    line_percent = branch_percent = 0.0
+    # Each build and the union must reach the target
+    below = {"line": [], "branch": []}
+    for label, data in list(sets.items()) + [("merged", merged)]:
+        if data is None:
+            below["line"].append(f"no {label} figure")
+            below["branch"].append(f"no {label} figure")
+            continue
+        hit_lines, all_lines, hit_branches, all_branches = totals(*data)
+        for kind, hit, total in (("line", hit_lines, all_lines), ("branch", hit_branches, all_branches)):
+            if percent(hit, total) < TARGET:
+                below[kind].append(f"{kind} coverage of {label} {percent(hit, total):.1f} % is below {TARGET} %")
+
     if merged is not None:
         lines, branches = merged
         # Per-file table of the merged data
@@ -284,9 +327,6 @@ def main():
                             {k: c for k, c in branches.items() if k[0] == source})
             print(f"{Path(source).name:<32} {figure[0]:>5}/{figure[1]:<5} {percent(*figure[:2]):5.1f}"
                   f" {figure[2]:>5}/{figure[3]:<5} {percent(*figure[2:]):5.1f}")
-        total = totals(lines, branches)
-        line_percent = percent(*total[:2])
-        branch_percent = percent(*total[2:])
 
         # Largest uncovered blocks
         print()
@@ -319,15 +359,14 @@ def main():
         row_missed[row] = missed
         print(f"{row:<24} {'hit' if not missed else 'MISSED: ' + '; '.join(missed)}")
 
-    # Verdict. A failed run fails the runs check, and the figures are then
-    # taken over the runs that passed.
+    # Verdict
     failed = list(problems)
     if args.check in ("runs", "all"):
         failed = run_problems + failed
-    if args.check in ("line", "all") and line_percent < TARGET:
-        failed.append(f"line coverage {line_percent:.1f} % is below {TARGET} %")
-    if args.check in ("branch", "all") and branch_percent < TARGET:
-        failed.append(f"branch coverage {branch_percent:.1f} % is below {TARGET} %")
+    if args.check in ("line", "all"):
+        failed += below["line"]
+    if args.check in ("branch", "all"):
+        failed += below["branch"]
     if args.check.startswith("point:"):
         row = args.check[6:]
         if row not in row_missed:
