@@ -51,14 +51,22 @@ TOP_TESTS  :=
 -include dv/harness/test.mk
 include dv/mutants/mutants.mk
 
-test: test-unit test-top
-	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
+# The top-level cases run on the coverage builds, so make test also checks
+# coverage. The coverage builds start first and the unit tests fill the slots
+# until they are done, then the longest runs go first.
+test:
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_FIRST)) \
+	  $(addprefix run-,$(UNIT_TESTS)) $(addprefix cov-,$(filter-out $(COV_FIRST),$(COV_ORDER))) run-model_selftest
+	-@$(MAKE) --no-print-directory coverage-merge
+	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
+	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS) \
+	  $(COVERAGE_TESTS)
 
 test-unit:
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(UNIT_TESTS))
 
-test-top:
-	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(TOP_TESTS))
+test-top: coverage-top
+	-@$(MAKE) -k --no-print-directory run-model_selftest
 
 clean:
 	rm -rf $(BUILD_DIR)

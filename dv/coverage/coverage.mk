@@ -1,33 +1,46 @@
-# Line, branch and cover-point coverage of the top-level tests
+# Top-level tests on the coverage builds, and their line, branch and cover-point figures
 
 COV_DIR    := $(BUILD_DIR)/coverage
 COV_POINTS := dv/coverage/cover_points.txt
 COV_EXCL   := dv/coverage/exclusions.txt
-COV_JOBS   ?= 4
 COV_ROWS   := $(shell sed -e 's/\#.*//' $(COV_POINTS) 2>/dev/null | awk '/^[a-z]/ { print $$1 }')
-# Every top-level case that make test runs, the short rated ones included
+
+# Every top-level case of make test, the short rated ones included
 COV_CASES   = $(DV_TOP_$(1)) $(filter $(patsubst %_$(1),dv/tests/cases/%.case,$(RATE_CI_TESTS)),$(DV_RATE_$(1)))
 COV_NAMES  := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,$(b)/%,$(call COV_CASES,$(b))))
-# The longest runs start first, so that none of them is left running alone at the end
-COV_LONG   := top_line_16384 top_rate_128x8_60 top_channels_max top_envelope_long top_beams_max \
-  top_rate_short_64x4_60_small top_envelope_1 top_envelope_2 top_envelope_3 top_envelope_4
-COV_FIRST  := $(foreach c,$(COV_LONG),$(filter %/$(c),$(COV_NAMES)))
-COV_RUNS   := $(addprefix $(COV_DIR)/,$(addsuffix .rc,$(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_NAMES))))
+COV_TESTS  := $(foreach n,$(COV_NAMES),$(notdir $(n))_$(patsubst %/,%,$(dir $(n))))
+
+# The longest runs start first, so that none of them is left running alone at
+# the end. New cases go after these.
+COV_LONG   := top_line_16384_large top_envelope_long_large top_rate_128x8_60_large top_fs10_c1700_large \
+  top_envelope_long_small top_line_16384_small top_channels_max_large top_beams_max_large \
+  top_envelope_3_large top_envelope_1_large top_envelope_2_large top_envelope_4_large \
+  top_rate_short_64x4_60_small_small top_envelope_1_small top_envelope_2_small \
+  top_envelope_3_small top_envelope_4_small top_fs10_c1700_small
+COV_FIRST  := $(foreach t,$(COV_LONG),$(filter $(t),$(COV_TESTS)))
+COV_ORDER  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
+COV_BINARIES := $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/Vdwd_top)
+
 COV_REPORT  = python3 dv/scripts/coverage_report.py --dir $(COV_DIR) --rtl-list $(DV_TOP_LIST) \
   --exclusions $(COV_EXCL) --points $(COV_POINTS) --builds "$(BUILDS)" --runs $(COV_DIR)/runs.txt
 
 COVERAGE_TESTS := coverage_runs coverage_line coverage_branch $(addprefix cover_,$(COV_ROWS))
 
-.PHONY: coverage coverage-top coverage-data coverage-report
-coverage coverage-top: coverage-data
+.PHONY: coverage coverage-top coverage-merge coverage-report $(addprefix cov-,$(COV_TESTS))
+
+# The coverage builds are listed first so that they start before the unit tests
+coverage-top:
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_ORDER))
+
+coverage: coverage-top
+	-@$(MAKE) --no-print-directory coverage-merge
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
-	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(COVERAGE_TESTS)
+	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(COV_TESTS) $(COVERAGE_TESTS)
 
-coverage-data: $(COV_DIR)/merged.dat
-
-# Full report with every figure, for reading
-coverage-report: $(COV_DIR)/merged.dat
+# Full report with every figure and an annotated copy of the RTL, for reading
+coverage-report: coverage-merge
 	-$(COV_REPORT) --check all
+	verilator_coverage --annotate $(COV_DIR)/annotated $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/merged.dat)
 
 # Reference model and case builder, compiled once at full optimization and
 # linked into both builds. They hold no design code and count no coverage.
@@ -44,64 +57,73 @@ $(COV_DIR)/model/reference.a: $(COV_MODEL_OBJECTS)
 
 $(foreach s,$(COV_MODEL_SOURCES),$(eval $(patsubst %.cpp,$(COV_DIR)/model/%.o,$(notdir $(s))): $(s)))
 
-# Same RTL, checkers and testbench flags as make test, plus the cover points
-# and line coverage. Modules are not inlined: with every instance inlined, the
-# coverage counters grow the largest clocked functions past what the compiler
-# handles in reasonable time (over half an hour each at -O2), and a single
-# always block cannot be split.
+# Same RTL, testbench and flags as the simulator's builds, every checker of
+# dv/sim.f bound on both builds, plus the cover points and line coverage.
+# Under Verilator the checkers add 10 to 40 % to a run, not the 25 times they
+# cost the simulator, so the large build keeps them on every case. Modules are
+# not inlined: with every instance inlined, the coverage counters grow the
+# largest clocked functions past what the compiler handles in reasonable time
+# (over half an hour each at -O2), and a single always block cannot be split.
 #
 # The testbench's -O2 is taken out so that each kind of generated file gets its
 # own level. Clocked code at -O1 inlines the small accessors of the Verilated
 # types and runs about six times as fast as at -O0. Construction and coverage
 # registration run once, so they are compiled at -O0, which takes 40 % less
-# compile time than -O1 for those files.
+# compile time than -O1 for those files. The C++ is compiled by a recursive
+# make, which shares the job slots of make -j.
 COV_OPT    ?= -O1
 COV_CHECKS  = $(DV_TOP_CHECKS) dv/checkers/dwd_cover.sv
-COV_FLAGS   = $(subst -O2,,$(call DV_TOP_FLAGS,$(1),bare)) $(COV_CHECKS) --coverage-line --coverage-user \
-  -fno-inline -MAKEFLAGS OPT_FAST=$(COV_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
-  --build-jobs $(COV_JOBS)
+COV_FLAGS   = $(filter-out --build,$(subst -O2,,$(call DV_TOP_FLAGS,$(1),bare))) $(COV_CHECKS) \
+  --coverage-line --coverage-user -fno-inline
 
 $(COV_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) dv/sim.f \
     $(wildcard dv/checkers/*.sv) $(COV_DIR)/model/reference.a
 	@mkdir -p $(COV_DIR)/$*
-	start=$$(date +%s); verilator $(call COV_FLAGS,$*) --Mdir $(COV_DIR)/$* -o Vdwd_top \
-	  $(abspath dv/harness/dwd_tb.cpp $(COV_DIR)/model/reference.a) || exit 1; \
-	  times > $(COV_DIR)/$*/build.cpu; \
-	  echo "$$(( $$(date +%s) - start )) s wall, $$(tail -n 1 $(COV_DIR)/$*/build.cpu | cut -d ' ' -f 1) user" \
-	  > $(COV_DIR)/$*/build.time
-	@echo "coverage build $*: $$(cat $(COV_DIR)/$*/build.time)"
+	@echo $$(date +%s) > $(COV_DIR)/$*/build.start
+	verilator $(call COV_FLAGS,$*) --Mdir $(COV_DIR)/$* -o Vdwd_top \
+	  $(abspath dv/harness/dwd_tb.cpp $(COV_DIR)/model/reference.a)
+	+$(MAKE) --no-print-directory -C $(COV_DIR)/$* -f Vdwd_top.mk Vdwd_top \
+	  OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2
+	@echo "coverage build $*: $$(( $$(date +%s) - $$(cat $(COV_DIR)/$*/build.start) )) s wall"
 
-# One run per case and build. A failing run still gets its exit code written,
-# and the report then fails on it.
-.SECONDEXPANSION:
-$(COV_DIR)/%.rc: $$(dir $$@)Vdwd_top dv/tests/cases/$$(notdir $$*).case
-	@rm -f $(COV_DIR)/$*.dat
-	@cd $(dir $@) && { start=$$(date +%s); ./Vdwd_top --case $(abspath dv/tests/cases/$(notdir $*).case) \
-	  --coverage $(notdir $*).dat > $(notdir $*).log 2>&1; echo $$? > $(notdir $*).rc; \
-	  times > $(notdir $*).cpu; \
-	  echo "$$(( $$(date +%s) - start )) s wall, $$(tail -n 1 $(notdir $*).cpu | cut -d ' ' -f 1) user" > $(notdir $*).time; \
-	  echo "coverage run $* exit $$(cat $(notdir $*).rc), $$(cat $(notdir $*).time)"; }
+# One test per case and build. The run leaves its exit code beside its counts,
+# and only the counts of runs that pass are merged. Rated cases keep their
+# utilization verdict.
+COV_RUN_CASE = $(abspath dv/tests/cases/$(1).case)
+COV_RUN_CMD  = cd $(COV_DIR)/$(2) && rm -f $(1).dat $(1).rc && start=$$(date +%s) && \
+  { $(if $(filter top_rate_%,$(1)),python3 $(abspath dv/scripts/utilization.py) run --case $(call COV_RUN_CASE,$(1)) -- )./Vdwd_top \
+  --case $(call COV_RUN_CASE,$(1)) --coverage $(1).dat; rc=$$?; echo $$rc > $(1).rc; \
+  echo "wall time: $$(( $$(date +%s) - start )) s"; exit $$rc; }
 
-# Counts of the runs that left them, per build and over both builds. The
-# report checks the run list, so a missing or failed run still fails it.
-$(COV_DIR)/merged.dat: $(COV_RUNS)
+define COV_RUN
+cov-$(1)_$(2): $(COV_DIR)/$(2)/Vdwd_top
+	$$(call run_test,$(1)_$(2),$$(call COV_RUN_CMD,$(1),$(2)))
+endef
+$(foreach n,$(COV_NAMES),$(eval $(call COV_RUN,$(notdir $(n)),$(patsubst %/,%,$(dir $(n))))))
+
+# Counts of the passing runs, per build. Each check then reads the run list,
+# so a missing run or a missing file still fails it.
+coverage-merge:
+	@mkdir -p $(COV_DIR)
 	@printf '%s\n' $(COV_NAMES) > $(COV_DIR)/runs.txt
-	for b in $(BUILDS); do \
-	  dats=$$(for n in $(COV_NAMES); do case $$n in $$b/*) test -f $(COV_DIR)/$$n.dat && echo $(COV_DIR)/$$n.dat;; esac; done); \
-	  test -n "$$dats" || { echo "no coverage data for the $$b build"; exit 1; }; \
+	@for b in $(BUILDS); do \
+	  rm -f $(COV_DIR)/$$b/merged.dat $(COV_DIR)/$$b/merged.info; \
+	  dats=$$(for n in $(COV_NAMES); do case $$n in $$b/*) \
+	    test "$$(cat $(COV_DIR)/$$n.rc 2>/dev/null)" = 0 && test -f $(COV_DIR)/$$n.dat && echo $(COV_DIR)/$$n.dat;; \
+	    esac; done); \
+	  if [ -z "$$dats" ]; then echo "no passing coverage run on the $$b build"; continue; fi; \
+	  echo "merging $$(echo $$dats | wc -w) runs of the $$b build"; \
 	  verilator_coverage --write $(COV_DIR)/$$b/merged.dat --write-info $(COV_DIR)/$$b/merged.info $$dats || exit 1; \
 	done
-	verilator_coverage --write $@ --write-info $(COV_DIR)/merged.info \
-	  --annotate $(COV_DIR)/annotated $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/merged.dat)
 
-run-coverage_runs: $(COV_DIR)/merged.dat
+run-coverage_runs:
 	$(call run_test,coverage_runs,$(COV_REPORT) --check runs)
 
-run-coverage_line: $(COV_DIR)/merged.dat
+run-coverage_line:
 	$(call run_test,coverage_line,$(COV_REPORT) --check line)
 
-run-coverage_branch: $(COV_DIR)/merged.dat
+run-coverage_branch:
 	$(call run_test,coverage_branch,$(COV_REPORT) --check branch)
 
-run-cover_%: $(COV_DIR)/merged.dat
+run-cover_%:
 	$(call run_test,cover_$*,$(COV_REPORT) --check point:$*)

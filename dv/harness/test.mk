@@ -1,4 +1,6 @@
-# Top-level testbench: one binary per build, one test per case and build
+# Top-level testbench on the simulator: one binary per build and checker set,
+# one run target per case and build. make test runs the same cases on the
+# coverage builds of dv/coverage/coverage.mk.
 
 DV_TOP_DIR     := $(BUILD_DIR)/dv_top
 DV_RATE_CASES  := $(sort $(wildcard dv/tests/cases/top_rate_*.case))
