@@ -52,11 +52,13 @@ TOP_TESTS  :=
 include dv/mutants/mutants.mk
 
 # The top-level cases run on the coverage builds, so make test also checks
-# coverage. The coverage builds start first and the unit tests fill the slots
-# until they are done, then the longest runs go first.
+# coverage. The coverage builds go first, the large one ahead, and the unit
+# tests fill the job slots beside them. No top-level run starts before both
+# builds are done, or the runs of the small build would take the slots that
+# the large build's compiles need. Then the longest runs go first.
 test:
-	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_FIRST)) \
-	  $(addprefix run-,$(UNIT_TESTS)) $(addprefix cov-,$(filter-out $(COV_FIRST),$(COV_ORDER))) run-model_selftest
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix run-,$(UNIT_TESTS))
+	-@$(MAKE) -k --no-print-directory $(addprefix cov-,$(COV_ORDER)) run-model_selftest
 	-@$(MAKE) --no-print-directory coverage-merge
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS) \

@@ -12,11 +12,10 @@ COV_TESTS  := $(foreach n,$(COV_NAMES),$(notdir $(n))_$(patsubst %/,%,$(dir $(n)
 
 # The longest runs start first, so that none of them is left running alone at
 # the end. New cases go after these.
-COV_LONG   := top_line_16384_large top_envelope_long_large top_rate_128x8_60_large top_fs10_c1700_large \
-  top_envelope_long_small top_line_16384_small top_channels_max_large top_beams_max_large \
-  top_envelope_3_large top_envelope_1_large top_envelope_2_large top_envelope_4_large \
-  top_rate_short_64x4_60_small_small top_envelope_1_small top_envelope_2_small \
-  top_envelope_3_small top_envelope_4_small top_fs10_c1700_small
+COV_LONG   := top_line_16384_large top_line_16384_small top_envelope_long_large top_envelope_3_small \
+  top_rate_128x8_60_large top_iq_cost_limit_overrun_small top_fs10_c1700_large top_iq_compound_small \
+  top_iq_compound_large top_envelope_3_large top_iq_overrun_drop_drain_small top_fs10_c1700_small \
+  top_envelope_long_small top_overrun_large
 COV_FIRST  := $(foreach t,$(COV_LONG),$(filter $(t),$(COV_TESTS)))
 COV_ORDER  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 COV_BINARIES := $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/Vdwd_top)
@@ -28,9 +27,10 @@ COVERAGE_TESTS := coverage_runs coverage_line coverage_branch $(addprefix cover_
 
 .PHONY: coverage coverage-top coverage-merge coverage-report $(addprefix cov-,$(COV_TESTS))
 
-# The coverage builds are listed first so that they start before the unit tests
+# Both builds first, as in make test
 coverage-top:
-	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_ORDER))
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES)
+	-@$(MAKE) -k --no-print-directory $(addprefix cov-,$(COV_ORDER))
 
 coverage: coverage-top
 	-@$(MAKE) --no-print-directory coverage-merge
@@ -90,10 +90,11 @@ $(COV_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TO
 # and only the counts of runs that pass are merged. Rated cases keep their
 # utilization verdict.
 COV_RUN_CASE = $(abspath dv/tests/cases/$(1).case)
-COV_RUN_CMD  = cd $(COV_DIR)/$(2) && rm -f $(1).dat $(1).rc && start=$$(date +%s) && \
+COV_RUN_CMD  = cd $(COV_DIR)/$(2) && rm -f $(1).dat $(1).rc $(1).cpu && start=$$(date +%s) && \
   { $(if $(filter top_rate_%,$(1)),python3 $(abspath dv/scripts/utilization.py) run --case $(call COV_RUN_CASE,$(1)) -- )./Vdwd_top \
   --case $(call COV_RUN_CASE,$(1)) --coverage $(1).dat; rc=$$?; echo $$rc > $(1).rc; \
-  echo "wall time: $$(( $$(date +%s) - start )) s"; exit $$rc; }
+  echo "wall time: $$(( $$(date +%s) - start )) s"; times > $(1).cpu; \
+  echo "processor time: $$(tail -n 1 $(1).cpu)"; exit $$rc; }
 
 define COV_RUN
 cov-$(1)_$(2): $(COV_DIR)/$(2)/Vdwd_top
