@@ -31,6 +31,7 @@ square-root units                       8                4
 sample stream width                     256 bits         128 bits
 channel memory bank, per lane           8,192 x 64       4,096 x 64
 DMA staging slots (2 KiB)               64               32
+DMA staging macros (256 x 256)          32               16
 ======================================  ===============  ===============
 
 Build-derived sizes come from ``rtl/include/dwd_build.vh``, which is included
@@ -140,9 +141,10 @@ module                       unit             job
 ``dwd_regs``                 register file    APB4 slave, ring registers, counters, interrupt,
                                               table bus master
 ``dwd_seq``                  sequencer        event table, fire binding, engine hand-off,
-                                              drops, status writes
+                                              drops
 ``dwd_seq_fetch``            sequencer        descriptor fetch and field checks
 ``dwd_seq_flags``            sequencer        per-tag collection of unit flags and spread counts
+``dwd_seq_status``           sequencer        status records, ring head, compounding state
 ``dwd_ingest``               ingest           capture windowing, framing, capture reports
 ``dwd_ingest_trim``          ingest           offset and gain trim, mute, saturation counters,
                                               trim and mute tables
@@ -153,7 +155,7 @@ module                       unit             job
                                               ``landed_samples``
 ``dwd_focus``                focus            element table, event intake, delay buffer,
                                               header FIFO
-``dwd_block_planner``        focus            block walk, first-tile hold, anchor rounds
+``dwd_block_planner``        focus            next event's hold pass, block walk, anchor rounds
 ``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
 ``dwd_focus_eval``           focus            one anchor evaluation
 ``dwd_focus_mult``           focus            signed multiplier, carry-save tree, 6 cycles
@@ -166,7 +168,7 @@ module                       unit             job
 ``dwd_apod``                 apod             event intake, block walk, planner control
 ``dwd_apod_tables``          apod             element words, window table
 ``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
-``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next block)
+``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next row)
 ``dwd_apod_pair``            apod             plan of one (element, beam) pair per cycle
 ``dwd_apod_recip``           apod             normalized reciprocal
 ``dwd_apod_conv``            apod             millimetres to Q.12 sample units
@@ -187,7 +189,9 @@ module                       unit             job
 ``dwd_iq_saturate``          IQ               saturation to 24 bits
 ``dwd_dma``                  DMA              slot allocation, segments, ordering, completion
 ``dwd_dma_pack``             DMA              per-unit packing into 16-byte words
-``dwd_dma_stage``            DMA              staging RAMs, compounding add, write data
+``dwd_dma_stage``            DMA              staging banks, residue registers, sender, compounding add
+``dwd_dma_bank``             DMA              one staging bank, its queues and port arbitration
+``dwd_dma_queue``            DMA              write queue of a bank with an address match
 ``dwd_dma_order``            DMA              read-back issue order against pending writes
 ``dwd_axi_master``           AXI master       two read and two write clients, AXI4 port
 ``dwd_ram_sp``               shared           single-port RAM wrapper
@@ -514,7 +518,8 @@ Each generator sends a block header stream and a per-output stream, all four
 valid/ready. For every block there is one header and then ``count`` output
 beats, and the last beat carries ``*_last``. Focus and apod walk the same
 blocks in the same order, so the window bank pairs their headers and their
-beats one to one. Headers run up to two blocks ahead of the beats.
+beats one to one. Focus headers run up to two blocks ahead of the beats, and
+apod headers up to eight.
 
 =====================  ======  ====  =============================================
 signal                 width   dir   meaning
@@ -695,7 +700,9 @@ FIRE_EARLY and FRAMING come from the capture reports, and the sequencer sets
 the remaining flags itself.
 
 When an event is aborted (software abort or OVERRUN), the sequencer sends
-``drop_valid`` with ``drop_tag`` for one cycle, once per tag. Focus, apod, the
+``drop_valid`` with ``drop_tag`` for one cycle, once per tag. An event whose
+descriptor fetch was in flight at the abort gets no drop, because no unit has
+seen its tag. Its fetch finishes and commits the entry already aborted. Focus, apod, the
 window bank, every beam unit, every IQ demodulator and the DMA take it. Each
 discards the remaining work of that tag, and from the next cycle the valid of
 any stream beat of that tag can fall without a transfer. The window bank marks
@@ -771,13 +778,15 @@ focus               delay buffer, two blocks, with last and    2,563 x 128      
 focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
-focus               near bits per (pass, group), planner       128 x 64              32 x 32
+focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
+                    half per event context
 focus               last delay per (group, pass),              2,560 x 64            640 x 32
                     ``dwd_ram_1r1w``
 apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
                     0 and 1), ``dwd_ram_1r1w``                 32 x 512              32 x 128
 apod                window table, two banks, flops             2 x 256 x 16          2 x 256 x 16
-apod                two beam-term sets, two plan slots, flops  flops                 flops
+apod                two beam-term sets, eight plan slots,      flops                 flops
+                    flops
 window bank         per lane an active and a prefetch window   16 x 2 x 48           8 x 2 x 48
                     of 48 samples, flops                       samples               samples
 window bank         per lane an 8-entry refill queue           flops                 flops
@@ -787,8 +796,11 @@ IQ FIR table        two banks of 16 taps, flops                2 x 16 x 16      
 tile accumulator    two buffers of 64 sums per unit, flops     8 x (28 x 128)        4 x (28 x 128)
 IQ demodulator      FIR history per pass for I and Q, output   per unit              per unit
                     FIFO of 16, flops
-DMA                 staging, new words and read-back,          2 x (128 x 8,192)     2 x (128 x 4,096)
-                    ``dwd_ram_1r1w``
+DMA                 staging, eight banks of new and read-back  8 x (256 x 1,024)     8 x (256 x 512)
+                    words, ``dwd_ram_sp``
+DMA                 residue per beam, flops                    32 x 128              16 x 128
+DMA                 bank queues: 4 new words, 2 read-back      8 banks               8 banks
+                    words, 2 reads, 2 returned words, flops
 DMA                 slot table and slot FIFO, flops            64 slots              32 slots
 ==================  =========================================  ====================  ====================
 
@@ -824,31 +836,228 @@ Square-root pool
 ~~~~~~~~~~~~~~~~
 
 The pool has one evaluation pipeline per beam unit, each taking one new
-evaluation per cycle. An anchor round takes ``L + 1`` cycles (the beam term,
-then one per lane). A normal block needs 3 rounds, 51 cycles large and 27
-small, which fits in the 64 cycles of a block. On the first tile of a line
-that starts near the skin, a pair closer than 16 samples to its element at
-the first output is near and gets ten more anchors. Those ten rounds evaluate
-only the lanes that hold a near pair, so they cost one cycle plus one per near
-lane, and a block without near pairs costs a normal 51 (27 small). The hold
-pass finds the near pairs and the planner keeps a row of near bits per (pass,
-group). An anchor store of 32 rounds per unit hides the evaluation latency of
-93 cycles and lets the planner get through the next event's hold pass and
-first tile while the current event drains. The span controller converts one
-lane per cycle into two shadow copies per pair. The planner starts on the
-next event as soon as the last round of the previous one is issued, and every
-evaluation carries its event tag, so the pool runs on across events.
+evaluation per cycle. Every block starts with three rounds at 0, 32 and 64,
+each ``L + 1`` cycles (the beam term, then one per lane), 51 cycles large and
+27 small, which fits in the 64 cycles of a block. A pair that passes within 16
+samples of its element over a block is near and gets dense anchors around its
+closest approach. These come in further rounds that evaluate only the lanes
+holding a near pair, each unit at its own pair's position, with a new beam
+term wherever a unit's position moves between lanes. On the first tile of a
+line from the skin the near pairs start at their closest approach, so a block
+with ``k`` such lanes costs 63 + 12k cycles (39 + 12k small). The anchor codes
+of a tile come from the evaluations at its first output, the hold pass for
+tile 0 and each block's round at 64 for the next tile, and the planner keeps
+them in a ring of one row per block. An anchor store of 32 rounds per unit
+hides the evaluation latency of 94 cycles and lets the planner get through
+the next event's first tile while the current event drains.
+The span controller walks the union of a block's anchor positions and
+converts one lane per cycle into two shadow copies per pair, and a pair loads
+only the shadows converted for it. The planner holds two events. The next
+one runs its hold pass in the pool cycles that the current one leaves idle,
+and becomes current as soon as the current one has issued its last round.
+Every evaluation carries its event tag, so the pool runs on across events.
+
+Measured lane utilization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rated case binds three monitors, and ``dv/README.rst`` gives their
+rules. The one in the window bank charges every idle engine cycle between an
+event's first and last beat to exactly one cause, and to the block of the beat
+that ends it. The ones in the block planner and the delay stepper account for
+every cycle of each block. The figures below are from ``make test-rate`` on
+this tree, whose last table (``dv/scripts/utilization.py blocks``) gives the
+idle cycles of every event by class of block and the median block of each
+class. One case runs alone as ``make run-<case>_<build>``.
+
+At 98 % an event of 1,032 outputs at 128 x 8 (8,256 beats) may idle for 168
+cycles, and one of 128 outputs (1,024 beats) for 20. These are the events of
+the four tests that miss the target, all from ``make test-rate``:
+
+======================================  ======  =======  ======  ======  ========  ======  =====================
+test                                    events  outputs  util %  delays  prefetch  refill  idle cycles by class
+======================================  ======  =======  ======  ======  ========  ======  =====================
+``top_rate_128x8_60_tail_large``        0, 1    1,032    95.40   252     144       2       first tile 6,
+                                                                                           middle 48, last 344
+``top_rate_128x8_60_tail_large``        2       1,032    95.40   286     110       2       first tile 6,
+                                                                                           middle 40, last 352
+``top_rate_64x4_60_small_tail_small``   0, 1    1,032    95.47   248     136       8       middle 41, last 351
+``top_rate_64x4_60_small_tail_small``   2       1,032    95.49   266     118       6       middle 40, last 350
+``top_rate_back_to_back_large``         0       128      97.99   6       15        0       first tile 6, last 15
+``top_rate_back_to_back_large``         1, 3    256      98.23   6       30        1       first tile 6,
+                                                                                           middle 22, last 9
+``top_rate_back_to_back_large``         2, 4    128      87.52   104     42        0       first tile 9, near
+                                                                                           skin 123, last 14
+``top_rate_back_to_back_large``         5       256      98.75   6       20        0       first tile 6,
+                                                                                           middle 16, last 4
+``top_rate_back_to_back_long_large``    0-22    128      97.99   6       15        0       first tile 6, last 15
+``top_rate_back_to_back_long_large``    23      128      98.27   6       12        0       first tile 6, last 12
+======================================  ======  =======  ======  ======  ========  ======  =====================
+
+No event of these tests waited for weights, the accumulators or the
+first-tile hold. The median blocks of each class, from the same runs, show
+where the focusing generator spends its time (the near-skin blocks are in the
+first tile). Planner cycles are beam and
+element loads, anchor rounds and the hand-off to the steppers. Stepper cycles
+are outputs put out, steps past the block's last output, and waits for a span
+conversion under way.
+
+===========================  ===============  ====================  ===============  ====================================
+block                        engine idle      planner               stepper          test
+===========================  ===============  ====================  ===============  ====================================
+normal, 64 outputs           0                4 loads, 51 rounds,   64 outputs       ``top_rate_128x8_60_tail_large``
+                                              1 hand-off, then 8
+                                              waiting
+normal, 64 outputs           0                4, 27, 1, then 32     64 outputs       ``top_rate_64x4_60_small_tail_small``
+                                              waiting
+last tile, 8 outputs         40 delays,       as normal             8 outputs,       ``top_rate_128x8_60_tail_large``
+                             14 prefetch                            56 past the end
+last tile, 8 outputs         41.5 delays,     as normal             8 outputs,       ``top_rate_64x4_60_small_tail_small``
+                             14 prefetch                            56 past the end
+near skin, groups 3 and 4    49 and 46        4 loads, 51 rounds,   64 outputs,      ``top_rate_back_to_back_large``,
+                             delays,          30 near-lane rounds,  60 conversion    events 2 and 4
+                             14 prefetch      1 hand-off            waits
+near skin, groups 3 and 4    0                4, 27 and 30, 1       64 outputs,      ``top_rate_random_small_small``
+                                                                    52 conversion
+                                                                    waits
+===========================  ===============  ====================  ===============  ====================================
+
+The hold pass of every event issues 16 rounds of 17 evaluations in the large
+build and 16 of 9 in the small one. On the tree these tables come from, it ran
+only once the previous event's last round was issued, for 316 cycles (184
+small) before the event's first block. The planner now runs it in a second
+event context, in the pool cycles that the current event leaves idle (see
+``focusing.rst``).
+
+We read these figures as follows.
+
+* The stepper sets the pace. It takes exactly 64 cycles for a block of 64
+  outputs, while the planner is busy for 56 (32 small) and then waits for the
+  steppers. In long lines the focusing header reaches the window bank a median
+  55 to 69 cycles before the block's first beat (60 to 64 small).
+* A last tile of ``c`` outputs still takes the stepper 64 steps, so it costs up
+  to ``64 - c`` engine cycles per (pass, group) once the lead is used up. This
+  is 344 to 352 of the 398 idle cycles of each large ``_tail`` event and 350 to
+  351 of 392 in the small one. It is also most of the loss in the random-length
+  cases, for example 402 of 420 idle cycles in event 3 of
+  ``top_rate_random_short_small_small`` (194 outputs, a last tile of 2).
+* Each block of 8 outputs also waits 14 cycles for its window, because the
+  window bank takes a block's header only when the block before it starts, and
+  the next window cannot fill within 8 outputs. Over the 8 blocks of a last
+  tile that is 112 cycles, against the 168 that a 1,032-output event may lose
+  in all. A stepper that stopped at the last output would therefore leave the
+  ``_tail`` cases close to the target, and the window bank's prefetch becomes
+  the next limit. This is an estimate from the figures above, not a run. The
+  planner's three rounds per block (51 cycles, 27 small) would come next for a
+  run of short blocks.
+* A first-tile block near the skin needs 12 spans. The pool delivers its rounds
+  in time (no anchor waits), but the stepper waits 60 cycles per block (52
+  small) for span conversions. The waits fall on the span starts between
+  outputs 2 and 32, where spans of 1 to 8 outputs come faster than the span
+  controller converts them through its two shadows. The engine sees these waits
+  when the focusing lead is short, which happens when an event starts as soon as
+  the previous one ends. The planner took an event, and started its 316-cycle
+  hold pass, only once the previous event's last round had been issued. In
+  ``top_rate_back_to_back_large`` the first-tile headers reached the window
+  bank a median 15 cycles before the block's first beat (71 in the ``_tail``
+  case), and the near-skin blocks of events 2 and 4 only 29. This cost 123 of
+  the 146 idle cycles of those events, and 123 of 370 in event 1 of
+  ``top_rate_random_large_large`` (158 outputs).
+* With the hold pass in the second event context, the first-tile headers of
+  events 2 and 4 of ``top_rate_back_to_back_large`` lead by 45 cycles, and
+  those events reach 92.0 % (89.2 % before). What is left is 52 cycles of span
+  conversion in each of the two near-skin blocks. The steppers put out one
+  output per cycle, as fast as the engine takes them, so they win back a lead
+  only while the engine waits, and the event ahead leaves them about 45
+  cycles. In ``top_rate_random_large_large`` the short events after
+  long ones reach 95.2, 98.9, 96.5 and 96.7 % (89.3, 91.5, 92.7 and 95.1 %
+  before). These figures are from ``make run-top_rate_back_to_back_large
+  run-top_rate_random_large_large``.
+* A block queue of eight entries instead of four, tried once on
+  ``top_rate_128x8_60_tail_large``, let the planner and the steppers run
+  through the last tile ahead of the engine (the header queue filled) and
+  left every idle cycle of that case as it was. The delays waits of its last
+  tile therefore do not come from the focusing generator's lead, and the
+  queue stays at four.
+* With the lead restored, as in ``top_rate_back_to_back_long`` (whose events
+  are spaced by their captures), an event of 128 outputs idles for 21 cycles:
+  6 for delays in the block right after the near-skin blocks, and 15 for one
+  prefetch in the second tile. That is one cycle over its budget of 20.
 
 DMA staging
 ~~~~~~~~~~~
 
-Staging holds 64 slots (32 small) of 2 KiB, each 128 words of 16 bytes. A
-slot holds one segment of a line, ending on a 2 KiB address boundary, and goes
-out as one burst once complete. In accumulate mode the slot first reads its
-bytes back from frame memory into the read-back RAM, and the sender adds the
-two as it writes. A read-back waits until every earlier event has delivered
-its last output to staging and no staged or outstanding write of an earlier
-event touches the same 2 KiB block.
+Staging holds 64 slots (32 small) of 2 KiB. A slot holds one segment of a
+line, ending on a 2 KiB address boundary, and goes out as one burst once
+complete. In accumulate mode the slot first reads its bytes back from frame
+memory, and the sender adds the old words to the new ones as it writes. A
+read-back waits until every earlier event has delivered its last output to
+staging and no staged or outstanding write of an earlier event touches the
+same 2 KiB block.
+
+The memory is eight banks of 256-bit words. Each bank is a ``dwd_ram_sp`` of
+1,024 words (512 small), which the wrapper builds from four (two) 256 x 256
+one-port macros. A slot has 64 new words and 64 read-back words. Word ``w`` of
+slot ``s`` lies in bank ``(w + r) mod 8`` at address ``{0, s, w[5:3]}``, and
+its read-back word in bank ``(w + r + 4) mod 8`` at ``{1, s, w[5:3]}``, where
+``r`` is the low three bits of the slot's beam. The rotation spreads beam
+units that drain in step over different banks, and the offset of four puts a
+word's two halves of a compounding add in different banks, so the sender can
+ask for both in one cycle.
+
+The macros have no write mask, so we write whole words only. A 16-byte word
+that falls in the lower half of a 256-bit word waits in its beam's residue
+register and is written together with the upper half when the same beam's
+next word comes. A lower half that ends its line is written at once, with
+zeros above it. A segment that starts in an upper half writes whatever the
+residue holds below it, which is harmless because its burst starts above.
+After a drop the residue is simply left behind. Lines at 16 mod 32 bytes
+start in an upper half, and IQ tiles with decimation 3, 5, 6 or 7 end in a
+lower half. For example, with ``D = 3`` the first tile of a line has 22 IQ
+outputs (176 bytes, five and a half words), and its last half waits while the
+other passes drain. Read-back beats are paired the same way in one register,
+because read bursts arrive one after another.
+
+Each bank has a queue of four new words, two read-back words and two send
+reads. Read-back words take the port first, because the read data channel
+cannot be stalled, then send reads, then new words. A send read waits while a
+queued write holds its address, so it never overtakes the word it reads.
+A whole new word is registered on its way to its bank, and stage B goes on
+only while every bank's new-word queue has room for two words (the registered
+one and its own). That is coarser than looking at the word's own bank, but it
+keeps the bank select off stage B's ready path, and at the full rate no word
+waits either way.
+
+The sender turns a burst into word requests, one per cycle, which is twice
+the bus rate. It may have two words outstanding in each bank, counted until
+it takes them from the bank's return queue, and a ticket FIFO of 16 keeps the
+request order, so words come back in order even though the banks answer at
+different times. A taken word is split into one or two beats, summed with its
+read-back word with 32-bit saturation in accumulate mode, and queued for the
+AXI master. The first beat of a burst leaves six cycles after the burst
+starts. The next burst may start in the cycle that the last word of the
+current one is requested, so the bus stays busy across short segments. A slot
+is freed when the sender takes its last word, which is after every read of
+that slot has been served.
+
+At the full bus rate in accumulate mode the DMA moves 16 bytes per cycle each
+way, which takes these shares of the bank ports:
+
+===================================  ====================  ==================
+access                               words per cycle       share of one
+                                     (all banks)           bank's port
+===================================  ====================  ==================
+new words written                    1/2                   1/16
+read-back words written              1/2                   1/16
+new words read by the sender         1/2                   1/16
+read-back words read by the sender   1/2                   1/16
+total                                2                     1/4
+===================================  ====================  ==================
+
+Without compounding the share is 1/8. Bursts of work on one bank are absorbed
+by the queues. In ``make run-dma_full_rate_large run-dma_full_rate_small``
+(two accumulate events of 32 or 16 beams, lines of 2,048 outputs, the units
+offering a word every cycle, 480 cycles of bus latency) no new word waits for
+a bank queue and the sender is never idle while a burst is ready.
 
 Words reach staging through two stages. Stage A holds the picked word and
 drives ``line_tag`` and ``line_beam`` from its register. The sequencer's line
@@ -878,7 +1087,9 @@ Shared leaf modules
 ``dwd_ram_sp #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``en``, ``we``,
 ``addr``, ``wdata`` and ``rdata``. A read (``en`` high, ``we`` low) returns
 data in the next cycle, and ``rdata`` holds until the next read. The contents
-are not reset.
+are not reset. For synthesis and layout an array above 4,096 bits is tiled
+from the platform's one-port macros: 256-bit words from 256 x 256 macros,
+others from 2,048 x 39 or 256 x 32 macros.
 
 ``dwd_ram_1r1w #(WIDTH, DEPTH, ADDR_W)`` has ports ``clk``, ``rd_en``,
 ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr`` and ``wr_data``, with a read

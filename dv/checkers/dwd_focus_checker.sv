@@ -21,8 +21,9 @@ module dwd_focus_checker #(
     input wire                      plan_valid,
     input wire                      plan_ready,
     input wire [              33:0] plan_context,
-    input wire                      plan_skin,
-    input wire [   LANES*UNITS-1:0] plan_near
+    input wire [               4:0] plan_last_round,
+    input wire [              64:0] plan_union,
+    input wire [ 7*LANES*UNITS-1:0] plan_codes
 );
 
   localparam integer PAIRS = LANES * UNITS;
@@ -49,13 +50,26 @@ module dwd_focus_checker #(
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
 
-  // Dense anchors only on the first tile, and only for a block with near pairs
-  a_skin_tile :
+  // Dense rounds only for a block with a near pair, and every block has the
+  // anchors 0, 32 and 64
+  reg plan_has_near;
+  integer pair;
+
+  always @* begin
+    plan_has_near = 1'b0;
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      if (plan_codes[7*pair+:7] <= 7'd64) begin
+        plan_has_near = 1'b1;
+      end
+    end
+  end
+
+  a_dense_near :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready && plan_skin |-> plan_context[9:2] == 8'd0);
-  a_skin_near :
+      plan_valid && plan_ready |-> (plan_last_round > 5'd2) == plan_has_near);
+  a_union_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready && plan_skin |-> plan_near != {PAIRS{1'b0}});
+      plan_valid && plan_ready |-> plan_union[0] && plan_union[32] && plan_union[64]);
 
   // Block order: headers queue up ahead of their outputs. The headers of a
   // dropped tag are voided and skipped, and the other events go on.
@@ -115,8 +129,7 @@ module dwd_focus_checker #(
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> tag_matches);
   a_first_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fc_take && header_known |-> first_matches);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> first_matches);
   a_last :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> last_ok);
   a_monotone :
@@ -146,7 +159,7 @@ module dwd_focus_checker #(
       pop        = 1'b0;
       if (fb_take) begin
         context_queue[queue_write] <= fb_context;
-        first_queue[queue_write] <= fb_first_delay;
+        first_queue[queue_write]   <= fb_first_delay;
         next_void[queue_write] = 1'b0;
         next_count = next_count + 5'd1;
         queue_write <= queue_write + 4'd1;
@@ -157,7 +170,7 @@ module dwd_focus_checker #(
           next_index = 7'd0;
           pop = 1'b1;
           last_by_place[place] <= fc_delay;
-          place_valid[place] <= !block_context[25];
+          place_valid[place]   <= !block_context[25];
           if (block_context[25]) begin
             place_valid <= 64'd0;
           end
@@ -193,7 +206,7 @@ module dwd_focus_checker #(
       for (i = 0; i < 16; i = i + 1) begin
         if (next_count != 5'd0 && next_void[next_read]) begin
           next_void[next_read] = 1'b0;
-          next_read  = next_read + 4'd1;
+          next_read = next_read + 4'd1;
           next_count = next_count - 5'd1;
         end
       end
@@ -210,24 +223,97 @@ bind dwd_focus dwd_focus_checker #(
     .LANES(LANES),
     .UNITS(UNITS)
 ) u_focus_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tbl_ready      (tbl_ready),
+    .fb_valid       (fb_valid),
+    .fb_ready       (fb_ready),
+    .fb_context     (fb_context),
+    .fb_first_delay (fb_first_delay),
+    .fb_hold_sample (fb_hold_sample),
+    .fc_valid       (fc_valid),
+    .fc_ready       (fc_ready),
+    .fc_delay       (fc_delay),
+    .fc_last        (fc_last),
+    .fc_tag         (fc_tag),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag),
+    .plan_valid     (plan_valid),
+    .plan_ready     (plan_ready),
+    .plan_context   (plan_context),
+    .plan_last_round(plan_last_round),
+    .plan_union     (plan_union),
+    .plan_codes     (plan_codes)
+);
+
+// Assertions on the planner's two event contexts
+module dwd_planner_checker #(
+    parameter integer NEAR_DEPTH  = 32,
+    parameter integer NEAR_ADDR_W = 5
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 round_issue,
+    input wire                 next_issue,
+    input wire                 next_final,
+    input wire                 hold_wait,
+    input wire                 hold_done,
+    input wire                 evt_ready,
+    input wire                 promote,
+    input wire                 current_idle,
+    input wire                 row_write_next,
+    input wire                 next_busy,
+    input wire [NEAR_ADDR_W:0] rows_done,
+    input wire [NEAR_ADDR_W:0] rows_used,
+    input wire [NEAR_ADDR_W:0] next_rows_done
+);
+
+  // The pool takes one context per cycle
+  a_one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(round_issue && next_issue));
+
+  // One hold pass in the pool at a time: no event is taken between a hold
+  // pass's last evaluation and its hold
+  a_hold_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) next_final |=> hold_wait);
+  a_hold_blocks_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !evt_ready);
+  a_hold_done_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_done |-> hold_wait);
+
+  // The next event becomes current only behind an idle current context
+  a_promote_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
+
+  // Rows of the next event only while it is held, and no half of the row
+  // memory ever holds more rows than it has
+  a_next_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write_next |-> next_busy);
+  a_rows_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_done - rows_used <= NEAR_DEPTH[NEAR_ADDR_W:0]);
+  a_rows_next :
+  assert property (@(posedge clk) disable iff (!rst_n) next_rows_done <= NEAR_DEPTH[NEAR_ADDR_W:0]);
+
+endmodule
+
+bind dwd_block_planner dwd_planner_checker #(
+    .NEAR_DEPTH (NEAR_DEPTH),
+    .NEAR_ADDR_W(NEAR_ADDR_W)
+) u_planner_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .tbl_ready     (tbl_ready),
-    .fb_valid      (fb_valid),
-    .fb_ready      (fb_ready),
-    .fb_context    (fb_context),
-    .fb_first_delay(fb_first_delay),
-    .fb_hold_sample(fb_hold_sample),
-    .fc_valid      (fc_valid),
-    .fc_ready      (fc_ready),
-    .fc_delay      (fc_delay),
-    .fc_last       (fc_last),
-    .fc_tag        (fc_tag),
-    .drop_valid    (drop_valid),
-    .drop_tag      (drop_tag),
-    .plan_valid    (plan_valid),
-    .plan_ready    (plan_ready),
-    .plan_context  (plan_context),
-    .plan_skin     (plan_skin),
-    .plan_near     (plan_near)
+    .round_issue   (round_issue),
+    .next_issue    (next_issue),
+    .next_final    (next_final),
+    .hold_wait     (hold_wait_reg),
+    .hold_done     (hold_done),
+    .evt_ready     (evt_ready),
+    .promote       (promote),
+    .current_idle  (state_reg == S_IDLE),
+    .row_write_next(row_write_next),
+    .next_busy     (next_busy),
+    .rows_done     (rows_done_reg),
+    .rows_used     (rows_used_reg),
+    .next_rows_done(next_rows_done_reg)
 );

@@ -23,6 +23,13 @@ BEAM_WORDS = 5
 DROP_KEYS = ("drop_after_outputs", "drop_after_cycles", "stray_drop_after_cycles")
 NEVER = 0xFFFFFFFF
 
+# An event right behind a longer one can bound how many cycles after the
+# last output of the event ahead its first header may come, and how many
+# idle cycles its own outputs may have after that. An event with its own
+# backpressure holds the consumer's ready back by that many percent while its
+# outputs stream, in place of the testbench's setting.
+TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
+
 
 def build_event(spec, lanes):
     elements = spec["groups"] * lanes
@@ -31,11 +38,19 @@ def build_event(spec, lanes):
         array = geo.linear_array(elements, spec["array"][2])
     else:
         array = geo.convex_array(elements, spec["array"][2], spec["array"][3])
+    # An element table in front of the line origins
+    if "array_z" in spec:
+        array["element_z"] = array["element_z"] + geo.to_pos(spec["array_z"])
     beam_kind = spec["beams"][0]
     if beam_kind == "linear":
         beams = geo.beams_linear(spec["beams"][1], spec["beams"][2])
     elif beam_kind == "sector":
         beams = geo.beams_sector(spec["beams"][1], spec["beams"][2])
+    elif beam_kind == "apex":
+        # Lines from a virtual apex behind the array
+        beams = geo.beams_sector(spec["beams"][1], 0.0)
+        beams["beam_z"] = np.full(len(spec["beams"][1]), geo.to_pos(-spec["beams"][2]),
+                                  dtype=np.int64)
     else:
         beams = geo.beams_convex(spec["beams"][1], spec["array"][3])
     # Direction gains scale the Q1.15 words as given, for lines whose
@@ -131,6 +146,9 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     specs = json.loads(Path(args.cases).read_text())["events"]
+    # The testbench holds this many events at most
+    if len(specs) > 32:
+        raise SystemExit(f"{len(specs)} events, the testbench takes 32")
 
     element_words = []
     stim = []
@@ -139,6 +157,7 @@ def main():
     block_counts = []
     output_counts = []
     drops = []
+    timing = []
     for k, spec in enumerate(specs):
         spec["tag"] = k % 4
         ev = build_event(spec, lanes)
@@ -156,6 +175,9 @@ def main():
         block_counts.append(len(h))
         output_counts.append(len(o))
         drops += [spec.get(key, NEVER) for key in DROP_KEYS]
+        if TIMING_KEYS[0] in spec and k == 0:
+            raise ValueError(f"{spec['name']}: a header bound needs an event ahead")
+        timing += [spec.get(key, NEVER) for key in TIMING_KEYS]
         print(f"event {k}: {spec['name']}: {len(h)} blocks, {len(o)} outputs")
 
     width = 20 * pairs
@@ -170,6 +192,7 @@ def main():
     counts = [len(specs), len(headers), len(outputs)] + block_counts + output_counts
     (out / "counts.hex").write_text("".join(f"{c:08x}\n" for c in counts))
     (out / "drops.hex").write_text("".join(f"{d:08x}\n" for d in drops))
+    (out / "timing.hex").write_text("".join(f"{d:08x}\n" for d in timing))
     return 0
 
 
