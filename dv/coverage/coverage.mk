@@ -12,10 +12,11 @@ COV_TESTS  := $(foreach n,$(COV_NAMES),$(notdir $(n))_$(patsubst %/,%,$(dir $(n)
 
 # The longest runs start first, so that none of them is left running alone at
 # the end. New cases go after these.
-COV_LONG   := top_line_16384_large top_line_16384_small top_envelope_long_large top_envelope_3_small \
-  top_rate_128x8_60_large top_iq_cost_limit_overrun_small top_fs10_c1700_large top_iq_compound_small \
-  top_iq_compound_large top_envelope_3_large top_iq_overrun_drop_drain_small top_fs10_c1700_small \
-  top_envelope_long_small top_overrun_large
+COV_LONG   := top_line_16384_large top_line_offset16_iq_large top_line_offset16_boundary_large \
+  top_compound_overrun_follow_large top_compound_abort_follow_large top_envelope_3_large top_overrun_large \
+  top_steered_45_large top_envelope_long_large top_line_offset16_iq_small top_reset_mid_large \
+  top_line_offset16_rf_large top_random_4_large top_random_3_large top_iq_compound_large \
+  top_line_offset16_boundary_small top_rate_128x8_60_large top_line_16384_small
 COV_FIRST  := $(foreach t,$(COV_LONG),$(filter $(t),$(COV_TESTS)))
 COV_ORDER  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 COV_BINARIES := $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/Vdwd_top)
