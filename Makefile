@@ -51,14 +51,24 @@ TOP_TESTS  :=
 -include dv/harness/test.mk
 include dv/mutants/mutants.mk
 
-test: test-unit test-top
-	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
+# The top-level cases run on the coverage builds, so make test also checks
+# coverage. The coverage builds go first, the large one ahead, and the unit
+# tests fill the job slots beside them. No top-level run starts before both
+# builds are done, or the runs of the small build would take the slots that
+# the large build's compiles need. Then the longest runs go first.
+test:
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix run-,$(UNIT_TESTS))
+	-@$(MAKE) -k --no-print-directory $(addprefix cov-,$(COV_ORDER)) run-model_selftest
+	-@$(MAKE) --no-print-directory coverage-merge
+	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
+	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS) \
+	  $(COVERAGE_TESTS)
 
 test-unit:
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(UNIT_TESTS))
 
-test-top:
-	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(TOP_TESTS))
+test-top: coverage-top
+	-@$(MAKE) -k --no-print-directory run-model_selftest
 
 clean:
 	rm -rf $(BUILD_DIR)
