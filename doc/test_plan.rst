@@ -61,7 +61,8 @@ Tests
        segment in one tile, ``dma_full_rate_*`` fails if the sender idles
        while a burst is ready, and ``dma_half_words_*`` writes lines at 16
        mod 32 and IQ tiles with decimation 3, 5, 6 and 7.
-   * - ``top_*_large``, ``top_*_small`` (``make test-top``)
+   * - ``top_*_large``, ``top_*_small`` (``make test``, on the coverage
+       builds)
      - The whole block against the model, one case file per scenario, with
        random bus latency and back pressure. Every line word, status record,
        register and counter is compared.
@@ -73,12 +74,15 @@ Tests
    * - ``delay_accuracy.py`` on the phantom runs (outside CI)
      - The delays of the phantom cases against exact geometry, and the step
        rule on every delay, with ``dv/scripts/delay_accuracy.py``.
-   * - ``coverage`` (outside CI)
-     - Line and branch coverage of the top-level tests under Verilator, and
-       the cover points below.
+   * - ``coverage_runs``, ``coverage_line``, ``coverage_branch``,
+       ``cover_*`` (``make test``)
+     - Line and branch coverage of the top-level tests under Verilator, 90 %
+       on each build, and the cover points below.
    * - ``top_rate_*`` (``make test-rate``, outside CI)
      - Rated points and design-review points, with the utilization monitor
-       (``dwd_perf_monitor``) failing an event below 98 %.
+       (``dwd_perf_monitor``) failing an event below 98 % and giving every
+       idle cycle one cause per block. ``top_rate_short_64x4_60_small`` and
+       ``top_rate_random_short_small`` also run in ``make test``.
 
 Accuracy targets
 ----------------
