@@ -38,6 +38,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dwd_block_planner.v" -match "*'hdr_*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_block_planner.v" -match "*'beam_words'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_block_planner.v" -match "*'beams_m1'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_block_planner.v" -match "*'groups_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_planner_issue.v" -match "*'hdr_*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_planner_issue.v" -match "*'beam_words'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_planner_issue.v" -match "*'beam_index'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_focus.v" -match "*'tbl_wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_focus.v" -match "*'table_element'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_focus.v" -match "*'elem_group'*"

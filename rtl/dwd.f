@@ -15,6 +15,8 @@ dwd_ingest.v
 dwd_arrival_tracker.v
 dwd_chmem_bank.v
 dwd_chmem.v
+dwd_planner_rows.v
+dwd_planner_issue.v
 dwd_block_planner.v
 dwd_delay_stepper.v
 dwd_focus_convert.v

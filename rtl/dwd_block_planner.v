@@ -38,25 +38,25 @@ module dwd_block_planner #(
     input  wire [20*LANES-1:0] elem_data,
 
     // Pool
-    output reg         [        25:0] scale,
+    output wire        [        25:0] scale,
     output wire        [       191:0] event_constants,
     output wire                       results_enable,
-    output reg                        issue_valid,
-    output reg         [         1:0] issue_kind,
-    output reg         [         1:0] issue_tag,
-    output reg         [         3:0] issue_lane,
-    output reg         [  SLOT_W-1:0] issue_slot,
-    output reg                        issue_hold,
-    output reg                        issue_last,
-    output reg                        issue_decide,
-    output reg         [17*UNITS-1:0] issue_m,
-    output reg         [   UNITS-1:0] issue_present,
-    output reg         [21*UNITS-1:0] issue_dx,
-    output reg         [21*UNITS-1:0] issue_dz,
-    output reg         [16*UNITS-1:0] issue_ds,
-    output reg         [16*UNITS-1:0] issue_dc,
-    output reg         [16*UNITS-1:0] issue_ks,
-    output reg         [16*UNITS-1:0] issue_kc,
+    output wire                       issue_valid,
+    output wire        [         1:0] issue_kind,
+    output wire        [         1:0] issue_tag,
+    output wire        [         3:0] issue_lane,
+    output wire        [  SLOT_W-1:0] issue_slot,
+    output wire                       issue_hold,
+    output wire                       issue_last,
+    output wire                       issue_decide,
+    output wire        [17*UNITS-1:0] issue_m,
+    output wire        [   UNITS-1:0] issue_present,
+    output wire        [21*UNITS-1:0] issue_dx,
+    output wire        [21*UNITS-1:0] issue_dz,
+    output wire        [16*UNITS-1:0] issue_ds,
+    output wire        [16*UNITS-1:0] issue_dc,
+    output wire        [16*UNITS-1:0] issue_ks,
+    output wire        [16*UNITS-1:0] issue_kc,
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
     input  wire signed [        20:0] hold_done_samples,
@@ -94,19 +94,11 @@ module dwd_block_planner #(
   localparam [2:0] N_ROUND = 3'd4;
   localparam [2:0] N_READY = 3'd5;
 
-  localparam [1:0] KIND_PAIR = 2'd0;
-  localparam [1:0] KIND_PLANE = 2'd1;
-  localparam [1:0] KIND_DIVERGE = 2'd2;
-  localparam [1:0] KIND_SOURCE = 2'd3;
-
   localparam integer STORE_ROUNDS = 1 << SLOT_W;
   localparam integer DRAIN_CYCLES = 160;
-  localparam integer NEAR_DEPTH = 4 * GROUPS_MAX;
-  localparam integer NEAR_ADDR_W = GROUP_W + 2;
   localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
   localparam [3:0] BEAMS_DONE = UNITS[3:0] + 4'd2;
   localparam integer PAIRS_ALL = LANES * UNITS;
-  localparam integer ROW_W = 7 * PAIRS_ALL + 5 * LANES + 65 + 5;
   localparam [4:0] NORMAL_LAST = 5'd2;
   localparam [6:0] TILE_INDEX = 7'd64;
 
@@ -115,55 +107,23 @@ module dwd_block_planner #(
 
   // Header fields
   wire [31:0] hdr_control = hdr_words[32*`DWD_HDR_CONTROL+:32];
-  wire [31:0] hdr_capture = hdr_words[32*`DWD_HDR_CAPTURE+:32];
   wire [31:0] hdr_output = hdr_words[32*`DWD_HDR_OUTPUT+:32];
-  wire [31:0] hdr_timing = hdr_words[32*`DWD_HDR_TIMING+:32];
-  wire [31:0] hdr_scale = hdr_words[32*`DWD_HDR_SCALE+:32];
-  wire [31:0] hdr_direction = hdr_words[32*`DWD_HDR_TX_DIRECTION+:32];
-  wire [31:0] hdr_origin_x = hdr_words[32*`DWD_HDR_TX_ORIGIN_X+:32];
-  wire [31:0] hdr_origin_z = hdr_words[32*`DWD_HDR_TX_ORIGIN_Z+:32];
-  wire [31:0] hdr_source_x = hdr_words[32*`DWD_HDR_TX_SOURCE_X+:32];
-  wire [31:0] hdr_source_z = hdr_words[32*`DWD_HDR_TX_SOURCE_Z+:32];
-  wire [31:0] hdr_adjust = hdr_words[32*`DWD_HDR_DELAY_ADJUST+:32];
-
-  wire signed [15:0] adjust = hdr_adjust[15:0];
-  wire [47:0] adjust_term = {{9{adjust[15]}}, adjust, 23'd0};
-  wire [47:0] offset_term = {5'd0, hdr_capture[`DWD_CAP_OFFSET], 27'd0};
 
   // Fields of the current event
   reg [1:0] tag_reg;
-  reg [1:0] model_reg;
   reg [5:0] beams_reg;
   reg [4:0] groups_reg;
   reg bank_reg;
   reg [15:0] n0_reg;
   reg [13:0] count_m1_reg;
-  reg [25:0] scale_reg;
-  reg signed [15:0] tx_sin_reg;
-  reg signed [15:0] tx_cos_reg;
-  reg signed [19:0] tx_x_reg;
-  reg signed [19:0] tx_z_reg;
-  reg signed [19:0] src_x_reg;
-  reg signed [19:0] src_z_reg;
 
   // Fields of the next event
   reg [1:0] next_tag_reg;
-  reg [1:0] next_model_reg;
   reg [5:0] next_beams_reg;
   reg [4:0] next_groups_reg;
   reg next_bank_reg;
   reg [15:0] next_n0_reg;
   reg [13:0] next_count_m1_reg;
-  reg [25:0] next_scale_reg;
-  reg signed [15:0] next_tx_sin_reg;
-  reg signed [15:0] next_tx_cos_reg;
-  reg signed [19:0] next_tx_x_reg;
-  reg signed [19:0] next_tx_z_reg;
-  reg signed [19:0] next_src_x_reg;
-  reg signed [19:0] next_src_z_reg;
-
-  reg [15:0] hold_field_reg[0:3];
-  reg signed [47:0] constant_reg[0:3];
 
   // Walk of the current event
   reg [7:0] tile_reg;
@@ -205,11 +165,11 @@ module dwd_block_planner #(
   wire next_last_lane = (next_lane_reg == LAST_LANE);
 
   // Anchor codes of the block's pairs, from its row
-  reg [7*PAIRS_ALL-1:0] codes_reg;
-  reg [5*LANES-1:0] lane_last_reg;
-  reg [64:0] union_reg;
-  reg [4:0] block_last_reg;
-  reg near_loaded_reg;
+  wire [7*PAIRS_ALL-1:0] codes_reg;
+  wire [5*LANES-1:0] lane_last_reg;
+  wire [64:0] union_reg;
+  wire [4:0] block_last_reg;
+  wire near_loaded_reg;
 
   // Rounds 0 to 2 evaluate every lane at 0, 32 and 64. Round r after them
   // evaluates the lanes with a near pair of r - 1 anchors or more, each at
@@ -242,20 +202,6 @@ module dwd_block_planner #(
   wire short_block = (block_last_reg == NORMAL_LAST) && (count <= 7'd32);
   wire [4:0] block_rounds_m1 = short_block ? 5'd1 : block_last_reg;
   wire [4:0] rounds_m1 = block_rounds_m1;
-
-  // Beams of the pass and elements of the group, for each context
-  reg signed [19:0] origin_x_reg[0:UNITS-1];
-  reg signed [19:0] origin_z_reg[0:UNITS-1];
-  reg signed [15:0] dir_sin_reg[0:UNITS-1];
-  reg signed [15:0] dir_cos_reg[0:UNITS-1];
-  reg signed [19:0] element_x_reg[0:LANES-1];
-  reg signed [19:0] element_z_reg[0:LANES-1];
-  reg signed [19:0] next_origin_x_reg[0:UNITS-1];
-  reg signed [19:0] next_origin_z_reg[0:UNITS-1];
-  reg signed [15:0] next_dir_sin_reg[0:UNITS-1];
-  reg signed [15:0] next_dir_cos_reg[0:UNITS-1];
-  reg signed [19:0] next_element_x_reg[0:LANES-1];
-  reg signed [19:0] next_element_z_reg[0:LANES-1];
 
   reg [7:0] present;
   reg [UNITS-1:0] next_present;
@@ -337,7 +283,6 @@ module dwd_block_planner #(
   assign evt_ready = rst_n && (next_state_reg == N_IDLE) && !hold_wait_reg &&
       (state_reg != S_RESET_DRAIN);
   assign hdr_tag = evt_tag;
-  assign event_constants = {constant_reg[3], constant_reg[2], constant_reg[1], constant_reg[0]};
   assign results_enable = (state_reg != S_RESET_DRAIN);
 
   // A dropped event stops at the next block boundary. The block already
@@ -568,58 +513,26 @@ module dwd_block_planner #(
   always @(posedge clk) begin
     if (intake) begin
       next_tag_reg      <= evt_tag;
-      next_model_reg    <= hdr_control[`DWD_CTL_TX_MODEL];
       next_beams_reg    <= hdr_control[`DWD_CTL_BEAMS];
       next_groups_reg   <= hdr_control[`DWD_CTL_GROUPS];
       next_bank_reg     <= hdr_control[`DWD_CTL_BANK];
       next_n0_reg       <= hdr_output[`DWD_OUT_START];
       next_count_m1_reg <= hdr_output[`DWD_OUT_COUNT];
-      next_scale_reg    <= hdr_scale[25:0];
-      next_tx_sin_reg   <= hdr_direction[15:0];
-      next_tx_cos_reg   <= hdr_direction[31:16];
-      next_tx_x_reg     <= hdr_origin_x[19:0];
-      next_tx_z_reg     <= hdr_origin_z[19:0];
-      next_src_x_reg    <= hdr_source_x[19:0];
-      next_src_z_reg    <= hdr_source_z[19:0];
     end
     if (promote) begin
       tag_reg      <= next_tag_reg;
-      model_reg    <= next_model_reg;
       beams_reg    <= next_beams_reg;
       groups_reg   <= next_groups_reg;
       bank_reg     <= next_bank_reg;
       n0_reg       <= next_n0_reg;
       count_m1_reg <= next_count_m1_reg;
-      scale_reg    <= next_scale_reg;
-      tx_sin_reg   <= next_tx_sin_reg;
-      tx_cos_reg   <= next_tx_cos_reg;
-      tx_x_reg     <= next_tx_x_reg;
-      tx_z_reg     <= next_tx_z_reg;
-      src_x_reg    <= next_src_x_reg;
-      src_z_reg    <= next_src_z_reg;
-    end
-  end
-
-  // Event constants by tag, because rounds of several events can be in the
-  // pool
-  always @(posedge clk) begin
-    if (intake) begin
-      constant_reg[evt_tag]   <= adjust_term - offset_term;
-      hold_field_reg[evt_tag] <= hdr_timing[`DWD_TIM_HOLD];
     end
   end
 
   // Beam and element ports, the current event first. Data arrives one cycle
   // after each request.
-  reg beam_capture_reg;
-  reg beam_capture_next_reg;
-  reg [UNIT_W-1:0] beam_capture_unit_reg;
-  reg elem_capture_reg;
-  reg elem_capture_next_reg;
-  reg elem_capture_word_reg;
   reg beam_next_reg;
   reg elem_next_reg;
-  integer j;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -649,137 +562,80 @@ module dwd_block_planner #(
     elem_next_reg <= !elem_port;
   end
 
-  always @(posedge clk) begin
-    beam_capture_reg      <= beam_req;
-    beam_capture_next_reg <= beam_next_reg;
-    beam_capture_unit_reg <= beam_index[UNIT_W-1:0];
-    elem_capture_reg      <= elem_read;
-    elem_capture_next_reg <= elem_next_reg;
-    elem_capture_word_reg <= elem_word;
-    if (beam_capture_reg && !beam_capture_next_reg) begin
-      origin_x_reg[beam_capture_unit_reg] <= beam_words[19:0];
-      origin_z_reg[beam_capture_unit_reg] <= beam_words[51:32];
-      dir_sin_reg[beam_capture_unit_reg]  <= beam_words[79:64];
-      dir_cos_reg[beam_capture_unit_reg]  <= beam_words[95:80];
-    end
-    if (beam_capture_reg && beam_capture_next_reg) begin
-      next_origin_x_reg[beam_capture_unit_reg] <= beam_words[19:0];
-      next_origin_z_reg[beam_capture_unit_reg] <= beam_words[51:32];
-      next_dir_sin_reg[beam_capture_unit_reg]  <= beam_words[79:64];
-      next_dir_cos_reg[beam_capture_unit_reg]  <= beam_words[95:80];
-    end
-    if (elem_capture_reg) begin
-      for (j = 0; j < LANES; j = j + 1) begin
-        case ({
-          elem_capture_next_reg, elem_capture_word_reg
-        })
-          2'b00:   element_x_reg[j] <= elem_data[20*j+:20];
-          2'b01:   element_z_reg[j] <= elem_data[20*j+:20];
-          2'b10:   next_element_x_reg[j] <= elem_data[20*j+:20];
-          default: next_element_z_reg[j] <= elem_data[20*j+:20];
-        endcase
-      end
-    end
-  end
-
-  // Issue registers, from the context that issues
-  wire [3:0] lane = next_issue ? next_lane_reg : lane_reg;
-  wire diverging = next_issue ? (next_model_reg == `DWD_TX_DIVERGING) :
-      (model_reg == `DWD_TX_DIVERGING);
-  wire source_term = next_source_issue;
-  wire beam_term = next_issue ? next_beam_issue : beam_issue;
-  wire signed [19:0] sel_tx_x = next_issue ? next_tx_x_reg : tx_x_reg;
-  wire signed [19:0] sel_tx_z = next_issue ? next_tx_z_reg : tx_z_reg;
-  wire signed [15:0] sel_tx_sin = next_issue ? next_tx_sin_reg : tx_sin_reg;
-  wire signed [15:0] sel_tx_cos = next_issue ? next_tx_cos_reg : tx_cos_reg;
-  wire signed [19:0] sel_src_x = next_issue ? next_src_x_reg : src_x_reg;
-  wire signed [19:0] sel_src_z = next_issue ? next_src_z_reg : src_z_reg;
-  wire signed [19:0] sel_element_x = next_issue ? next_element_x_reg[lane[LANE_W-1:0]] :
-      element_x_reg[lane[LANE_W-1:0]];
-  wire signed [19:0] sel_element_z = next_issue ? next_element_z_reg[lane[LANE_W-1:0]] :
-      element_z_reg[lane[LANE_W-1:0]];
-  reg signed [19:0] sel_origin_x[0:UNITS-1];
-  reg signed [19:0] sel_origin_z[0:UNITS-1];
-  reg signed [15:0] sel_dir_sin[0:UNITS-1];
-  reg signed [15:0] sel_dir_cos[0:UNITS-1];
+  // Pool issue, beam terms and element positions of both contexts
+  reg [7*UNITS-1:0] positions;
 
   always @* begin
     for (u = 0; u < UNITS; u = u + 1) begin
-      sel_origin_x[u] = next_issue ? next_origin_x_reg[u] : origin_x_reg[u];
-      sel_origin_z[u] = next_issue ? next_origin_z_reg[u] : origin_z_reg[u];
-      sel_dir_sin[u]  = next_issue ? next_dir_sin_reg[u] : dir_sin_reg[u];
-      sel_dir_cos[u]  = next_issue ? next_dir_cos_reg[u] : dir_cos_reg[u];
+      positions[7*u+:7] = position[u];
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issue_valid <= 1'b0;
-    end else begin
-      issue_valid <= round_issue || next_issue;
-    end
-    issue_lane <= lane;
-    issue_last <= next_issue ? (next_pair_issue && next_last_lane) : lane_step_last;
-    issue_tag  <= next_issue ? next_tag_reg : tag_reg;
-    scale      <= next_issue ? next_scale_reg : scale_reg;
-
-    // Hold evaluations mark the event's first one, which restarts the hold
-    // maximum, and its last one, which ends the hold pass
-    if (next_issue) begin
-      issue_slot <= {{(SLOT_W - 2) {1'b0}}, next_final, next_start_pending_reg};
-    end else if (step_reg == 5'd0) begin
-      issue_slot <= slot_reg;
-    end
-    issue_hold <= next_issue;
-
-    // The pairs at a tile's first output give the codes of that tile
-    issue_decide <= next_issue ? !next_round_reg : (round_reg == NORMAL_LAST);
-    issue_present <= next_issue ? next_present : present[UNITS-1:0];
-    for (u = 0; u < UNITS; u = u + 1) begin
-      if (source_term) begin
-        issue_m[17*u+:17] <= 17'd0;
-      end else if (next_issue) begin
-        issue_m[17*u+:17] <= next_hold_m;
-      end else begin
-        issue_m[17*u+:17] <= block_m + {10'd0, position[u]};
-      end
-    end
-    if (source_term) begin
-      issue_kind <= KIND_SOURCE;
-    end else if (beam_term) begin
-      issue_kind <= diverging ? KIND_DIVERGE : KIND_PLANE;
-    end else begin
-      issue_kind <= KIND_PAIR;
-    end
-    for (u = 0; u < UNITS; u = u + 1) begin
-      if (source_term) begin
-        issue_dx[21*u+:21] <= {sel_tx_x[19], sel_tx_x} - {sel_src_x[19], sel_src_x};
-        issue_dz[21*u+:21] <= {sel_tx_z[19], sel_tx_z} - {sel_src_z[19], sel_src_z};
-        issue_ds[16*u+:16] <= 16'd0;
-        issue_dc[16*u+:16] <= 16'd0;
-        issue_ks[16*u+:16] <= 16'd0;
-        issue_kc[16*u+:16] <= 16'd0;
-      end else begin
-        issue_ds[16*u+:16] <= sel_dir_sin[u];
-        issue_dc[16*u+:16] <= sel_dir_cos[u];
-        if (beam_term) begin
-          issue_dx[21*u+:21] <= {sel_origin_x[u][19], sel_origin_x[u]} -
-              (diverging ? {sel_src_x[19], sel_src_x} : {sel_tx_x[19], sel_tx_x});
-          issue_dz[21*u+:21] <= {sel_origin_z[u][19], sel_origin_z[u]} -
-              (diverging ? {sel_src_z[19], sel_src_z} : {sel_tx_z[19], sel_tx_z});
-          issue_ks[16*u+:16] <= diverging ? sel_dir_sin[u] : sel_tx_sin;
-          issue_kc[16*u+:16] <= diverging ? sel_dir_cos[u] : sel_tx_cos;
-        end else begin
-          issue_dx[21*u+:21] <= {sel_origin_x[u][19], sel_origin_x[u]} -
-              {sel_element_x[19], sel_element_x};
-          issue_dz[21*u+:21] <= {sel_origin_z[u][19], sel_origin_z[u]} -
-              {sel_element_z[19], sel_element_z};
-          issue_ks[16*u+:16] <= sel_dir_sin[u];
-          issue_kc[16*u+:16] <= sel_dir_cos[u];
-        end
-      end
-    end
-  end
+  dwd_planner_issue #(
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .SLOT_W(SLOT_W)
+  ) u_issue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .evt_tag               (evt_tag),
+      .hdr_words             (hdr_words),
+      .intake                (intake),
+      .promote               (promote),
+      .beam_req              (beam_req),
+      .beam_next_reg         (beam_next_reg),
+      .beam_index            (beam_index),
+      .beam_words            (beam_words),
+      .elem_read             (elem_read),
+      .elem_next_reg         (elem_next_reg),
+      .elem_word             (elem_word),
+      .elem_data             (elem_data),
+      .round_issue           (round_issue),
+      .beam_issue            (beam_issue),
+      .lane_step_last        (lane_step_last),
+      .step_reg              (step_reg),
+      .round_reg             (round_reg),
+      .lane_reg              (lane_reg),
+      .slot_reg              (slot_reg),
+      .tag_reg               (tag_reg),
+      .present               (present[UNITS-1:0]),
+      .block_m               (block_m),
+      .positions             (positions),
+      .next_issue            (next_issue),
+      .next_source_issue     (next_source_issue),
+      .next_beam_issue       (next_beam_issue),
+      .next_pair_issue       (next_pair_issue),
+      .next_last_lane        (next_last_lane),
+      .next_final            (next_final),
+      .next_start_pending_reg(next_start_pending_reg),
+      .next_round_reg        (next_round_reg),
+      .next_lane_reg         (next_lane_reg),
+      .next_tag_reg          (next_tag_reg),
+      .next_present          (next_present),
+      .next_hold_m           (next_hold_m),
+      .scale                 (scale),
+      .event_constants       (event_constants),
+      .issue_valid           (issue_valid),
+      .issue_kind            (issue_kind),
+      .issue_tag             (issue_tag),
+      .issue_lane            (issue_lane),
+      .issue_slot            (issue_slot),
+      .issue_hold            (issue_hold),
+      .issue_last            (issue_last),
+      .issue_decide          (issue_decide),
+      .issue_m               (issue_m),
+      .issue_present         (issue_present),
+      .issue_dx              (issue_dx),
+      .issue_dz              (issue_dz),
+      .issue_ds              (issue_ds),
+      .issue_dc              (issue_dc),
+      .issue_ks              (issue_ks),
+      .issue_kc              (issue_kc),
+      .hold_done             (hold_done),
+      .hold_done_tag         (hold_done_tag),
+      .hold_done_samples     (hold_done_samples),
+      .hold_values           (hold_values)
+  );
 
   // Position of the beam term each pool unit holds for the current event
   always @(posedge clk) begin
@@ -790,147 +646,31 @@ module dwd_block_planner #(
     end
   end
 
-  // First-tile hold of every tag from the largest pair delay of its hold pass
-  reg [15:0] hold_value_reg[0:3];
-  wire [20:0] need = (hold_done_samples[20] ? 21'd0 : hold_done_samples) + 21'd6;
-  wire [15:0] field = hold_field_reg[hold_done_tag];
-  wire [20:0] hold_wide = (need > {5'd0, field}) ? need : {5'd0, field};
-
-  always @(posedge clk) begin
-    if (hold_done) begin
-      hold_value_reg[hold_done_tag] <= (hold_wide > 21'd65535) ? 16'hFFFF : hold_wide[15:0];
-    end
-  end
-
-  assign hold_values = {hold_value_reg[3], hold_value_reg[2], hold_value_reg[1], hold_value_reg[0]};
-
-  // Anchor rows, one per block in walk order. The next event's hold pass
-  // writes the rows of its tile 0 into its own half of the row memory, and
-  // the round at 64 of every block writes the row of the same (pass, group)
-  // on the next tile. A row is complete with its last lane, and each half
-  // holds the rows of up to one tile ahead. Each context assembles its rows
-  // in its own half of the row registers, because their rounds interleave.
-  // The halves swap when the next event becomes the current one.
-  reg [7*PAIRS_ALL-1:0] row_codes_reg[0:1];
-  reg [5*LANES-1:0] row_last_reg[0:1];
-  reg [64:0] row_union_reg[0:1];
-  reg [4:0] row_block_last_reg[0:1];
-  reg [NEAR_ADDR_W:0] rows_done_reg;
-  reg [NEAR_ADDR_W:0] rows_used_reg;
-  reg [NEAR_ADDR_W:0] next_rows_done_reg;
-  reg half_reg;
-  reg near_read_reg;
-  reg [7*PAIRS_ALL-1:0] codes_next;
-  reg [5*LANES-1:0] row_last_next;
-  reg [64:0] union_lane;
-  reg [4:0] lane_last;
-  reg [4:0] code_last;
-  wire [ROW_W-1:0] row_data;
-  wire near_current = (near_tag == tag_reg) && event_active;
-  wire near_next = (near_tag == next_tag_reg) && next_busy;
-  wire near_take = near_valid && (near_current || near_next);
-  wire near_half = near_current ? half_reg : !half_reg;
-  wire row_write = near_take && (near_lane == LAST_LANE);
-  wire row_write_next = row_write && !near_current;
-  wire near_read = (state_reg == S_BLOCK) && !near_loaded_reg && !near_read_reg &&
-      (rows_done_reg != rows_used_reg);
-  wire block_take = (state_reg == S_BLOCK) && blk_valid && blk_ready;
-  wire row_first = (near_lane == 4'd0);
-  wire [NEAR_ADDR_W:0] row_address = near_current ? {half_reg, rows_done_reg[NEAR_ADDR_W-1:0]} :
-      {!half_reg, next_rows_done_reg[NEAR_ADDR_W-1:0]};
-  integer lane_index;
-
-  // A near pair takes part up to round count + 1
-  always @* begin
-    codes_next = row_codes_reg[near_half];
-    row_last_next = row_last_reg[near_half];
-    union_lane = 65'd0;
-    lane_last = NORMAL_LAST;
-    for (u = 0; u < UNITS; u = u + 1) begin
-      union_lane = union_lane | anchor_mask(near_codes[7*u+:7]);
-      code_last = (near_codes[7*u+:7] > TILE_INDEX) ? NORMAL_LAST :
-          anchor_count(near_codes[7*u+:7]) + 5'd1;
-      if (code_last > lane_last) begin
-        lane_last = code_last;
-      end
-    end
-    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-      if (near_lane[LANE_W-1:0] == lane_index[LANE_W-1:0]) begin
-        codes_next[7*UNITS*lane_index+:7*UNITS] = near_codes;
-        row_last_next[5*lane_index+:5] = lane_last;
-      end
-    end
-  end
-
-  wire [64:0] union_next = row_first ? union_lane : (row_union_reg[near_half] | union_lane);
-  wire [ 4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg[near_half];
-  wire [ 4:0] block_last_next = (lane_last > block_last_prior) ? lane_last : block_last_prior;
-
-  always @(posedge clk) begin
-    if (near_take) begin
-      row_codes_reg[near_half]      <= codes_next;
-      row_last_reg[near_half]       <= row_last_next;
-      row_union_reg[near_half]      <= union_next;
-      row_block_last_reg[near_half] <= block_last_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rows_done_reg      <= {(NEAR_ADDR_W + 1) {1'b0}};
-      rows_used_reg      <= {(NEAR_ADDR_W + 1) {1'b0}};
-      next_rows_done_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
-      half_reg           <= 1'b0;
-      near_read_reg      <= 1'b0;
-      near_loaded_reg    <= 1'b0;
-    end else begin
-      near_read_reg <= near_read;
-      if (intake) begin
-        next_rows_done_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
-      end else if (row_write_next) begin
-        next_rows_done_reg <= next_rows_done_reg + 1'b1;
-      end
-      if (promote) begin
-        half_reg      <= !half_reg;
-        rows_done_reg <= next_rows_done_reg + {{NEAR_ADDR_W{1'b0}}, row_write_next};
-        rows_used_reg <= {(NEAR_ADDR_W + 1) {1'b0}};
-      end else begin
-        if (row_write && near_current) begin
-          rows_done_reg <= rows_done_reg + 1'b1;
-        end
-        if (near_read) begin
-          rows_used_reg <= rows_used_reg + 1'b1;
-        end
-      end
-      if (near_read_reg) begin
-        near_loaded_reg <= 1'b1;
-      end else if (block_take || state_reg != S_BLOCK) begin
-        near_loaded_reg <= 1'b0;
-      end
-    end
-  end
-
-  dwd_ram_1r1w #(
-      .WIDTH (ROW_W),
-      .DEPTH (2 * NEAR_DEPTH),
-      .ADDR_W(NEAR_ADDR_W + 1)
+  // Anchor rows of the blocks
+  dwd_planner_rows #(
+      .LANES(LANES),
+      .UNITS(UNITS)
   ) u_rows (
-      .clk    (clk),
-      .rd_en  (near_read),
-      .rd_addr({half_reg, rows_used_reg[NEAR_ADDR_W-1:0]}),
-      .rd_data(row_data),
-      .wr_en  (row_write),
-      .wr_addr(row_address),
-      .wr_data({block_last_next, union_next, row_last_next, codes_next})
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .near_valid     (near_valid),
+      .near_tag       (near_tag),
+      .near_lane      (near_lane),
+      .near_codes     (near_codes),
+      .tag_reg        (tag_reg),
+      .next_tag_reg   (next_tag_reg),
+      .event_active   (event_active),
+      .next_busy      (next_busy),
+      .intake         (intake),
+      .promote        (promote),
+      .block_state    (state_reg == S_BLOCK),
+      .blk_valid      (blk_valid),
+      .blk_ready      (blk_ready),
+      .codes_reg      (codes_reg),
+      .lane_last_reg  (lane_last_reg),
+      .union_reg      (union_reg),
+      .block_last_reg (block_last_reg),
+      .near_loaded_reg(near_loaded_reg)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lane_last_reg  <= {LANES{NORMAL_LAST}};
-      block_last_reg <= NORMAL_LAST;
-    end else if (near_read_reg) begin
-      {block_last_reg, union_reg, lane_last_reg, codes_reg} <= row_data;
-    end
-  end
 
 endmodule

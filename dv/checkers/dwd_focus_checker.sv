@@ -247,25 +247,17 @@ bind dwd_focus dwd_focus_checker #(
 );
 
 // Assertions on the planner's two event contexts
-module dwd_planner_checker #(
-    parameter integer NEAR_DEPTH  = 32,
-    parameter integer NEAR_ADDR_W = 5
-) (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 round_issue,
-    input wire                 next_issue,
-    input wire                 next_final,
-    input wire                 hold_wait,
-    input wire                 hold_done,
-    input wire                 evt_ready,
-    input wire                 promote,
-    input wire                 current_idle,
-    input wire                 row_write_next,
-    input wire                 next_busy,
-    input wire [NEAR_ADDR_W:0] rows_done,
-    input wire [NEAR_ADDR_W:0] rows_used,
-    input wire [NEAR_ADDR_W:0] next_rows_done
+module dwd_planner_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire round_issue,
+    input wire next_issue,
+    input wire next_final,
+    input wire hold_wait,
+    input wire hold_done,
+    input wire evt_ready,
+    input wire promote,
+    input wire current_idle
 );
 
   // The pool takes one context per cycle
@@ -285,6 +277,35 @@ module dwd_planner_checker #(
   a_promote_idle :
   assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
 
+endmodule
+
+bind dwd_block_planner dwd_planner_checker u_planner_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .round_issue (round_issue),
+    .next_issue  (next_issue),
+    .next_final  (next_final),
+    .hold_wait   (hold_wait_reg),
+    .hold_done   (hold_done),
+    .evt_ready   (evt_ready),
+    .promote     (promote),
+    .current_idle(state_reg == S_IDLE)
+);
+
+// Assertions on the planner's anchor rows
+module dwd_planner_rows_checker #(
+    parameter integer NEAR_DEPTH  = 32,
+    parameter integer NEAR_ADDR_W = 5
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 row_write_next,
+    input wire                 next_busy,
+    input wire [NEAR_ADDR_W:0] rows_done,
+    input wire [NEAR_ADDR_W:0] rows_used,
+    input wire [NEAR_ADDR_W:0] next_rows_done
+);
+
   // Rows of the next event only while it is held, and no half of the row
   // memory ever holds more rows than it has
   a_next_rows :
@@ -297,20 +318,12 @@ module dwd_planner_checker #(
 
 endmodule
 
-bind dwd_block_planner dwd_planner_checker #(
+bind dwd_planner_rows dwd_planner_rows_checker #(
     .NEAR_DEPTH (NEAR_DEPTH),
     .NEAR_ADDR_W(NEAR_ADDR_W)
-) u_planner_checker (
+) u_planner_rows_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .round_issue   (round_issue),
-    .next_issue    (next_issue),
-    .next_final    (next_final),
-    .hold_wait     (hold_wait_reg),
-    .hold_done     (hold_done),
-    .evt_ready     (evt_ready),
-    .promote       (promote),
-    .current_idle  (state_reg == S_IDLE),
     .row_write_next(row_write_next),
     .next_busy     (next_busy),
     .rows_done     (rows_done_reg),

@@ -65,9 +65,10 @@ MUTANTS_SHARE_focus   := 6
 MUTANTS_CONTROL_focus := 3
 MUTANTS_SEED_focus    := 1
 MUTANTS_TESTS_focus   := focus-small focus-large
-MUTANTS_FILES_focus   := rtl/dwd_focus.v rtl/dwd_block_planner.v rtl/dwd_sqrt_pool.v \
-  rtl/dwd_sqrt_unit.v rtl/dwd_delay_stepper.v rtl/dwd_focus_eval.v rtl/dwd_focus_mult.v \
-  rtl/dwd_focus_delay.v rtl/dwd_focus_divider.v rtl/dwd_focus_convert.v
+MUTANTS_FILES_focus   := rtl/dwd_focus.v rtl/dwd_block_planner.v rtl/dwd_planner_issue.v \
+  rtl/dwd_planner_rows.v rtl/dwd_sqrt_pool.v rtl/dwd_sqrt_unit.v rtl/dwd_delay_stepper.v \
+  rtl/dwd_focus_eval.v rtl/dwd_focus_mult.v rtl/dwd_focus_delay.v rtl/dwd_focus_divider.v \
+  rtl/dwd_focus_convert.v
 
 # Lane, beam unit and IQ demodulator are reached only through the top-level
 # cases. Their lines do not change with the build, so one build is run.
