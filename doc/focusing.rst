@@ -365,7 +365,10 @@ module                    job
 ``dwd_focus``             element table, event intake, dropped tags, delay
                           buffer, headers
 ``dwd_block_planner``     block walk, beam and element loads, anchor rounds,
-                          first-tile hold pass, hold per tag, store credits
+                          first-tile hold pass, store credits
+``dwd_planner_issue``     transmit fields, beam and element terms, pool
+                          issue, hold per tag
+``dwd_planner_rows``      anchor rows and their row memory
 ``dwd_sqrt_pool``         one evaluation pipeline per beam unit, beam terms,
                           hold maximum, anchor store, converters
 ``dwd_focus_eval``        one evaluation: scaling, squares, square root,

@@ -156,6 +156,9 @@ module                       unit             job
 ``dwd_focus``                focus            element table, event intake, delay buffer,
                                               header FIFO
 ``dwd_block_planner``        focus            next event's hold pass, block walk, anchor rounds
+``dwd_planner_issue``        focus            transmit fields, beam and element terms, pool
+                                              issue, hold per tag
+``dwd_planner_rows``         focus            anchor rows, row memory, row registers of the block
 ``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
 ``dwd_focus_eval``           focus            one anchor evaluation
 ``dwd_focus_mult``           focus            signed multiplier, carry-save tree, 6 cycles
