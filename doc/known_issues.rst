@@ -73,11 +73,24 @@ that shows it, where there is one.
      - ``dwd_focus`` meets 480 MHz by +3.8 ps (large) and +2.8 ps (small), the
        worst small path in the pool's multiplier. ``dwd_apod`` large
        meets by +0.8 ps on the pair pipeline's acceptance product.
-   * - PLACEHOLDER_LAYOUT
+   * - Layout not repeated on this tree (``make pnr-units PNR_BUILD=small``)
+     - Only ``dwd_dma`` was laid out on this tree: every net routed, no router
+       DRC violation, setup +174.0 ps and hold +74.2 ps at WC, setup
+       +871.0 ps and hold +26.1 ps at BC, and the routed netlist proved
+       equal. The other routed units come from earlier trees, before the
+       focusing, apodization, window bank and sequencer changes, and
+       were each proved equal to the sources they were built from.
+       ``dwd_apod_stepper`` and ``dwd_delay_stepper`` have no submodules
+       to split along and were not laid out, nor were the two new
+       planner modules. The glue logic of split units and the whole
+       large build are synthesized and timed only.
    * - Unit synthesis figures from several trees (``make synth-units``)
      - Each unit was synthesized from the tree of its own time during the last
        changes (``syn/README.rst`` says which).
-   * - PLACEHOLDER_COVERAGE
+   * - CI run time on a two-core machine
+     - With coverage in CI, ``.ci/run`` took 36 minutes on 8 loaded cores. From
+       the processor times of its parts it would take about 50 to 55
+       minutes on 2 cores, over the half-hour aim.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the few cycles between
