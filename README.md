@@ -106,9 +106,9 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | mutants | MUTANTS_FIGURE | `make mutants` |
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 99.4 to 99.7 % large (128 x 8 and 64 x 16 at 60 MSPS, 256 x 8 at 30 MSPS), 98.6 to 99.8 % small (16 x 16, 32 x 8, 64 x 4 at 60 MSPS); lines of 1,032 outputs 98.3 % large and 99.1 % small; random line lengths 99.0 to 100 % small; below target: short events right behind longer ones 91.7 to 96.9 % large and 93.7 % small, 32 x 32 at 60 MSPS 97.9 % (see known issues); no sample lost | `make test-rate` |
 | timing, units alone | met in both builds; on this tree `dwd_dma` +51.0 ps small and +44.2 ps large, `dwd_focus` +2.8 and +3.8 ps, `dwd_apod` +17.3 and +0.8 ps, `dwd_window_bank` +19.9 and +3.9 ps, `dwd_seq` +14.9 ps small; the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
-| timing, whole block | TOP_FIGURE | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large SYN_HIER=1` |
-| layout | LAYOUT_FIGURE | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
-| gate level, small flat netlist | GATE_FIGURE | `make gate-reset gate-top` |
+| timing, whole block | +35.3 ps small (flat, 1.60 M cells, this tree, worst path in an IQ demodulator's product); large hierarchical -27.4 ps on unit port shares from an older tree, not synthesized flat (see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large SYN_HIER=1` |
+| layout | `dwd_dma` small on this tree (16 staging macros, 134,659 cells): every net routed, no DRC violation, setup +174.0 ps and hold +74.2 ps at WC, +871.0 and +26.1 ps at BC, routed netlist proved equal; 21 other units and submodules of the small build routed clean on earlier trees (see `syn/README.rst` and known issues) | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
+| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
 | line and branch coverage, target 90 % | COVERAGE_FIGURE | `make test` (`make coverage`) |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
