@@ -319,6 +319,9 @@ module dwd_window_bank_checker #(
               $error("window_bank: lane %0d sample %0d shown but never fetched", j, sample);
               break;
             end
+            // A word answered overwritten ends its event in OVERRUN, whose lines
+            // are undefined, and a beat already on its way may show stale data
+            if (shadow_status[key] == `DWD_RD_OVERWRITTEN) continue;
             value = shadow_data[key][position*16+:16];
             late = ((shadow_status[key] == `DWD_RD_OUTSIDE) && (sample >= 0)) ||
                 (ended[tag] && (sample >= int'(end_samples[tag])));
