@@ -100,6 +100,21 @@ test-rate:
 	python3 dv/scripts/utilization.py blocks $(addprefix $(BUILD_DIR)/logs/,$(addsuffix .log,$(RATE_TESTS)))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(RATE_TESTS)
 
+# Line-length sweep of the named rated points, outside make test. Each case is
+# copied into the build folder with its count set to every length of the list.
+RATE_SWEEP_POINTS  := top_rate_128x8_60 top_rate_64x16_60 top_rate_256x8_30 top_rate_64x4_60_small \
+                      top_rate_32x8_60_small top_rate_16x16_60_small_rf
+RATE_SWEEP_LENGTHS ?= 64 96 128 192 256 384 512 768
+RATE_SWEEP_JOBS    ?= 2
+
+.PHONY: test-rate-sweep
+test-rate-sweep: $(foreach b,$(BUILDS),$(call DV_RATE_BINARY,,$(b))/Vdwd_top)
+	@mkdir -p $(BUILD_DIR)
+	{ python3 dv/scripts/rate_sweep.py --build-dir $(BUILD_DIR) --jobs $(RATE_SWEEP_JOBS) \
+	  --lengths $(RATE_SWEEP_LENGTHS) $(foreach b,$(BUILDS),--binary $(b)=$(call DV_RATE_BINARY,,$(b))/Vdwd_top) \
+	  $(RATE_SWEEP_POINTS) 2>&1; echo $$? > $(BUILD_DIR)/rate_sweep.rc; } | tee $(BUILD_DIR)/rate_sweep.txt
+	@exit $$(cat $(BUILD_DIR)/rate_sweep.rc)
+
 # Every large-build case of make test with every checker bound, the DMA and
 # FIFO checkers of the DMA testbench included. It takes hours, so it runs
 # outside CI.
