@@ -35,6 +35,15 @@ that shows it, where there is one.
        these are its best figures. 16 x 32 and 32 x 24 at 60 MSPS lie
        below the cost limit and pass against their floors of 49 % and 74
        %.
+   * - Short lines at three named rated points (``make test-rate-sweep``)
+     - With three events back to back from the skin, 64 x 16 at 60 MSPS (large)
+       stays below 98 % for lines under 256 outputs (92.5 % at 96), 256
+       x 8 at 30 MSPS (large) misses at 96 outputs (96.2 %), and 16 x 16
+       at 60 MSPS in RF (small) stays below 98 % for lines under 768
+       outputs (97.1 % at 512, 85.8 % at 64). Most of the loss is fixed
+       per event: 82 cycles in the near-skin blocks of the first tile at
+       16 x 16, and the waits of a 32-output last tile at 96 outputs.
+       128 x 8, 64 x 4 and 32 x 8 at 60 MSPS meet 98 % from 64 outputs.
    * - Rated point 32 x 32 at 60 MSPS in RF below 98 % (``make test-rate``)
      - ``top_rate_32x32_60`` and ``top_rate_32x32_60_accumulate`` (large, 2
        KiB-aligned lines, latency 480) reach 97.9 %. Every line is bit-
