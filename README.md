@@ -77,7 +77,8 @@ build fall below 90 %, a cover point of `dv/coverage/cover_points.txt` is
 missed, or a run or its data is missing (`make coverage` runs that part alone,
 see `dv/README.rst`). `make formal` runs the proofs (see
 `dv/formal/README.rst`), and `make mutants` applies the deliberate test bugs of
-`dv/mutants/mutants.tsv` one by one and runs each against its test.
+`dv/mutants/mutants.tsv` one by one and runs each against its test. On a
+clean clone with an empty home folder, CI took 17.5 minutes on 8 cores.
 
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` (phantom data through the testbench,
@@ -104,7 +105,7 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
 | delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
 | proofs | 9 of 9 tasks: accumulator pass order, drain, drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, 46 covers reached | `make formal` |
-| mutants | MUTANTS_FIGURE | `make mutants` |
+| mutants | 33 rows, 30 drawn across the units (two redrawn after their lines went) and 3 placed on the DMA fixes: 31 killed, 2 proved equivalent, none waived | `make mutants` |
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 99.4 to 99.7 % large (128 x 8 and 64 x 16 at 60 MSPS, 256 x 8 at 30 MSPS), 98.6 to 99.8 % small (16 x 16, 32 x 8, 64 x 4 at 60 MSPS); lines of 1,032 outputs 98.3 % large and 99.1 % small; random line lengths 99.0 to 100 % small; below target: short events right behind longer ones 91.7 to 96.9 % large and 93.7 % small, 32 x 32 at 60 MSPS 97.9 % (see known issues); no sample lost | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for 128 x 8, 64 x 4 and 32 x 8 at 60 MSPS; 256 for 64 x 16 at 60 MSPS; 128 for 256 x 8 at 30 MSPS (64 also passes, 96 does not); 768 for 16 x 16 at 60 MSPS (see known issues) | `make test-rate-sweep` |
 | timing, units alone | met in both builds; on this tree `dwd_dma` +51.0 ps small and +44.2 ps large, `dwd_focus` +2.8 and +3.8 ps, `dwd_apod` +17.3 and +0.8 ps, `dwd_window_bank` +19.9 and +3.9 ps, `dwd_seq` +14.9 ps small; the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
