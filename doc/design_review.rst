@@ -6,7 +6,7 @@ They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. A review
 of the staging change added D1 to D4, a reading of the RTL added C1 to C6,
 and the rated-throughput measurements and the sign-off runs added T1 to T3
-and X1 to X3. Each row
+and X1 to X4. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
 ``make test-rate``, outside CI because of their run time, and their results
@@ -342,3 +342,9 @@ are in ``known_issues.rst``.
      - The top-level tests of ``make test`` run on the coverage builds, one
        per configuration, and the figure comes from those runs.
      - ``make test`` and ``make coverage`` in CI.
+   * - X4
+     - The large top, synthesized flat, misses 480 MHz by 3.8 ps on a 60-bit
+       add in a focusing converter, which meets alone by +3.8 ps.
+     - medium
+     - None yet. The converter's sums are to be split over two stages.
+     - ``make synth SYN_BUILD=large`` (see the known issues).

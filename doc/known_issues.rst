@@ -66,17 +66,15 @@ that shows it, where there is one.
        engine can wait on it. An event with one block per tile waits
        about one evaluation latency per block for its anchor row. No
        rated case measures either.
-   * - Large top timing (``make synth SYN_BUILD=large SYN_HIER=1``)
-     - -27.4 ps, on ``dwd_ingest``'s table read data port. Header readers
-       now take registered per-tag fields, and the DMA registers the
-       sequencer's line address before adding to it (that path went from
-       -42.4 to +53.1 ps). What remains below zero are register-to-port
-       paths against the shares that the hierarchical build gives each kept
-       unit at its ports, by up to 27 ps (``dwd_ingest``,
-       ``dwd_window_bank``, ``dwd_beam_unit``, ``dwd_apod``, ``dwd_focus``,
-       ``dwd_seq``, ``dwd_coef_table``). The run read the tree just before the
-       tracker change and the DMA's last compare rewrite. The large top is
-       not synthesized flat.
+   * - Large top misses 480 MHz by 3.8 ps (``make synth SYN_BUILD=large``)
+     - The large top was synthesized flat on this tree, alone on the machine,
+       in 4 minutes: 3,979,593 cells, 798,967 registers and 423 macros.
+       The worst path after repair runs from ``p5_reg`` to ``a3_reg`` in
+       a focusing converter (``dwd_focus_convert``), a 60-bit add, at
+       -3.8 ps. The unit alone meets by +3.8 ps, so the flat build
+       places it worse. The converter's sums were not split further in
+       this round, and the large top was not laid out. The earlier
+       hierarchical run (-27.4 ps on unit port shares) is superseded.
    * - Thin timing margins of units alone (``make synth SYN_TOP=dwd_focus``,
        ``SYN_TOP=dwd_apod``)
      - ``dwd_focus`` meets 480 MHz by +3.8 ps (large) and +2.8 ps (small), the

@@ -109,7 +109,7 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 99.4 to 99.7 % large (128 x 8 and 64 x 16 at 60 MSPS, 256 x 8 at 30 MSPS), 98.6 to 99.8 % small (16 x 16, 32 x 8, 64 x 4 at 60 MSPS); lines of 1,032 outputs 98.3 % large and 99.1 % small; random line lengths 99.0 to 100 % small; below target: short events right behind longer ones 91.7 to 96.9 % large and 93.7 % small, 32 x 32 at 60 MSPS 97.9 % (see known issues); no sample lost | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for 128 x 8, 64 x 4 and 32 x 8 at 60 MSPS; 256 for 64 x 16 at 60 MSPS; 128 for 256 x 8 at 30 MSPS (64 also passes, 96 does not); 768 for 16 x 16 at 60 MSPS (see known issues) | `make test-rate-sweep` |
 | timing, units alone | met in both builds; on this tree `dwd_dma` +51.0 ps small and +44.2 ps large, `dwd_focus` +2.8 and +3.8 ps, `dwd_apod` +17.3 and +0.8 ps, `dwd_window_bank` +19.9 and +3.9 ps, `dwd_seq` +14.9 ps small; the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
-| timing, whole block | +35.3 ps small (flat, 1.60 M cells, this tree, worst path in an IQ demodulator's product); large hierarchical -27.4 ps on unit port shares from an older tree, not synthesized flat (see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large SYN_HIER=1` |
+| timing, whole block | +35.3 ps small (flat, 1.60 M cells, this tree, worst path in an IQ demodulator's product); -3.8 ps large (flat, 3.98 M cells, this tree, a 60-bit add in the focusing converter, see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
 | layout | `dwd_dma` small on this tree (16 staging macros, 134,659 cells): every net routed, no DRC violation, setup +174.0 ps and hold +74.2 ps at WC, +871.0 and +26.1 ps at BC, routed netlist proved equal; 21 other units and submodules of the small build routed clean on earlier trees (see `syn/README.rst` and known issues) | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
 | line and branch coverage, target 90 % | large 99.7 % of lines and 99.3 % of branches, small 99.7 % and 99.1 %, both builds together 99.7 % and 99.3 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
