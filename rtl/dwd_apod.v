@@ -56,19 +56,21 @@ module dwd_apod #(
 
   localparam integer BEAM_W_P = (UNITS == 8) ? 5 : 4;
   localparam integer ELEMENT_ADDR_W = CHANNEL_W + 1;
-  localparam integer ITEM_W = UNIT_W + 3;
+  localparam integer ITEM_W = UNIT_W + 5;
   localparam integer WAYS = 4;
   localparam integer PARTS = UNITS / WAYS;
   localparam [31:0] UNIT_LAST = UNITS - 1;
   localparam [31:0] PART_LAST = PARTS - 1;
   localparam [31:0] LANE_LAST = LANES - 1;
-  localparam [4:0] FLUSH_CYCLES = 5'd31;
+  // Items issued up to a drop leave the beam pipeline within 18 cycles and the
+  // pair pipelines within 13, so their tag is discarded for this long
+  localparam [4:0] DISCARD_CYCLES = 5'd24;
   localparam [4:0] ROOT_BITS = 5'd16;
   localparam [4:0] ROOT_WALK_BIT = 5'd15;
   localparam integer INDEX_W_P = 8;
   localparam integer SLOT_W = 3;
   localparam integer SLOTS = 1 << SLOT_W;
-  localparam integer TAG_W_P = INDEX_W_P + SLOT_W + 1;
+  localparam integer TAG_W_P = INDEX_W_P + SLOT_W + 3;
   localparam integer ROW_W = 28;
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -76,8 +78,6 @@ module dwd_apod #(
   localparam [2:0] STATE_ROOT = 3'd2;
   localparam [2:0] STATE_WALK = 3'd3;
   localparam [2:0] STATE_DRAIN = 3'd4;
-  localparam [2:0] STATE_FLUSH = 3'd5;
-  localparam [2:0] STATE_ABANDON = 3'd6;
 
   // Event parameters
   reg [2:0] state_reg;
@@ -95,7 +95,6 @@ module dwd_apod #(
   reg [30:0] root_input_reg;
   reg [4:0] root_bit_reg;
   reg [29:0] min_half16_reg;
-  reg [4:0] flush_reg;
 
   wire [31:0] hdr_control = hdr_data[`DWD_HDR_CONTROL*32+:32];
   wire [31:0] hdr_output = hdr_data[`DWD_HDR_OUTPUT*32+:32];
@@ -111,18 +110,37 @@ module dwd_apod #(
   reg next_valid_reg;
   reg [1:0] next_tag_reg;
 
-  assign evt_ready_apod = !next_valid_reg;
+  // An event is taken only when nothing of its tag is left anywhere in the
+  // unit, so a tag that comes back soon after a drop never meets its old work
+  reg [3:0] tag_busy_reg;
+
+  assign evt_ready_apod = !next_valid_reg && !tag_busy_reg[evt_tag]
+      && !(drop_valid && (drop_tag == evt_tag));
   assign hdr_tag = tag_reg;
 
   wire event_taken = evt_valid && evt_ready_apod && evt_ready_focus;
-  wire drop_here = drop_valid && (drop_tag == tag_reg) && (state_reg != STATE_IDLE)
-      && (state_reg != STATE_FLUSH) && (state_reg != STATE_ABANDON);
+  wire drop_here = drop_valid && (drop_tag == tag_reg) && (state_reg != STATE_IDLE);
+  wire [3:0] drop_onehot = drop_valid ? (4'b0001 << drop_tag) : 4'b0000;
 
-  // While the pair side still works on the previous event, a drop of the
-  // current one must leave the pair side alone. The beam walk stops at once,
-  // and the flush waits until the previous event's pairs are out.
-  wire pair_overlap;
-  wire drop_flush = drop_here && !pair_overlap;
+  // Tags whose items may still be in the beam and pair pipelines after a drop
+  reg [3:0] discard_reg;
+  reg [4:0] discard_count_reg;
+  wire [3:0] discard = discard_reg | drop_onehot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_reg <= 4'd0;
+      discard_count_reg <= 5'd0;
+    end else if (drop_valid) begin
+      discard_reg <= discard;
+      discard_count_reg <= DISCARD_CYCLES;
+    end else if (discard_count_reg != 5'd0) begin
+      discard_count_reg <= discard_count_reg - 5'd1;
+    end else begin
+      discard_reg <= 4'd0;
+    end
+  end
+
   wire next_dropped = drop_valid && next_valid_reg && (drop_tag == next_tag_reg);
   wire start_next = (state_reg == STATE_IDLE) && next_valid_reg && !next_dropped;
   wire start_taken = (state_reg == STATE_IDLE) && !next_valid_reg && event_taken;
@@ -154,7 +172,11 @@ module dwd_apod #(
   wire sets_taken;
   wire pair_busy;
   wire pair_set_release;
+  wire pair_drop;
+  wire [1:0] sets_dropped;
+  wire [1:0] sets_released;
   reg pair_set_reg;
+  reg next_set_reg;
 
   // Row walk
   reg [7:0] tile_reg;
@@ -187,7 +209,6 @@ module dwd_apod #(
       state_reg <= STATE_IDLE;
       tag_reg <= 2'd0;
       root_bit_reg <= 5'd0;
-      flush_reg <= 5'd0;
     end else begin
       if (root_bit_reg != 5'd0) begin
         root_bit_reg <= root_bit_reg - 5'd1;
@@ -224,25 +245,10 @@ module dwd_apod #(
             state_reg <= STATE_IDLE;
           end
         end
-        STATE_ABANDON: begin
-          if (!pair_busy) begin
-            state_reg <= STATE_FLUSH;
-            flush_reg <= FLUSH_CYCLES;
-          end
-        end
-        STATE_FLUSH: begin
-          flush_reg <= flush_reg - 5'd1;
-          if (flush_reg == 5'd0) begin
-            state_reg <= STATE_IDLE;
-          end
-        end
         default: state_reg <= STATE_IDLE;
       endcase
-      if (drop_flush) begin
-        state_reg <= STATE_FLUSH;
-        flush_reg <= FLUSH_CYCLES;
-      end else if (drop_here) begin
-        state_reg <= STATE_ABANDON;
+      if (drop_here) begin
+        state_reg <= STATE_IDLE;
       end
     end
   end
@@ -351,21 +357,22 @@ module dwd_apod #(
           beam_set_reg <= !beam_set_reg;
         end
       end
-      if (pair_set_release) begin
+      if (sets_released != 2'b00) begin
         set_busy_reg[pair_set_reg] <= 1'b0;
       end
-      if (drop_flush || state_reg == STATE_FLUSH) begin
+
+      // A drop frees the sets of the dropped event, and the next event's
+      // first row goes to the set that the pair side reads next
+      if (drop_here) begin
         beam_active_reg <= 1'b0;
-        set_busy_reg <= 2'b00;
-        beam_set_reg <= 1'b0;
-      end else if (drop_here) begin
-        beam_active_reg <= 1'b0;
+        set_busy_reg <= set_busy_reg & ~sets_dropped & ~sets_released;
+        beam_set_reg <= next_set_reg;
       end
     end
   end
 
   always @(posedge clk) begin
-    feed_item_reg <= {beam_set_reg, beam_unit_reg, beam_anchor_reg};
+    feed_item_reg <= {tag_reg, beam_set_reg, beam_unit_reg, beam_anchor_reg};
     feed_radius_reg <= beam_radius_reg + {10'd0, beam_anchor_reg, 5'd0};
     feed_present_reg <= (beam_number < beams_reg);
   end
@@ -383,9 +390,9 @@ module dwd_apod #(
   reg pair_part_reg;
   reg [3:0] pair_group_reg;
   reg pair_row_end_reg;
-  reg next_set_reg;
   reg [3:0] next_group_reg;
   reg issue_valid_reg;
+  reg [1:0] issue_tag_reg;
   reg issue_last_reg;
   reg issue_set_reg;
   reg [SLOT_W-1:0] issue_slot_reg;
@@ -417,13 +424,16 @@ module dwd_apod #(
     row_next_context[11:0]
   };
   wire next_first = (next_context[9:2] == 8'd0) && (next_context[11:10] == 2'd0) && next_group_first;
-  wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
-      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN)
-      && (root_bit_reg == 5'd0) && !(next_first && pair_busy);
-
   // A slot opened in the cycle of a drop would miss the stepper's own drop
   // and never close, which stalls every later block, so none is opened then
-  wire fill_open = pair_start && !drop_here;
+  wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
+      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN)
+      && (root_bit_reg == 5'd0) && !(next_first && pair_busy) && !drop_here;
+  wire fill_open = pair_start;
+
+  // A drop of the block under walk stops it at once. The items already issued
+  // are discarded by tag where they leave the pair pipelines.
+  assign pair_drop = drop_valid && pair_active_reg && (drop_tag == pair_tag_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -434,7 +444,7 @@ module dwd_apod #(
       issue_valid_reg <= 1'b0;
       issue_last_reg <= 1'b0;
     end else begin
-      issue_valid_reg <= pair_active_reg && !drop_flush;
+      issue_valid_reg <= pair_active_reg && !pair_drop;
       issue_last_reg  <= pair_active_reg && pair_item_last;
       if (pair_active_reg) begin
         if (pair_part_reg == PART_LAST[0]) begin
@@ -462,16 +472,17 @@ module dwd_apod #(
           next_group_reg <= next_group_reg + 4'd1;
         end
       end
-      if (drop_flush || state_reg == STATE_FLUSH) begin
+      if (pair_drop) begin
         pair_active_reg <= 1'b0;
-        pair_set_reg <= 1'b0;
-        next_set_reg <= 1'b0;
+      end
+      if (drop_here) begin
         next_group_reg <= 4'd0;
       end
     end
   end
 
   always @(posedge clk) begin
+    issue_tag_reg  <= pair_tag_reg;
     issue_set_reg  <= pair_set_reg;
     issue_slot_reg <= pair_slot_reg;
     issue_lane_reg <= pair_lane_reg;
@@ -481,18 +492,23 @@ module dwd_apod #(
   // Items in the pair pipelines
   wire pair_out_valid;
   always @(posedge clk) begin
-    if (!rst_n || state_reg == STATE_FLUSH) begin
+    if (!rst_n) begin
       pipeline_count_reg <= 6'd0;
     end else begin
-      pipeline_count_reg <= pipeline_count_reg + {5'd0, pair_active_reg} - {5'd0, pair_out_valid};
+      pipeline_count_reg <= pipeline_count_reg + {5'd0, issue_valid_reg} - {5'd0, pair_out_valid};
     end
   end
 
   // The next event may start once every block of this one has begun its pair walk
   wire [1:0] walk_set = (pair_active_reg && pair_row_end_reg) ? (2'b01 << pair_set_reg) : 2'b00;
   assign sets_taken = !beam_active_reg && ((set_busy_reg & ~walk_set) == 2'b00);
-  assign pair_busy = pair_active_reg || (pipeline_count_reg != 6'd0);
-  assign pair_overlap = pair_busy && (pair_tag_reg != tag_reg);
+  assign pair_busy  = pair_active_reg || issue_valid_reg || (pipeline_count_reg != 6'd0);
+
+  // Every busy set belongs to the current event, except the one whose pair
+  // walk still runs for the previous event
+  wire pair_keeps_set = pair_active_reg && (pair_tag_reg != tag_reg);
+  assign sets_dropped  = set_busy_reg & ~(pair_keeps_set ? (2'b01 << pair_set_reg) : 2'b00);
+  assign sets_released = (pair_set_release || pair_drop) ? (2'b01 << pair_set_reg) : 2'b00;
 
   // Event fields of the pair side, taken with every block
   always @(posedge clk) begin
@@ -536,7 +552,8 @@ module dwd_apod #(
   ) beam_sets (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(state_reg == STATE_FLUSH),
+      .clear(drop_here ? sets_dropped : 2'b00),
+      .discard(discard),
       .feed_valid(feed_valid_reg),
       .feed_item(feed_item_reg),
       .feed_radius(feed_radius_reg),
@@ -546,7 +563,7 @@ module dwd_apod #(
       .min_half16(min_half16_reg),
       .slope(slope_reg),
       .set_ready(set_ready),
-      .release_valid(pair_set_release),
+      .release_valid(pair_set_release || pair_drop),
       .release_set(pair_set_reg),
       .read_set(issue_set_reg),
       .read_units(read_units),
@@ -644,7 +661,7 @@ module dwd_apod #(
           .clk(clk),
           .rst_n(rst_n),
           .in_valid(issue_valid_reg),
-          .in_index({issue_last_reg, issue_slot_reg, index}),
+          .in_index({issue_tag_reg, issue_last_reg, issue_slot_reg, index}),
           .in_element_x(element_x_data),
           .in_element_z(element_z_data),
           .in_element_a(element_a_data),
@@ -684,11 +701,12 @@ module dwd_apod #(
 
       assign read_units[way*UNIT_W+:UNIT_W] = unit;
       assign pipe_slot[way*SLOT_W+:SLOT_W] = pipe_index[way*TAG_W_P+INDEX_W_P+:SLOT_W];
-      assign pipe_last[way] = pipe_index[way*TAG_W_P+TAG_W_P-1];
+      assign pipe_last[way] = pipe_index[way*TAG_W_P+INDEX_W_P+SLOT_W];
       assign pipe_pair[way*INDEX_W_P+:INDEX_W_P] = pipe_index[way*TAG_W_P+:INDEX_W_P];
 
       // Beam terms go to the slot with the first lane of the block
-      assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}});
+      assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}})
+          && !discard[issue_tag_reg];
       assign beam_write_unit[way*UNIT_W+:UNIT_W] = unit;
       assign beam_write_present[way] = set_present[way];
       assign beam_write_low[way*27+:27] = set_low_first[way*27+:27];
@@ -700,8 +718,12 @@ module dwd_apod #(
 
   assign pair_out_valid = pipe_valid[0];
 
-  // The block's last items leave every pair pipeline together
-  wire fill_close = pipe_valid[0] && (&pipe_last) && (state_reg != STATE_FLUSH);
+  // The block's last items leave every pair pipeline together, and items of a
+  // dropped tag are not written
+  wire [1:0] pipe_tag = pipe_index[TAG_W_P-1-:2];
+  wire pipe_write = pipe_valid[0] && !discard[pipe_tag];
+  wire fill_close = pipe_write && (&pipe_last);
+  wire [3:0] stepper_busy;
 
   dwd_apod_stepper #(
       .LANES (LANES),
@@ -720,7 +742,7 @@ module dwd_apod #(
       .fill_accept_enable(accept_enable_reg),
       .fill_close(fill_close),
       .fill_close_slot(pipe_slot[0+:SLOT_W]),
-      .pair_valid(pipe_valid & {WAYS{state_reg != STATE_FLUSH}}),
+      .pair_valid(pipe_valid & {WAYS{pipe_write}}),
       .pair_slot(pipe_slot),
       .pair_index(pipe_pair),
       .pair_weight0(pipe_weight0),
@@ -751,7 +773,32 @@ module dwd_apod #(
       .ac_weight(ac_weight),
       .ac_zero(ac_zero),
       .ac_last(ac_last),
-      .ac_tag(ac_tag)
+      .ac_tag(ac_tag),
+      .tag_busy(stepper_busy)
   );
+
+  // Work per tag, registered for the hand-off ready. Work only ever appears
+  // by taking an event, so the register never misses a busy tag.
+  reg [3:0] tag_busy_next;
+  integer busy_tag;
+
+  always @* begin
+    for (busy_tag = 0; busy_tag < 4; busy_tag = busy_tag + 1) begin
+      tag_busy_next[busy_tag] = stepper_busy[busy_tag] || discard[busy_tag]
+          || (next_valid_reg && (next_tag_reg == busy_tag[1:0]))
+          || ((state_reg != STATE_IDLE) && (tag_reg == busy_tag[1:0]))
+          || (pair_busy && (pair_tag_reg == busy_tag[1:0]))
+          || (issue_valid_reg && (issue_tag_reg == busy_tag[1:0]))
+          || (event_taken && (evt_tag == busy_tag[1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_busy_reg <= 4'd0;
+    end else begin
+      tag_busy_reg <= tag_busy_next;
+    end
+  end
 
 endmodule

@@ -10,10 +10,12 @@ module dwd_apod_beam_sets #(
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
-    input  wire                                   flush,
+    // Sets of a dropped event, and tags whose items are discarded
+    input  wire [                            1:0] clear,
+    input  wire [                            3:0] discard,
     // Items into the beam pipeline
     input  wire                                   feed_valid,
-    input  wire [     ((UNITS == 8) ? 3 : 2)+2:0] feed_item,
+    input  wire [     ((UNITS == 8) ? 3 : 2)+4:0] feed_item,
     input  wire [                           16:0] feed_radius,
     input  wire                                   feed_present,
     input  wire [                          159:0] beam_rd_data,
@@ -44,7 +46,7 @@ module dwd_apod_beam_sets #(
 );
 
   localparam integer UNIT_W = (UNITS == 8) ? 3 : 2;
-  localparam integer ITEM_W = UNIT_W + 3;
+  localparam integer ITEM_W = UNIT_W + 5;
   localparam [31:0] LATE_LAST = 3 * UNITS - 1;
 
   reg [4:0] set_late_count_reg[0:1];
@@ -127,15 +129,20 @@ module dwd_apod_beam_sets #(
     end
   end
 
-  wire early_set = early_item[ITEM_W-1];
+  // Items of a dropped event still in the pipeline are discarded by their tag
+  wire [1:0] early_tag = early_item[ITEM_W-1-:2];
+  wire early_set = early_item[UNIT_W+2];
   wire [UNIT_W-1:0] early_unit = early_item[2+:UNIT_W];
   wire [1:0] early_anchor = early_item[1:0];
-  wire late_set = late_item[ITEM_W-1];
+  wire early_write = early_valid && !discard[early_tag];
+  wire [1:0] late_tag = late_item[ITEM_W-1-:2];
+  wire late_set = late_item[UNIT_W+2];
   wire [UNIT_W-1:0] late_unit = late_item[2+:UNIT_W];
   wire [1:0] late_anchor = late_item[1:0];
+  wire late_write = late_valid && !discard[late_tag];
 
   always @(posedge clk) begin
-    if (early_valid) begin
+    if (early_write) begin
       set_centre16_reg[early_set][early_unit][early_anchor*36+:36] <= early_centre16;
       if (early_anchor == 2'd0) begin
         set_low_first_reg[early_set][early_unit] <= early_low;
@@ -153,19 +160,19 @@ module dwd_apod_beam_sets #(
         set_high_last_reg[early_set][early_unit] <= early_high;
       end
     end
-    if (late_valid) begin
+    if (late_write) begin
       set_recip_reg[late_set][late_unit][late_anchor*18+:18]  <= late_recip;
       set_exponent_reg[late_set][late_unit][late_anchor*6+:6] <= late_exponent;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       set_ready <= 2'b00;
       set_late_count_reg[0] <= 5'd0;
       set_late_count_reg[1] <= 5'd0;
     end else begin
-      if (late_valid) begin
+      if (late_write) begin
         if (set_late_count_reg[late_set] == LATE_LAST[4:0]) begin
           set_late_count_reg[late_set] <= 5'd0;
           set_ready[late_set] <= 1'b1;
@@ -175,6 +182,14 @@ module dwd_apod_beam_sets #(
       end
       if (release_valid) begin
         set_ready[release_set] <= 1'b0;
+      end
+      if (clear[0]) begin
+        set_ready[0] <= 1'b0;
+        set_late_count_reg[0] <= 5'd0;
+      end
+      if (clear[1]) begin
+        set_ready[1] <= 1'b0;
+        set_late_count_reg[1] <= 5'd0;
       end
     end
   end

@@ -59,7 +59,9 @@ module dwd_apod_stepper #(
     output wire [  LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
     output wire [                LANES*UNITS-1:0] ac_zero,
     output wire                                   ac_last,
-    output wire [                            1:0] ac_tag
+    output wire [                            1:0] ac_tag,
+    // Tags with a slot, a running block or an offered beat
+    output reg  [                            3:0] tag_busy
 );
 
   `include "dwd_build.vh"
@@ -230,6 +232,21 @@ module dwd_apod_stepper #(
   assign ac_valid = out_valid_reg && !drop_out;
   assign ac_last  = out_last_reg;
   assign ac_tag   = out_tag_reg;
+
+  always @* begin
+    tag_busy = 4'd0;
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      if (used_reg[slot_index]) begin
+        tag_busy[context_reg[slot_index][1:0]] = 1'b1;
+      end
+    end
+    if (running_reg) begin
+      tag_busy[tag_reg] = 1'b1;
+    end
+    if (out_valid_reg) begin
+      tag_busy[out_tag_reg] = 1'b1;
+    end
+  end
 
   // Mask bits per pair
   generate

@@ -395,7 +395,7 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
 
 # Testbench cases: one event per line, with the action the testbench takes
 
-ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3}
+ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3, "reuse": 4, "reuse_header": 5}
 VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep")
 
 

@@ -19,6 +19,13 @@ module tb_apod;
   localparam integer ACTION_DROP = 1;
   localparam integer ACTION_RESET = 2;
   localparam integer ACTION_STRAY = 3;
+  localparam integer ACTION_REUSE = 4;
+  localparam integer ACTION_REUSE_HEADER = 5;
+
+  // After a drop whose tag the next event takes again, the generator may hold
+  // the new event off while the dropped items leave its pipelines, 18 cycles
+  // at most, plus the discard margin and a few cycles of focus readiness
+  localparam integer REUSE_WAIT_MAX = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -119,15 +126,21 @@ module tb_apod;
   logic [31:0] beams[0:8*32-1];
   logic [31:0] elements[0:4*CHANNELS-1];
   logic [15:0] window[0:255];
-  logic [33:0] contexts[0:1][0:BLOCKS_MAX-1];
-  logic [PAIRS-1:0] masks[0:1][0:BLOCKS_MAX-1];
-  logic [16*PAIRS-1:0] weights[0:1][0:OUTPUTS_MAX-1];
+  logic [33:0] contexts[0:2][0:BLOCKS_MAX-1];
+  logic [PAIRS-1:0] masks[0:2][0:BLOCKS_MAX-1];
+  logic [16*PAIRS-1:0] weights[0:2][0:OUTPUTS_MAX-1];
   logic [33:0] context_file[0:BLOCKS_MAX-1];
   logic [PAIRS-1:0] mask_file[0:BLOCKS_MAX-1];
   logic [16*PAIRS-1:0] weight_file[0:OUTPUTS_MAX-1];
-  integer blocks_expected[0:1];
-  integer outputs_expected[0:1];
-  logic [1:0] tag_of_slot[0:1];
+  integer blocks_expected[0:2];
+  integer outputs_expected[0:2];
+  logic [1:0] tag_of_slot[0:2];
+
+  // Events whose vectors are held at once, three with +vector_slots=3 so that
+  // an event can be offered while the two before it are still in flight
+  integer vector_slots = 2;
+
+  initial void'($value$plusargs("vector_slots=%d", vector_slots));
   integer errors = 0;
 
   task automatic fail(input string message);
@@ -138,7 +151,7 @@ module tb_apod;
   task automatic read_event(input integer number);
     string  event_dir;
     integer slot;
-    slot = number % 2;
+    slot = number % vector_slots;
     event_dir = $sformatf("%s/event%0d", dir, number);
     for (int block = 0; block < BLOCKS_MAX; block++) context_file[block] = 'x;
     $readmemh({event_dir, "/header.hex"}, header);
@@ -197,6 +210,22 @@ module tb_apod;
     tbl_valid = 1'b0;
   endtask
 
+  // What each table bank holds, so an event with the same tables can be
+  // offered without a reload
+  logic [31:0] loaded_elements[0:1][0:4*CHANNELS-1];
+  logic [15:0] loaded_window[0:1][0:255];
+  bit loaded[0:1] = '{1'b0, 1'b0};
+
+  function automatic bit tables_loaded(input logic bank);
+    tables_loaded = loaded[bank];
+    for (int word = 0; word < 4 * CHANNELS; word++) begin
+      if (loaded_elements[bank][word] !== elements[word]) tables_loaded = 1'b0;
+    end
+    for (int entry = 0; entry < 256; entry++) begin
+      if (loaded_window[bank][entry] !== window[entry]) tables_loaded = 1'b0;
+    end
+  endfunction
+
   task automatic load_tables(input logic bank, input integer channels);
     logic [31:0] unused;
     logic [31:0] data;
@@ -209,6 +238,10 @@ module tb_apod;
     for (int entry = 0; entry < 256; entry++) begin
       table_access(`DWD_TABLE_WINDOW, bank, entry, 1'b1, {16'hdead, window[entry]}, 1'b1, unused);
     end
+
+    for (int word = 0; word < 4 * CHANNELS; word++) loaded_elements[bank][word] = elements[word];
+    for (int entry = 0; entry < 256; entry++) loaded_window[bank][entry] = window[entry];
+    loaded[bank] = 1'b1;
 
     // Read back the stored bits
     table_access(`DWD_TABLE_ELEMENT, bank, 4 * 3 + 2, 1'b0, 32'd0, 1'b1, data);
@@ -260,7 +293,7 @@ module tb_apod;
   function automatic integer header_owner();
     header_owner = -1;
     foreach (pending[entry]) begin
-      if (header_owner < 0 && blocks_seen[pending[entry]] < blocks_expected[pending[entry]%2]) begin
+      if (header_owner < 0 && blocks_seen[pending[entry]] < blocks_expected[pending[entry]%vector_slots]) begin
         header_owner = pending[entry];
       end
     end
@@ -269,7 +302,7 @@ module tb_apod;
   function automatic integer beat_owner();
     beat_owner = -1;
     foreach (pending[entry]) begin
-      if (beat_owner < 0 && outputs_seen[pending[entry]] < outputs_expected[pending[entry]%2]) begin
+      if (beat_owner < 0 && outputs_seen[pending[entry]] < outputs_expected[pending[entry]%vector_slots]) begin
         beat_owner = pending[entry];
       end
     end
@@ -300,7 +333,7 @@ module tb_apod;
     owner = header_owner();
     if (rst_n && ab_valid && owner < 0) fail("header offered with no block owed");
     if (rst_n && ab_valid && ab_ready && owner >= 0) begin
-      slot = owner % 2;
+      slot = owner % vector_slots;
       block = blocks_seen[owner];
       expected_context = contexts[slot][block] | {32'd0, tag_of_slot[slot]};
       if (ab_context !== expected_context) begin
@@ -322,11 +355,11 @@ module tb_apod;
     if (rst_n && ac_valid && owner < 0) fail("weights offered with no output owed");
     if (rst_n && !ac_valid && ac_ready && owner >= 0 && outputs_seen[owner] > 0 &&
         header_ready_percent == 100 && weight_ready_percent == 100) begin
-      if (contexts[owner%2][beat_block[owner]][22:16] == 7'd64) full_idle[owner]++;
+      if (contexts[owner%vector_slots][beat_block[owner]][22:16] == 7'd64) full_idle[owner]++;
       else short_idle[owner]++;
     end
     if (rst_n && ac_valid && ac_ready && owner >= 0) begin
-      slot  = owner % 2;
+      slot  = owner % vector_slots;
       index = outputs_seen[owner];
       block = beat_block[owner];
       for (int pair = 0; pair < PAIRS; pair++) begin
@@ -371,8 +404,8 @@ module tb_apod;
 
     // Events fully delivered
     foreach (pending[entry]) begin
-      if (blocks_seen[pending[entry]] == blocks_expected[pending[entry]%2]
-          && outputs_seen[pending[entry]] == outputs_expected[pending[entry]%2]) begin
+      if (blocks_seen[pending[entry]] == blocks_expected[pending[entry]%vector_slots]
+          && outputs_seen[pending[entry]] == outputs_expected[pending[entry]%vector_slots]) begin
         $display("event %0d: %0d blocks, %0d outputs checked", pending[entry],
                  blocks_seen[pending[entry]], outputs_seen[pending[entry]]);
         if (unpressed[pending[entry]]) begin
@@ -442,18 +475,35 @@ module tb_apod;
   integer overlap_delay = 0;
   bit overlap_previous = 1'b0;
 
+  // Cycle of the last drop whose tag the next event takes again
+  longint reuse_drop_cycle = -1;
+  bit keep_tables = 1'b0;
+
+  initial keep_tables = $test$plusargs("keep_tables");
+
   initial begin
     void'($value$plusargs("overlap_event=%d", overlap_event));
     void'($value$plusargs("overlap_delay=%d", overlap_delay));
     overlap_previous = $test$plusargs("overlap_previous");
   end
 
+  task automatic wait_header(input integer number, input logic [1:0] tag);
+    integer waited;
+    waited = 0;
+    while (hdr_tag !== tag && waited < EVENT_CYCLES_MAX) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (hdr_tag !== tag) fail($sformatf("event %0d never read its header", number));
+  endtask
+
   // Offer one event, then drop, reset or go on as the plan says
   task automatic run_event(input integer number, input logic [1:0] tag, input integer action,
                            input integer at);
     integer waited;
+    longint offer_cycle;
     integer slot;
-    slot = number % 2;
+    slot = number % vector_slots;
     tag_of_slot[slot] = tag;
     blocks_seen[number] = 0;
     outputs_seen[number] = 0;
@@ -464,6 +514,7 @@ module tb_apod;
 
     @(negedge clk);
     pending.push_back(number);
+    offer_cycle = cycle;
     evt_valid = 1'b1;
     evt_tag = tag;
     waited = 0;
@@ -473,15 +524,28 @@ module tb_apod;
     end while (!(evt_ready_apod && evt_ready_focus) && waited < EVENT_CYCLES_MAX);
     if (!(evt_ready_apod && evt_ready_focus)) $fatal(1, "event %0d never taken", number);
     taken_cycle[number] = cycle;
-    full_idle[number]   = 0;
-    short_idle[number]  = 0;
-    unpressed[number]   = (header_ready_percent == 100) && (weight_ready_percent == 100);
+    if (reuse_drop_cycle >= 0) begin
+      $display("event %0d offered %0d cycles after the drop of the same tag and taken %0d later",
+               number, offer_cycle - reuse_drop_cycle, cycle - offer_cycle);
+      if (cycle - offer_cycle > REUSE_WAIT_MAX)
+        fail($sformatf("event %0d waited %0d cycles for its tag", number, cycle - offer_cycle));
+      reuse_drop_cycle = -1;
+    end
+    full_idle[number]  = 0;
+    short_idle[number] = 0;
+    unpressed[number]  = (header_ready_percent == 100) && (weight_ready_percent == 100);
     @(negedge clk);
     evt_valid = 1'b0;
 
+    // Drops timed from the event's own header read, which can fall while the
+    // pair side still works on the previous event
+    if (action == ACTION_REUSE_HEADER) wait_header(number, tag);
+
     case (action)
-      ACTION_DROP: begin
+      ACTION_DROP, ACTION_REUSE, ACTION_REUSE_HEADER: begin
         wait_cycles_or_done(number, at);
+        if (dut.pair_busy && dut.pair_tag_reg !== tag)
+          $display("event %0d dropped while the pair side works on the previous event", number);
         if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
         $display("event %0d dropped after %0d of %0d blocks, %0d of %0d outputs", number,
                  blocks_seen[number], blocks_expected[slot], outputs_seen[number],
@@ -492,6 +556,7 @@ module tb_apod;
         last_weight_full = 1'b0;
         @(negedge clk);
         drop_valid = 1'b0;
+        if (action != ACTION_DROP) reuse_drop_cycle = cycle;
       end
       ACTION_RESET: begin
         wait_cycles_or_done(number, at);
@@ -520,12 +585,7 @@ module tb_apod;
     // Drops timed from this event's header, which can fall while the pair
     // side still works on the previous event
     if (number == overlap_event) begin
-      waited = 0;
-      while (hdr_tag !== tag && waited < EVENT_CYCLES_MAX) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (hdr_tag !== tag) fail($sformatf("event %0d never read its header", number));
+      wait_header(number, tag);
       repeat (overlap_delay) @(negedge clk);
       if (overlap_previous) begin
         if (!in_flight(number - 1)) fail($sformatf("event %0d ended before its drop", number - 1));
@@ -567,17 +627,22 @@ module tb_apod;
     last_bank = 1'b0;
     for (int number = 0; number < events; number++) begin
       // The slot of two events back, and the bank of the last event, must be free
-      if (number >= 2) wait_retired(number - 2);
+      if (number >= vector_slots) wait_retired(number - vector_slots);
       read_event(number);
       bank = header[0][`DWD_CTL_BANK];
-      if (number >= 1 && bank == last_bank) wait_retired(number - 1);
-      load_tables(bank, LANES * header[0][`DWD_CTL_GROUPS]);
+      // The event after a drop that gives its tag back is offered at once, as
+      // is any event with +keep_tables whose tables a bank already holds
+      if (!((reuse_drop_cycle >= 0 || keep_tables) && tables_loaded(bank))) begin
+        if (number >= 1 && bank == last_bank) wait_retired(number - 1);
+        load_tables(bank, LANES * header[0][`DWD_CTL_GROUPS]);
+      end
       header_ready_percent = plan[4*number+2];
       weight_ready_percent = plan[4*number+3];
       action = plan[4*number];
       run_event(number, tag, action, plan[4*number+1]);
       last_bank = bank;
-      tag = tag + 2'd1;
+      // A dropped tag can be handed out again at once
+      if (action != ACTION_REUSE && action != ACTION_REUSE_HEADER) tag = tag + 2'd1;
     end
     for (int number = events - 2; number < events; number++) if (number >= 0) wait_retired(number);
 

@@ -46,3 +46,9 @@ run-apod_short_%:
 
 run-apod_runs_%:
 	$(call APOD_RUN,apod_runs_$*,$*,,dv/tests/cases/apod_runs.case)
+
+# Drops whose tag the next event takes again as soon as the generator allows
+UNIT_TESTS += apod_reuse_large apod_reuse_small
+
+run-apod_reuse_%:
+	$(call APOD_RUN,apod_reuse_$*,$*,+keep_tables +vector_slots=3,dv/tests/cases/apod_reuse.case)
