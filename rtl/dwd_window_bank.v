@@ -749,6 +749,8 @@ module dwd_window_bank #(
           .landed_samples(landed_samples_reg),
           .landed_tag    (landed_tag_reg),
           .ended         (ended_reg),
+          .drop_valid    (drop_valid),
+          .drop_tag      (drop_tag),
           .rq_valid      (rq_valid[lane]),
           .rq_ready      (rq_ready[lane]),
           .rq_tag        (rq_tag[lane*TAG_W+:TAG_W]),

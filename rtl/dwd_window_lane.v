@@ -54,6 +54,10 @@ module dwd_window_lane #(
     input wire [`DWD_TAG_W-1:0] landed_tag,
     input wire [           3:0] ended,
 
+    // Drop of a tag, whose answers still in flight are then thrown away
+    input wire                  drop_valid,
+    input wire [`DWD_TAG_W-1:0] drop_tag,
+
     // Channel memory port
     output wire                           rq_valid,
     input  wire                           rq_ready,
@@ -116,6 +120,7 @@ module dwd_window_lane #(
   reg [           3*8-1:0] queue_id_reg;
   reg [       TAG_W*8-1:0] queue_tag_reg;
   reg [           4*8-1:0] queue_mask_reg;
+  reg [               7:0] queue_live_reg;
   reg [               2:0] queue_head_reg;
   reg [               2:0] queue_tail_reg;
   reg [               3:0] queue_count_reg;
@@ -176,16 +181,20 @@ module dwd_window_lane #(
   wire [2:0] head_id = queue_id_reg[queue_head_reg*3+:3];
   wire [TAG_W-1:0] head_tag = queue_tag_reg[queue_head_reg*TAG_W+:TAG_W];
   wire [3:0] head_mask = queue_mask_reg[queue_head_reg*4+:4];
+  wire head_live = queue_live_reg[queue_head_reg];
   wire answer_outside = (answer_status_reg == `DWD_RD_OUTSIDE);
   wire answer_lost = (answer_status_reg == `DWD_RD_OVERWRITTEN);
   wire [3:0] answer_late = answer_outside ? head_mask : 4'b0000;
   wire swap = go && first;
   wire shift = go && !first && step;
   // A dropped block can leave answers in flight after its id is reused, and
-  // the tag tells them apart
-  wire to_p0 = answer_valid_reg && p0_live && (head_id == p0_id) && (head_tag == p0_tag);
-  wire to_p1 = answer_valid_reg && p1_live && (head_id == p1_id) && (head_tag == p1_tag);
-  wire to_w = answer_valid_reg && w_live && (head_id == w_id) && (head_tag == w_tag) && !swap;
+  // the tag tells them apart from another event's block. A drop also marks
+  // its tag's entries dead, because a new event can take the tag and the id
+  // again before a held request of the old one is answered.
+  wire head_to = answer_valid_reg && head_live;
+  wire to_p0 = head_to && p0_live && (head_id == p0_id) && (head_tag == p0_tag);
+  wire to_p1 = head_to && p1_live && (head_id == p1_id) && (head_tag == p1_tag);
+  wire to_w = head_to && w_live && (head_id == w_id) && (head_tag == w_tag) && !swap;
 
   // Request choice, oldest window first
   wire load_rq = !rq_valid_reg || rq_ready;
@@ -248,6 +257,30 @@ module dwd_window_lane #(
       if (push) queue_tail_reg <= queue_tail_reg + 3'd1;
       if (pop) queue_head_reg <= queue_head_reg + 3'd1;
       queue_count_reg <= queue_count_reg + {3'd0, push} - {3'd0, pop};
+    end
+  end
+
+  // Entries of a dropped tag, the one pushed in the drop cycle included
+  wire [TAG_W-1:0] push_tag = w_issue ? w_tag : (p0_issue ? p0_tag : p1_tag);
+  reg [7:0] queue_live_next;
+  integer entry;
+
+  always @* begin
+    queue_live_next = queue_live_reg;
+    if (push) queue_live_next[queue_tail_reg] = 1'b1;
+    for (entry = 0; entry < 8; entry = entry + 1) begin
+      if (drop_valid && (queue_tag_reg[entry*TAG_W+:TAG_W] == drop_tag)) begin
+        queue_live_next[entry] = 1'b0;
+      end
+    end
+    if (push && drop_valid && (push_tag == drop_tag)) queue_live_next[queue_tail_reg] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_live_reg <= 8'd0;
+    end else begin
+      queue_live_reg <= queue_live_next;
     end
   end
 

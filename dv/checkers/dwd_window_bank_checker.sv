@@ -73,7 +73,21 @@ module dwd_window_bank_checker #(
     input logic [         5:0] prep_index_reg,
     input logic [         2:0] prep_id_reg,
     input logic [    4*34-1:0] slot_context_reg,
-    input logic [ 4*LANES-1:0] slot_lanes_reg
+    input logic [ 4*LANES-1:0] slot_lanes_reg,
+    input logic                p0_live_reg,
+    input logic [         1:0] p0_tag,
+    input logic                p1_live_reg,
+    input logic [         1:0] p1_tag,
+    input logic                w_live_reg,
+    input logic                w_retired_reg,
+    input logic [         1:0] w_tag,
+    input logic                r1_valid_reg,
+    input logic [         1:0] r1_tag,
+    input logic                r2_valid_reg,
+    input logic [         1:0] r2_tag,
+    input logic                r3_valid_reg,
+    input logic [         1:0] r3_tag,
+    input logic                c_valid_reg
 );
 
   localparam integer GROUP_W = `DWD_GROUP_W(LANES);
@@ -164,6 +178,32 @@ module dwd_window_bank_checker #(
   // units clear their stages of its tag only in that cycle
   no_beat_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n) ln_valid |-> !dropped[ln_context[1:0]]);
+
+  // Work of a dropped tag is never taken as a block or a beat until its next
+  // fire, and two cycles after the drop no window or front stage holds it
+  dropped_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hdr_take && dropped[fb_context[1:0]]) && !(fc_move && dropped[fc_tag]) &&
+      !(r3_move && dropped[ac_tag]));
+
+  logic [1:0] purge_valid;
+  logic [1:0] purge_tag_first;
+  logic [1:0] purge_tag;
+
+  always_ff @(posedge clk) begin
+    purge_valid     <= {purge_valid[0], drop_valid && rst_n};
+    purge_tag_first <= drop_tag;
+    purge_tag       <= purge_tag_first;
+  end
+
+  dropped_purged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      purge_valid[1] && dropped[purge_tag] |->
+      !(p0_live_reg && p0_tag == purge_tag) && !(p1_live_reg && p1_tag == purge_tag) &&
+      !(w_live_reg && !w_retired_reg && w_tag == purge_tag) &&
+      !(r1_valid_reg && r1_tag == purge_tag) && !(r2_valid_reg && r2_tag == purge_tag) &&
+      !(r3_valid_reg && r3_tag == purge_tag) && !(c_valid_reg && c_tag == purge_tag))
+  else $error("window_bank: work of dropped tag %0d left two cycles after the drop", purge_tag);
 
   ln_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -416,5 +456,19 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .prep_index_reg  (prep_index_reg),
     .prep_id_reg     (prep_id_reg),
     .slot_context_reg(slot_context_reg),
-    .slot_lanes_reg  (slot_lanes_reg)
+    .slot_lanes_reg  (slot_lanes_reg),
+    .p0_live_reg     (p0_live_reg),
+    .p0_tag          (p0_tag),
+    .p1_live_reg     (p1_live_reg),
+    .p1_tag          (p1_tag),
+    .w_live_reg      (w_live_reg),
+    .w_retired_reg   (w_retired_reg),
+    .w_tag           (w_tag),
+    .r1_valid_reg    (r1_valid_reg),
+    .r1_tag          (r1_tag),
+    .r2_valid_reg    (r2_valid_reg),
+    .r2_tag          (r2_tag),
+    .r3_valid_reg    (r3_valid_reg),
+    .r3_tag          (r3_tag),
+    .c_valid_reg     (c_valid_reg)
 );

@@ -6,7 +6,8 @@ module tb_window_bank #(
     // 0 random events, 1 utilization at the cost limit, 2 overrun and drop,
     // 3 overruns and aborts with the dropped work withdrawn, 4 utilization
     // with the channel memory's refill timing, 5 runs of short blocks against
-    // the arrival tracker's lookup timing
+    // the arrival tracker's lookup timing, 6 drops whose tag the next event
+    // takes again right away
     parameter integer SCENARIO = 0
 );
 
@@ -17,6 +18,11 @@ module tb_window_bank #(
   localparam integer LATENCY = 3;
   localparam integer TIMEOUT = 400000;
   localparam integer SHORT_MARGIN = 6;
+  // Scenario 6: the refill ports stall this long after a drop, so requests of
+  // the dropped tag are still held when the next event takes the tag, which
+  // it does this many cycles after the drop (after the capture end report)
+  localparam integer REUSE_STALL = 12;
+  localparam integer REUSE_GAP = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -140,31 +146,37 @@ module tb_window_bank #(
 
   // Events
   int events;
-  int ev_groups     [EVENTS_MAX];
-  int ev_beams      [EVENTS_MAX];
-  int ev_passes     [EVENTS_MAX];
-  int ev_tiles      [EVENTS_MAX];
-  int ev_outputs    [EVENTS_MAX];
-  int ev_length     [EVENTS_MAX];
-  int ev_cps        [EVENTS_MAX];
-  int ev_hold       [EVENTS_MAX];
-  int ev_lane_span  [EVENTS_MAX];
-  int ev_spread     [EVENTS_MAX];
-  int ev_rate_low   [EVENTS_MAX];
-  int ev_far        [EVENTS_MAX];
-  int ev_lost_word  [EVENTS_MAX];
-  int ev_fire       [EVENTS_MAX];
-  int ev_streamed   [EVENTS_MAX];
-  bit ev_dropped    [EVENTS_MAX];
-  int ev_drop_at    [EVENTS_MAX];
-  int ev_abort      [EVENTS_MAX];
-  int ev_abort_block[EVENTS_MAX];
-  int ev_abort_index[EVENTS_MAX];
-  bit ev_abort_next [EVENTS_MAX];
-  int ev_abort_due  [EVENTS_MAX];
+  int ev_groups       [EVENTS_MAX];
+  int ev_beams        [EVENTS_MAX];
+  int ev_passes       [EVENTS_MAX];
+  int ev_tiles        [EVENTS_MAX];
+  int ev_outputs      [EVENTS_MAX];
+  int ev_length       [EVENTS_MAX];
+  int ev_cps          [EVENTS_MAX];
+  int ev_hold         [EVENTS_MAX];
+  int ev_lane_span    [EVENTS_MAX];
+  int ev_spread       [EVENTS_MAX];
+  int ev_rate_low     [EVENTS_MAX];
+  int ev_far          [EVENTS_MAX];
+  int ev_lost_word    [EVENTS_MAX];
+  int ev_fire         [EVENTS_MAX];
+  int ev_streamed     [EVENTS_MAX];
+  bit ev_dropped      [EVENTS_MAX];
+  int ev_drop_at      [EVENTS_MAX];
+  int ev_abort        [EVENTS_MAX];
+  int ev_abort_block  [EVENTS_MAX];
+  int ev_abort_index  [EVENTS_MAX];
+  bit ev_abort_next   [EVENTS_MAX];
+  int ev_abort_due    [EVENTS_MAX];
+  // tag, the earlier event whose tag it takes after that event's drop (or -1),
+  // and the cycle a drop ended the capture early
+  int ev_tag          [EVENTS_MAX];
+  int ev_reuse        [EVENTS_MAX];
+  int ev_end_at       [EVENTS_MAX];
+  int stall_until = 0;
   // cycle from which each stream (fb, ab, fc, ac) stops sending an event
-  int ev_cut        [         4] [EVENTS_MAX];
-  int tag_event     [         4];
+  int ev_cut          [         4] [EVENTS_MAX];
+  int tag_event       [         4];
 
   int errors = 0;
   int checked = 0;
@@ -215,7 +227,7 @@ module tb_window_bank #(
     p = pass_of(e, b);
     g = group_of(e, b);
     c = '0;
-    c[1:0] = e[1:0];
+    c[1:0] = ev_tag[e];
     c[9:2] = tile_of(e, b);
     c[11:10] = p;
     c[15:12] = g;
@@ -261,6 +273,7 @@ module tb_window_bank #(
   endfunction
 
   function automatic bit ended_of(int e, int t);
+    if (ev_end_at[e] >= 0 && t >= ev_end_at[e]) return 1'b1;
     return ev_fire[e] >= 0 && t >= ev_fire[e] + ev_length[e] * ev_cps[e];
   endfunction
 
@@ -272,6 +285,11 @@ module tb_window_bank #(
     gaps      = !rated && !short_run;
     stalls    = !rated && !short_run;
     for (int t = 0; t < 4; t++) tag_event[t] = -1;
+    for (int e = 0; e < EVENTS_MAX; e++) begin
+      ev_tag[e]    = e % 4;
+      ev_reuse[e]  = -1;
+      ev_end_at[e] = -1;
+    end
     if (short_run) begin
       // One tile of 1 to 16 outputs per event, both ends of the range
       // always, every pair one sample further per output, and the whole
@@ -305,6 +323,14 @@ module tb_window_bank #(
       ev_lost_word[0] = -1;
     end else begin
       events = (SCENARIO == 2) ? 6 : 9;
+      // Scenario 6 tags: 0 1 1 2 2 2 3 0 1, where event 2 takes the tag of
+      // dropped event 1, and events 4 and 5 that of dropped events 3 and 4
+      if (SCENARIO == 6) begin
+        ev_tag = '{0, 1, 1, 2, 2, 2, 3, 0, 1, 0, 0, 0};
+        ev_reuse[2] = 1;
+        ev_reuse[4] = 3;
+        ev_reuse[5] = 4;
+      end
       for (int e = 0; e < events; e++) begin
         ev_groups[e] = 1 + $urandom % ((e % 3 == 0) ? GROUPS_MAX : 4);
         ev_beams[e] = 1 + $urandom % (2 * UNITS);
@@ -337,7 +363,14 @@ module tb_window_bank #(
         ev_abort[e] = 1 + $urandom % 2;
       ev_abort_block[e] = $urandom % blocks_of(e);
       ev_abort_index[e] = $urandom % count_of(e, ev_abort_block[e]);
-      ev_abort_next[e] = ($urandom % 3 == 0);
+      ev_abort_next[e]  = ($urandom % 3 == 0);
+      // Scenario 6: event 1 is aborted at an output, event 3 while a header
+      // is offered, and event 4, which takes event 3's tag, at its first block
+      if (SCENARIO == 6) begin
+        ev_abort[e] = (e == 1 || e == 4) ? 1 : (e == 3) ? 2 : 0;
+        ev_abort_next[e] = 1'b0;
+        if (e == 4) ev_abort_block[e] = 0;
+      end
       need = 0;
       for (int g = 0; g < ev_groups[e]; g++)
       for (int j = 0; j < LANES; j++)
@@ -367,29 +400,55 @@ module tb_window_bank #(
         ev_streamed[e] >= 0 && cycle > ev_streamed[e] + 50;
   endfunction
 
+  // An event that takes a dropped event's tag fires as soon as the streams
+  // have stopped sending the dropped event and its capture end is reported
+  function automatic bit reuse_due(int e);
+    int d;
+    d = ev_reuse[e];
+    return d >= 0 && ev_drop_at[d] >= 0 && cycle >= ev_drop_at[d] + REUSE_GAP &&
+        fb_event > d && ab_event > d && fc_event > d && ac_event > d;
+  endfunction
+
+  // Earlier events on the same tag are done, or dropped for this one
+  function automatic bit tag_free(int e);
+    if (ev_reuse[e] >= 0) return reuse_due(e);
+    for (int k = 0; k < e; k++) begin
+      if (ev_tag[k] == ev_tag[e] && !finished(k)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     cap_valid <= 1'b0;
     cap_end <= 1'b0;
-    if (rst_n && fire_next < events && cycle >= gap_until && (capture_event < 0 || ended_of(
+    if (rst_n && fire_next < events && (cycle >= gap_until || reuse_due(
+            fire_next
+        )) && (capture_event < 0 || ended_of(
             capture_event, cycle
-        )) && (fire_next < 4 || finished(
-            fire_next - 4
-        ))) begin
+        )) && tag_free(
+            fire_next
+        )) begin
       ev_fire[fire_next] <= cycle;
-      tag_event[fire_next%4] <= fire_next;
+      tag_event[ev_tag[fire_next]] <= fire_next;
       capture_event <= fire_next;
       cap_valid <= 1'b1;
       cap_start <= 1'b1;
-      cap_tag <= fire_next[1:0];
+      cap_tag <= 2'(ev_tag[fire_next]);
       fire_next <= fire_next + 1;
       gap_until <= cycle + (short_run ? 20 : 50 + $urandom % 300);
     end
     for (int e = 0; e < events; e++) begin
-      if (ev_fire[e] >= 0 && cycle == ev_fire[e] + ev_length[e] * ev_cps[e]) begin
+      if (ev_fire[e] >= 0 && ev_end_at[e] < 0 && cycle == ev_fire[e] + ev_length[e] * ev_cps[e])
+      begin
         cap_end <= 1'b1;
-        cap_report_tag <= e[1:0];
+        cap_report_tag <= 2'(ev_tag[e]);
         cap_end_samples <= ev_length[e];
+      end
+      if (ev_end_at[e] >= 0 && cycle == ev_end_at[e]) begin
+        cap_end <= 1'b1;
+        cap_report_tag <= 2'(ev_tag[e]);
+        cap_end_samples <= landed_of(e, cycle);
       end
     end
   end
@@ -397,7 +456,7 @@ module tb_window_bank #(
   // Inputs that depend on the cycle count settle at the falling edge
   always @(negedge clk) begin
     landed_samples = (capture_event >= 0) ? landed_of(capture_event, cycle) : 0;
-    landed_tag = (capture_event >= 0) ? capture_event[1:0] : 2'd0;
+    landed_tag = (capture_event >= 0) ? 2'(ev_tag[capture_event]) : 2'd0;
   end
 
   // Payloads are built here and driven with nonblocking assignments, so the
@@ -562,7 +621,7 @@ module tb_window_bank #(
           fill_fc(fc_event, fc_block, fc_index);
           fc_delay <= fc_delay_n;
           fc_last  <= fc_last_n;
-          fc_tag   <= fc_event[1:0];
+          fc_tag   <= 2'(ev_tag[fc_event]);
           fc_valid <= 1'b1;
         end else begin
           fc_valid <= 1'b0;
@@ -595,7 +654,7 @@ module tb_window_bank #(
           ac_weight <= ac_weight_n;
           ac_zero   <= ac_zero_n;
           ac_last   <= ac_last_n;
-          ac_tag    <= ac_event[1:0];
+          ac_tag    <= 2'(ev_tag[ac_event]);
           ac_valid  <= 1'b1;
         end else begin
           ac_valid <= 1'b0;
@@ -684,7 +743,7 @@ module tb_window_bank #(
       end else if (SCENARIO == 1) begin
         bank_busy[j] <= ((cycle + 1) % ev_cps[0]) < (ev_groups[0] + 3) / 4;
       end else begin
-        bank_busy[j] <= stalls && ($urandom % 4 == 0);
+        bank_busy[j] <= (stalls && ($urandom % 4 == 0)) || (cycle + 1 < stall_until);
       end
     end
     for (int k = LATENCY - 1; k > 0; k--) begin
@@ -947,6 +1006,13 @@ module tb_window_bank #(
         ev_cut[k][e] = cycle + 1 + (($urandom % 5 == 0) ? 1 + $urandom % 8 : 0);
       end
     end
+    // Scenario 6: the generators withdraw at once, the drop ends a running
+    // capture, and the refill ports stall so that requests stay held
+    if (SCENARIO == 6) begin
+      for (int k = 0; k < 4; k++) ev_cut[k][e] = cycle + 1;
+      if (!ended_of(e, cycle + 1)) ev_end_at[e] = cycle + 1;
+      stall_until = cycle + 1 + REUSE_STALL;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -991,7 +1057,7 @@ module tb_window_bank #(
         if (ev_abort_due[e] >= 0 && cycle >= ev_abort_due[e] && !ev_dropped[e]) begin
           note_drop(e);
           drop_valid <= 1'b1;
-          drop_tag   <= e[1:0];
+          drop_tag   <= 2'(ev_tag[e]);
           break;
         end
       end

@@ -1,7 +1,8 @@
 # Window bank testbench: random events, utilization at the cost limit, overrun
 # with drop, drops whose work the generators withdraw, utilization with the
-# channel memory's refill timing, and runs of short blocks, on both builds with
-# a random register start state
+# channel memory's refill timing, runs of short blocks, and drops whose tag
+# the next event takes again at once, on both builds with a random register
+# start state
 
 RTL_DIR     ?= rtl
 WINDOW_TB   := dv/tb/window
@@ -17,6 +18,7 @@ WINDOW_SCENARIO_overrun     := 2
 WINDOW_SCENARIO_withdraw    := 3
 WINDOW_SCENARIO_refill      := 4
 WINDOW_SCENARIO_short       := 5
+WINDOW_SCENARIO_reuse       := 6
 
 # The withdraw scenario again at a seed whose large run drops a block in the
 # cycle it starts, with no block behind it, so its id goes back to the window
@@ -24,7 +26,7 @@ WINDOW_SCENARIO_short       := 5
 WINDOW_SCENARIO_dropstart   := 3
 WINDOW_SEED_dropstart       := 16
 
-UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill short dropstart,$(foreach b,$(BUILDS),window_$(s)_$(b)))
+UNIT_TESTS += $(foreach s,random utilization overrun withdraw refill short dropstart reuse,$(foreach b,$(BUILDS),window_$(s)_$(b)))
 
 run-window_%:
 	$(call run_test,window_$*,$(call WINDOW_SIM,$(lastword $(subst _, ,$*)),$(WINDOW_SCENARIO_$(firstword $(subst _, ,$*))),$(or $(WINDOW_SEED_$(firstword $(subst _, ,$*))),$(SEED))))
@@ -32,5 +34,5 @@ run-window_%:
 # Direct run with a non-zero exit on the first failing build, scenario or seed
 WINDOW_SEEDS ?= 1 2 3
 window:
-	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3 4 5,$(foreach s,$(WINDOW_SEEDS), \
+	@set -e; $(foreach b,$(BUILDS),$(foreach c,0 1 2 3 4 5 6,$(foreach s,$(WINDOW_SEEDS), \
 	  echo "window $(b) scenario $(c) seed $(s)"; $(call WINDOW_SIM,$(b),$(c),$(s)) > /dev/null;)))
