@@ -24,7 +24,34 @@ module dwd_apod_checker #(
     input logic [        SLOT_W-1:0] slot_fill,
     input logic [         SLOTS-1:0] slot_used,
     input logic [          SLOT_W:0] slot_header_pending,
-    input logic [          SLOT_W:0] slot_load_pending
+    input logic [          SLOT_W:0] slot_load_pending,
+    // Event hand-off and the places where work of a tag can be
+    input logic                      evt_valid,
+    input logic [               1:0] evt_tag,
+    input logic                      evt_ready_focus,
+    input logic                      evt_ready_apod,
+    input logic                      held_valid,
+    input logic [               1:0] held_tag,
+    input logic                      planning,
+    input logic [               1:0] planning_tag,
+    input logic                      pair_walk,
+    input logic [               1:0] pair_tag,
+    input logic                      pair_in,
+    input logic [               1:0] pair_in_tag,
+    input logic                      pair_out,
+    input logic                      pair_write,
+    input logic [               1:0] pair_out_tag,
+    input logic                      beam_in,
+    input logic [               1:0] beam_in_tag,
+    input logic                      beam_early,
+    input logic                      beam_early_write,
+    input logic [               1:0] beam_early_tag,
+    input logic                      beam_late,
+    input logic                      beam_late_write,
+    input logic [               1:0] beam_late_tag,
+    input logic [       2*SLOTS-1:0] slot_tags,
+    input logic                      running,
+    input logic [               1:0] running_tag
 );
 
   localparam integer PAIRS = LANES * UNITS;
@@ -178,6 +205,88 @@ module dwd_apod_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_header_pending <= SLOTS && slot_load_pending <= SLOTS);
 
+  // Drop rule. A tag is dropped from its drop cycle until an event takes it
+  // again. Its headers and beats are withdrawn at once, its items still in
+  // the pipelines are never written, and the hand-off takes an event only
+  // when nothing of its tag is left in the unit.
+  wire event_taken = evt_valid && evt_ready_apod && evt_ready_focus;
+  logic [3:0] dropped_state;
+  wire [3:0] dropped = dropped_state | (drop_valid ? (4'b0001 << drop_tag) : 4'b0000);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_state <= 4'd0;
+    end else begin
+      dropped_state <= dropped;
+      if (event_taken) dropped_state[evt_tag] <= 1'b0;
+    end
+  end
+
+  withdrawn_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ab_valid && dropped[ab_context[1:0]]) && !(ac_valid && dropped[ac_tag]));
+
+  stale_items_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pair_write && dropped[pair_out_tag]) && !(beam_early_write && dropped[beam_early_tag]) &&
+      !(beam_late_write && dropped[beam_late_tag]));
+
+  // Items in the pair and beam pipelines per tag, counted at their ends
+  int pair_flight[4];
+  int beam_flight[4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 4; t++) begin
+        pair_flight[t] <= 0;
+        beam_flight[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < 4; t++) begin
+        pair_flight[t] <= pair_flight[t] + int'(pair_in && pair_in_tag == t)
+            - int'(pair_out && pair_out_tag == t);
+        beam_flight[t] <= beam_flight[t] + int'(beam_in && beam_in_tag == t)
+            - int'(beam_late && beam_late_tag == t);
+      end
+    end
+  end
+
+  logic [3:0] work;
+  always_comb begin
+    for (int t = 0; t < 4; t++) begin
+      work[t] = (held_valid && held_tag == t) || (planning && planning_tag == t) ||
+          (pair_walk && pair_tag == t) || (pair_flight[t] != 0) || (beam_flight[t] != 0) ||
+          (running && running_tag == t) || (ac_valid && ac_tag == t);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_used[s] && slot_tags[2*s+:2] == t) work[t] = 1'b1;
+      end
+    end
+  end
+
+  taken_tag_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) event_taken |-> !work[evt_tag])
+  else $error("apod: event of tag %0d taken while the unit still holds work of it", evt_tag);
+
+  // The guard holds a dropped tag back for no longer than the pipeline
+  // latency, 26 cycles after its drop
+  localparam integer REUSE_CYCLES = 26;
+  int since_drop[4];
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < 4; t++) begin
+      if (!rst_n || (drop_valid && drop_tag == t)) since_drop[t] <= 0;
+      else if (since_drop[t] < REUSE_CYCLES) since_drop[t] <= since_drop[t] + 1;
+    end
+  end
+
+  logic [3:0] work_before;
+  always_ff @(posedge clk) work_before <= work;
+
+  tag_back_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !held_valid && !work[evt_tag] && !work_before[evt_tag] &&
+      since_drop[evt_tag] >= REUSE_CYCLES |-> evt_ready_apod);
+
   // Nothing is offered during reset
   idle_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ab_valid && !ac_valid);
@@ -190,23 +299,58 @@ bind dwd_apod dwd_apod_checker #(
     .SLOTS (SLOTS),
     .SLOT_W(SLOT_W)
 ) u_apod_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .drop_valid         (drop_valid),
-    .drop_tag           (drop_tag),
-    .ab_valid           (ab_valid),
-    .ab_ready           (ab_ready),
-    .ab_context         (ab_context),
-    .ab_active          (ab_active),
-    .ac_valid           (ac_valid),
-    .ac_ready           (ac_ready),
-    .ac_weight          (ac_weight),
-    .ac_zero            (ac_zero),
-    .ac_last            (ac_last),
-    .ac_tag             (stepper.out_tag_reg),
-    .slot_open          (fill_open),
-    .slot_fill          (stepper.fill_pointer_reg),
-    .slot_used          (stepper.used_reg),
+    .clk(clk),
+    .rst_n(rst_n),
+    .drop_valid(drop_valid),
+    .drop_tag(drop_tag),
+    .ab_valid(ab_valid),
+    .ab_ready(ab_ready),
+    .ab_context(ab_context),
+    .ab_active(ab_active),
+    .ac_valid(ac_valid),
+    .ac_ready(ac_ready),
+    .ac_weight(ac_weight),
+    .ac_zero(ac_zero),
+    .ac_last(ac_last),
+    .ac_tag(stepper.out_tag_reg),
+    .slot_open(fill_open),
+    .slot_fill(stepper.fill_pointer_reg),
+    .slot_used(stepper.used_reg),
     .slot_header_pending(stepper.header_pending_reg),
-    .slot_load_pending  (stepper.load_pending_reg)
+    .slot_load_pending(stepper.load_pending_reg),
+    .evt_valid(evt_valid),
+    .evt_tag(evt_tag),
+    .evt_ready_focus(evt_ready_focus),
+    .evt_ready_apod(evt_ready_apod),
+    .held_valid(next_valid_reg),
+    .held_tag(next_tag_reg),
+    .planning(state_reg != STATE_IDLE),
+    .planning_tag(tag_reg),
+    .pair_walk(pair_active_reg),
+    .pair_tag(pair_tag_reg),
+    .pair_in(issue_valid_reg),
+    .pair_in_tag(issue_tag_reg),
+    .pair_out(pipe_valid[0]),
+    .pair_write(pipe_write),
+    .pair_out_tag(pipe_tag),
+    .beam_in(feed_valid_reg),
+    .beam_in_tag(feed_item_reg[ITEM_W-1-:2]),
+    .beam_early(beam_sets.early_valid),
+    .beam_early_write(beam_sets.early_write),
+    .beam_early_tag(beam_sets.early_tag),
+    .beam_late(beam_sets.late_valid),
+    .beam_late_write(beam_sets.late_write),
+    .beam_late_tag(beam_sets.late_tag),
+    .slot_tags({
+      stepper.context_reg[7][1:0],
+      stepper.context_reg[6][1:0],
+      stepper.context_reg[5][1:0],
+      stepper.context_reg[4][1:0],
+      stepper.context_reg[3][1:0],
+      stepper.context_reg[2][1:0],
+      stepper.context_reg[1][1:0],
+      stepper.context_reg[0][1:0]
+    }),
+    .running(stepper.running_reg),
+    .running_tag(stepper.tag_reg)
 );
