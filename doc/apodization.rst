@@ -257,7 +257,8 @@ signal                 width     meaning
 
 When ``drop_valid`` names the tag of a block that is planned or running, the
 generator discards it at once, including a header or beat that is being
-offered. This is the one case where a valid falls without a transfer.
+offered. This is the one case where a valid falls without a transfer (see
+Drops below).
 
 Hardware outline
 ----------------
@@ -370,15 +371,47 @@ no back pressure, the first weight of the next event follows the last weight
 of the current one in the next cycle (``steady_next`` in the apodization
 testbench).
 
-A drop can hit either event while they overlap. A drop of the new event stops
-its beam walk at once, and the planner is flushed once the previous event's
-pairs are out. A drop of the previous event is left to the stepper, which
-frees that event's slots. Its remaining pairs still leave the pipelines, but
-they are written only into a free slot, and the new event's first block
-cannot open a slot before they are out. The ``apod_overlap`` and
-``apod_abandon`` tests run the testbench's events with one more drop, eight
-cycles after the header of ``steady_next``, of the previous event and of
-``steady_next`` itself.
+Drops
+~~~~~
+
+A drop removes its event from the generator in the drop cycle. A held event
+is discarded. If the event is being planned, the planner goes back to idle,
+stops the beam walk and frees the beam sets that the event holds, so a held
+event can start in the next cycle. The set whose pair walk still runs for the
+previous event stays busy. A pair walk of the dropped event stops, and its
+set is released. The stepper frees the event's plan slots, withdraws a
+header or a beat on offer and stops a running block, all in the drop cycle.
+
+Items already in the beam and pair pipelines carry their event tag and run
+on to the end. For 24 cycles after a drop, items of the dropped tag are not
+written into a beam set or a plan slot. The last item issued before a drop
+leaves the beam pipeline within 18 cycles and the pair pipelines within 13,
+so the window covers both. Other events are not held up, and the first block
+of an event still waits until the pair pipelines are empty, as above.
+
+A drop can hit either event while they overlap on the pair side, and each
+is removed as described. The ``apod_overlap`` and ``apod_abandon`` tests run
+the testbench's events with one more drop, eight cycles after the header of
+``steady_next``, of the previous event and of ``steady_next`` itself.
+
+The sequencer may give a dropped tag to a new event soon after the drop. The
+generator takes an event only when nothing of its tag is left: no held or
+planned event, no pair walk, no item in a pipeline, no plan slot, running
+block or offered beat, and no discard window. This is part of
+``evt_ready_apod``, which the top ANDs with the focusing generator's ready,
+so a returning tag never meets its old work. The ready comes from a register
+of the busy tags, one cycle behind, which is safe because work of a tag only
+ever appears by taking an event of it. A returning tag therefore waits at
+most 26 cycles after its drop.
+
+``make run-apod_reuse_large run-apod_reuse_small`` drops events and offers
+the next event on the same tag in the cycle after the drop: in the first beam
+walk, with every plan slot filled, while weights stream, while the event is
+held behind a long one, during the pair walk of the event before it, and
+twice in a row on one tag. Every event after a drop matches the model and
+is taken 26 cycles after the drop, or a cycle later when the testbench's
+``evt_ready_focus`` happens to be low. The testbench fails if an offered
+event waits more than 32 cycles.
 
 Accuracy
 --------

@@ -434,7 +434,9 @@ signal                 width  dir   meaning
 Events are offered in order. The transfer happens when ``evt_valid`` and both
 readies are high, and both generators take the event in that cycle. The apod
 generator sees ``evt_ready_focus``. It holds one taken event while it plans the
-previous one, so ``evt_ready_apod`` is low only while an event is held. The
+previous one, so ``evt_ready_apod`` is low while an event is held. It is also
+low while the offered tag still has work in the apod generator, which after
+a drop lasts at most 26 cycles (see ``apodization.rst``). The
 focus generator has a single ``evt_ready``, so the top gives it ``evt_valid &&
 evt_ready_apod`` as its valid. The DMA gets ``evt_accept`` (the three-way AND)
 with ``evt_accept_tag``. After an abort ``evt_valid`` can fall without a
@@ -721,6 +723,24 @@ window bank pairs beats with blocks by tag. After a drop, the generators flush
 the dropped event and may withdraw an offered header or beat of it. The window
 bank takes and discards any header or beat of a dropped tag, frees its slots,
 and takes a header only in a cycle where both generators' valids are high.
+
+In the window bank the dropped mark is registered, so its purge is complete
+two cycles after ``drop_valid``. By then both prefetch windows have let go of
+the tag's blocks and given their ids back, the active window is retired, and
+the front stages hold none of its beats. The bound checker asserts this. A
+refill request of the tag that the port has not yet accepted still holds its
+register, since the refill port has no withdrawal, and its answer comes back
+later. Each lane therefore marks the entries of its refill queue that carry
+the dropped tag as dead in the drop cycle, and a dead answer is thrown away.
+Without this mark the answer would be written into a new block that has the
+same tag and, through the give-back, the same id. That can happen only when
+the tag is fired again before the held request is accepted, which the
+window testbench's ``window_reuse_*`` cases force by stalling the refill
+ports for 12 cycles after each drop and firing the next event on the tag 4
+cycles after it. Such a request is then answered from the new capture, and
+the lane waits for that word. In the system the sequencer writes the
+dropped event's status before it fires the tag again, and a held request of
+a landed word is accepted long before, so this wait does not occur there.
 
 Latencies
 ---------
