@@ -122,7 +122,10 @@ module dwd_apod #(
   wire drop_here = drop_valid && (drop_tag == tag_reg) && (state_reg != STATE_IDLE);
   wire [3:0] drop_onehot = drop_valid ? (4'b0001 << drop_tag) : 4'b0000;
 
-  // Tags whose items may still be in the beam and pair pipelines after a drop
+  // Tags whose items may still be in the beam and pair pipelines after a
+  // drop. Items written in the drop cycle itself go to sets and slots that
+  // the drop frees, and the next user writes every field again, so the write
+  // gates use the register alone and keep drop_valid off their fanout.
   reg [3:0] discard_reg;
   reg [4:0] discard_count_reg;
   wire [3:0] discard = discard_reg | drop_onehot;
@@ -553,7 +556,7 @@ module dwd_apod #(
       .clk(clk),
       .rst_n(rst_n),
       .clear(drop_here ? sets_dropped : 2'b00),
-      .discard(discard),
+      .discard(discard_reg),
       .feed_valid(feed_valid_reg),
       .feed_item(feed_item_reg),
       .feed_radius(feed_radius_reg),
@@ -706,7 +709,7 @@ module dwd_apod #(
 
       // Beam terms go to the slot with the first lane of the block
       assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}})
-          && !discard[issue_tag_reg];
+          && !discard_reg[issue_tag_reg];
       assign beam_write_unit[way*UNIT_W+:UNIT_W] = unit;
       assign beam_write_present[way] = set_present[way];
       assign beam_write_low[way*27+:27] = set_low_first[way*27+:27];
@@ -721,7 +724,7 @@ module dwd_apod #(
   // The block's last items leave every pair pipeline together, and items of a
   // dropped tag are not written
   wire [1:0] pipe_tag = pipe_index[TAG_W_P-1-:2];
-  wire pipe_write = pipe_valid[0] && !discard[pipe_tag];
+  wire pipe_write = pipe_valid[0] && !discard_reg[pipe_tag];
   wire fill_close = pipe_write && (&pipe_last);
   wire [3:0] stepper_busy;
 

@@ -226,10 +226,12 @@ module dwd_apod_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ab_valid && dropped[ab_context[1:0]]) && !(ac_valid && dropped[ac_tag]));
 
+  // Writes in the drop cycle itself land in sets and slots that the drop frees
   stale_items_discarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pair_write && dropped[pair_out_tag]) && !(beam_early_write && dropped[beam_early_tag]) &&
-      !(beam_late_write && dropped[beam_late_tag]));
+      !(pair_write && dropped_state[pair_out_tag]) &&
+      !(beam_early_write && dropped_state[beam_early_tag]) &&
+      !(beam_late_write && dropped_state[beam_late_tag]));
 
   // Items in the pair and beam pipelines per tag, counted at their ends
   int pair_flight[4];
