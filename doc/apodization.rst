@@ -349,6 +349,15 @@ event                             idle cycles, large     idle cycles, small
 8 blocks of 16, one tile          112                    0
 ================================  =====================  =====================
 
+The planner's cost per block does not shrink with the count, because the
+activity mask needs all three anchor weights, the aperture bounds and both
+acceptance sums of every pair whatever the count. A block therefore costs
+``P/4`` cycles of the four pair pipelines. Keeping pace with blocks of
+``c`` outputs would take ``P/c`` pairs per cycle, which is the whole block in
+one cycle for the 1-output blocks above. Holding an event's first weight back
+until its blocks are planned would remove these idle cycles from the event
+but not from the run, so the generator does not do it.
+
 Table reads of element words 2 and 3 and of the window return the stored bits
 (``[19:0]``, ``[31:0]`` and ``[15:0]``) with the other bits zero. Reads of
 element words 0 and 1 are answered by the focusing generator, although the
