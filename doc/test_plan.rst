@@ -38,17 +38,20 @@ Tests
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
        ``apod_abandon_*`` drop an event while the next one is planned
-       behind it. ``apod_short_*`` and ``apod_runs_*`` stream runs of short
-       blocks with the consumer always ready and fail on any cycle without
-       a weight.
+       behind it. ``apod_reuse_*`` offers the next event on a dropped tag
+       in the cycle after the drop and bounds its wait. ``apod_short_*`` and
+       ``apod_runs_*`` stream runs of short blocks with the consumer always
+       ready and fail on any cycle without a weight.
    * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``,
        ``window_withdraw_*``, ``window_refill_*``
      - Window base, refills, prefetch and swap, the engine advance, lane
        utilization at the cost limit (also against the channel memory's port
        timing), overrun with drop, and headers and beats withdrawn after a
        drop. ``window_short_*`` runs tiles of 1 to 16 outputs and bounds the
-       idle cycles by the channel memory's port timing, and
-       ``window_dropstart_*`` drops a block in the cycle it starts.
+       idle cycles by the channel memory's port timing,
+       ``window_dropstart_*`` drops a block in the cycle it starts, and
+       ``window_reuse_*`` fires the next event on a dropped tag while
+       refill requests of the old one are still held.
    * - ``tile_acc_*``, ``formal`` (tile accumulator)
      - Read-modify-write with forwarding and buffer handover, simulated and
        proved.
