@@ -127,20 +127,27 @@ module dwd_apod #(
   // the drop frees, and the next user writes every field again, so the write
   // gates use the register alone and keep drop_valid off their fanout.
   reg [3:0] discard_reg;
-  reg [4:0] discard_count_reg;
+  reg [4:0] discard_count_reg[0:3];
   wire [3:0] discard = discard_reg | drop_onehot;
+  integer discard_tag;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_reg <= 4'd0;
-      discard_count_reg <= 5'd0;
-    end else if (drop_valid) begin
-      discard_reg <= discard;
-      discard_count_reg <= DISCARD_CYCLES;
-    end else if (discard_count_reg != 5'd0) begin
-      discard_count_reg <= discard_count_reg - 5'd1;
+      for (discard_tag = 0; discard_tag < 4; discard_tag = discard_tag + 1) begin
+        discard_count_reg[discard_tag] <= 5'd0;
+      end
     end else begin
-      discard_reg <= 4'd0;
+      for (discard_tag = 0; discard_tag < 4; discard_tag = discard_tag + 1) begin
+        if (drop_onehot[discard_tag]) begin
+          discard_reg[discard_tag] <= 1'b1;
+          discard_count_reg[discard_tag] <= DISCARD_CYCLES;
+        end else if (discard_count_reg[discard_tag] != 5'd0) begin
+          discard_count_reg[discard_tag] <= discard_count_reg[discard_tag] - 5'd1;
+        end else begin
+          discard_reg[discard_tag] <= 1'b0;
+        end
+      end
     end
   end
 
