@@ -2,6 +2,7 @@
 dwd_ram_sp.v
 dwd_ram_1r1w.v
 dwd_fifo.v
+dwd_tag_fifo.v
 dwd_compressor_4to2.v
 dwd_sqrt_unit.v
 dwd_regs.v

@@ -330,3 +330,48 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
     .rows_used     (rows_used_reg),
     .next_rows_done(next_rows_done_reg)
 );
+
+// Assertions on the purging tag FIFO
+module dwd_tag_fifo_checker #(
+    parameter integer DEPTH = 4,
+    parameter integer PTR_W = 2
+) (
+    input wire           clk,
+    input wire           rst_n,
+    input wire [    3:0] dropped,
+    input wire           drop_valid,
+    input wire [    1:0] drop_tag,
+    input wire [    3:0] held,
+    input wire           m_valid,
+    input wire           m_ready,
+    input wire [    1:0] m_tag,
+    input wire [PTR_W:0] level
+);
+
+  a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH[PTR_W:0]);
+  a_valid_level :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> level != {(PTR_W + 1) {1'b0}});
+  a_no_dropped_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & dropped) == 4'd0);
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid && !m_ready && !(drop_valid && drop_tag == m_tag) |=> m_valid);
+
+endmodule
+
+bind dwd_tag_fifo dwd_tag_fifo_checker #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_tag_fifo_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dropped   (dropped),
+    .drop_valid(drop_valid),
+    .drop_tag  (drop_tag),
+    .held      (held),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_tag     (m_tag),
+    .level     (level)
+);
