@@ -73,7 +73,10 @@ module dwd_block_planner #(
     output wire [              4:0] blk_last_round,
     output wire [             64:0] blk_union,
     output wire [7*LANES*UNITS-1:0] blk_codes,
-    output wire [             63:0] hold_values
+    output wire [             63:0] hold_values,
+
+    // Tags that either context holds
+    output reg [3:0] context_tags
 );
 
   `include "dwd_defs.vh"
@@ -249,10 +252,14 @@ module dwd_block_planner #(
   wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit;
 
   // A beam term opens every round and comes again before a lane whose units
-  // moved. Pairs issue otherwise.
-  wire beam_issue = round_issue && ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
+  // moved. Pairs issue otherwise. Once the event is dropped, each remaining
+  // round of the block is closed by one pair evaluation marked last. Its
+  // results are discarded, but the steppers count the round.
+  wire stop;
+  wire beam_issue = round_issue && !stop &&
+      ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
   wire pair_issue = round_issue && !beam_issue;
-  wire lane_step_last = pair_issue && (lanes_left_reg == {LANES{1'b0}});
+  wire lane_step_last = pair_issue && (stop || (lanes_left_reg == {LANES{1'b0}}));
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
   wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
 
@@ -282,13 +289,23 @@ module dwd_block_planner #(
 
   assign evt_ready = rst_n && (next_state_reg == N_IDLE) && !hold_wait_reg &&
       (state_reg != S_RESET_DRAIN);
+
+  always @* begin
+    context_tags = 4'd0;
+    if (event_active) begin
+      context_tags[tag_reg] = 1'b1;
+    end
+    if (next_busy) begin
+      context_tags[next_tag_reg] = 1'b1;
+    end
+  end
   assign hdr_tag = evt_tag;
   assign results_enable = (state_reg != S_RESET_DRAIN);
 
-  // A dropped event stops at the next block boundary. The block already
-  // handed to the steppers gets all its rounds, because the steppers count
-  // rounds and would wait for the missing ones.
-  wire stop = dropped[tag_reg] || abandon_reg;
+  // A dropped event is handed no further block. The block already handed to
+  // the steppers still gets all its rounds, closed one per cycle, because the
+  // steppers count rounds and would wait for the missing ones.
+  assign stop = dropped[tag_reg] || abandon_reg;
 
   assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
   assign blk_last_round = block_rounds_m1;
@@ -374,14 +391,7 @@ module dwd_block_planner #(
           end
         end
         S_ROUND: begin
-          if (step_reg == 5'd0 && round_issue) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
-            step_reg       <= 5'd1;
-          end else if (pair_issue && !lane_step_last) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
-          end else if (lane_step_last) begin
+          if (lane_step_last) begin
             if (round_reg != rounds_m1) begin
               step_reg  <= 5'd0;
               round_reg <= round_reg + 5'd1;
@@ -403,6 +413,13 @@ module dwd_block_planner #(
               end
               state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
             end
+          end else if (step_reg == 5'd0 && round_issue) begin
+            lane_reg       <= lane_first;
+            lanes_left_reg <= lane_rest;
+            step_reg       <= 5'd1;
+          end else if (pair_issue) begin
+            lane_reg       <= lane_first;
+            lanes_left_reg <= lane_rest;
           end
         end
         S_RESET_DRAIN: begin

@@ -3,8 +3,9 @@
 // hold pass in the pool cycles the current event leaves idle. The steppers fill in every output between
 // anchors and write the delays into a buffer of two blocks, so a block header
 // leaves as soon as its first output is known, well before the engine starts
-// that block. A drop marks its tag, and every stage discards that tag's work
-// as it passes, so the events around it go on untouched.
+// that block. A drop removes the tag's entries from the buffer and header
+// queue at once and the pool discards its results, and the tag is taken again
+// only once no stage holds any of its work.
 module dwd_focus #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8
@@ -67,7 +68,9 @@ module dwd_focus #(
   wire event_take = evt_valid && evt_ready;
 
   // Dropped tags, until the tag comes back as a new event
-  reg [3:0] dropped_reg;
+  reg  [3:0] dropped_reg;
+  wire [3:0] drop_now = drop_valid ? (4'd1 << drop_tag) : 4'd0;
+  wire [3:0] dropping = dropped_reg | drop_now;
   integer t;
 
   always @(posedge clk) begin
@@ -176,7 +179,15 @@ module dwd_focus #(
   wire [64:0] plan_union;
   wire [7*PAIRS-1:0] plan_codes;
   wire [63:0] hold_values;
-  wire tag_busy;
+  wire [3:0] context_tags;
+  wire [3:0] pool_tags;
+  wire [3:0] queue_tags;
+  wire [3:0] stepper_tags;
+  wire [3:0] header_tags;
+  wire [3:0] buffer_tags;
+  wire [3:0] busy_tags = context_tags | pool_tags | queue_tags | stepper_tags | header_tags |
+      buffer_tags;
+  wire tag_busy = busy_tags[evt_tag];
 
   // A tag comes back only after its earlier work has left every stage
   assign evt_ready  = planner_ready && !tag_busy;
@@ -237,7 +248,8 @@ module dwd_focus #(
       .blk_last_round   (plan_last_round),
       .blk_union        (plan_union),
       .blk_codes        (plan_codes),
-      .hold_values      (hold_values)
+      .hold_values      (hold_values),
+      .context_tags     (context_tags)
   );
 
   // Square-root pool, anchor store and converters
@@ -265,6 +277,7 @@ module dwd_focus #(
       .scale            (scale),
       .event_constants  (event_constants),
       .results_enable   (results_enable),
+      .dropped          (dropped_reg),
       .issue_valid      (issue_valid),
       .issue_kind       (issue_kind),
       .issue_tag        (issue_tag),
@@ -281,6 +294,7 @@ module dwd_focus #(
       .issue_dc         (issue_dc),
       .issue_ks         (issue_ks),
       .issue_kc         (issue_kc),
+      .in_flight        (pool_tags),
       .round_done       (round_done),
       .hold_done        (hold_done),
       .hold_done_tag    (hold_done_tag),
@@ -382,45 +396,120 @@ module dwd_focus #(
       .retire_tag     (retire_tag)
   );
 
+  // Blocks of every tag in the block queue and in the steppers. A block leaves
+  // the steppers with its last output, or unseen when its tag was dropped.
+  reg  [2:0] queue_blocks_reg  [0:3];
+  reg  [2:0] stepper_blocks_reg[0:3];
+  wire       plan_push = plan_valid && plan_ready;
+  wire       block_take = block_valid && block_ready;
+  wire [1:0] block_tag = block_data[1:0];
+  wire [1:0] out_tag = out_context[1:0];
+  wire       block_leaves = out_valid && out_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        queue_blocks_reg[t]   <= 3'd0;
+        stepper_blocks_reg[t] <= 3'd0;
+      end
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        queue_blocks_reg[t] <= queue_blocks_reg[t] +
+            {2'd0, plan_push && plan_context[1:0] == t[1:0]} -
+            {2'd0, block_take && block_tag == t[1:0]};
+        stepper_blocks_reg[t] <= stepper_blocks_reg[t] +
+            {2'd0, block_take && block_tag == t[1:0]} -
+            {2'd0, block_leaves && out_tag == t[1:0]} -
+            {2'd0, retire_valid && retire_tag == t[1:0]};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_block_tags
+      assign queue_tags[g]   = (queue_blocks_reg[g] != 3'd0);
+      assign stepper_tags[g] = (stepper_blocks_reg[g] != 3'd0);
+    end
+  endgenerate
+
   // Delay buffer of two blocks. Room is reserved when an output is issued, so
-  // the stepper pipeline never has to stop. A beat of a dropped tag leaves
-  // without a transfer.
+  // the stepper pipeline never has to stop. The outputs of a tag form one run
+  // in the buffer, because blocks leave the steppers in order and a tag is
+  // taken again only after its run is gone. A drop discards the run at once.
+  // Outputs of the tag still in the stepper pipeline are not written, and the
+  // read pointer jumps over the run as soon as it reaches it.
   reg  [        7:0] reserved_reg;
   reg  [        7:0] filled_reg;
   reg  [        6:0] write_ptr_reg;
   reg  [        6:0] read_ptr_reg;
   reg                fc_valid_reg;
-  reg  [        2:0] header_reserved_reg;
+  reg  [        6:0] run_start_reg  [0:3];
+  reg  [        7:0] run_count_reg  [0:3];
   wire [DELAY_W+2:0] buffer_data;
   wire [        1:0] beat_tag = buffer_data[DELAY_W+2-:2];
   wire               beat_dropped = dropped_reg[beat_tag];
   wire               fc_pop = fc_valid_reg && (fc_ready || beat_dropped);
-  wire               buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_pop);
-  wire               header_pop;
+  wire               buffer_write = out_valid && !dropping[out_tag];
+  wire               dead_write = out_valid && dropping[out_tag];
+
+  // Run at the read pointer
+  reg  [        3:0] head_run;
+  reg  [        1:0] head_tag;
+
+  always @* begin
+    head_tag = 2'd0;
+    for (t = 0; t < 4; t = t + 1) begin
+      head_run[t] = (run_count_reg[t] != 8'd0) && (run_start_reg[t] == read_ptr_reg);
+      if (head_run[t]) begin
+        head_tag = t[1:0];
+      end
+    end
+  end
+
+  wire       run_skip = (head_run & dropped_reg) != 4'd0;
+  wire [7:0] skip_count = run_skip ? run_count_reg[head_tag] : 8'd0;
+  wire       buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_pop) && !run_skip;
 
   assign buffer_space = (reserved_reg != BUFFER_DEPTH[7:0]);
-  assign header_space = (header_reserved_reg != HEADER_DEPTH[2:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserved_reg        <= 8'd0;
-      filled_reg          <= 8'd0;
-      write_ptr_reg       <= 7'd0;
-      read_ptr_reg        <= 7'd0;
-      fc_valid_reg        <= 1'b0;
-      header_reserved_reg <= 3'd0;
+      reserved_reg  <= 8'd0;
+      filled_reg    <= 8'd0;
+      write_ptr_reg <= 7'd0;
+      read_ptr_reg  <= 7'd0;
+      fc_valid_reg  <= 1'b0;
+      for (t = 0; t < 4; t = t + 1) begin
+        run_count_reg[t] <= 8'd0;
+      end
     end else begin
-      reserved_reg <= reserved_reg + {7'd0, issue_emit} - {7'd0, fc_pop};
-      filled_reg <= filled_reg + {7'd0, out_valid} - {7'd0, buffer_read};
-      header_reserved_reg <= header_reserved_reg + {2'd0, issue_header} - {2'd0, header_pop};
-      if (out_valid) begin
+      reserved_reg <= reserved_reg + {7'd0, issue_emit} - {7'd0, fc_pop} - {7'd0, dead_write} -
+          skip_count;
+      filled_reg <= filled_reg + {7'd0, buffer_write} - {7'd0, buffer_read} - skip_count;
+      if (buffer_write) begin
         write_ptr_reg <= write_ptr_reg + 7'd1;
       end
+      read_ptr_reg <= read_ptr_reg + skip_count[6:0] + {6'd0, buffer_read};
       if (buffer_read) begin
-        read_ptr_reg <= read_ptr_reg + 7'd1;
         fc_valid_reg <= 1'b1;
       end else if (fc_pop) begin
         fc_valid_reg <= 1'b0;
+      end
+      for (t = 0; t < 4; t = t + 1) begin
+        if (run_skip && head_tag == t[1:0]) begin
+          run_count_reg[t] <= 8'd0;
+        end else begin
+          run_count_reg[t] <= run_count_reg[t] + {7'd0, buffer_write && out_tag == t[1:0]} -
+              {7'd0, buffer_read && head_tag == t[1:0]};
+        end
+      end
+    end
+    for (t = 0; t < 4; t = t + 1) begin
+      if (buffer_read && head_tag == t[1:0]) begin
+        run_start_reg[t] <= run_start_reg[t] + 7'd1;
+      end else if (buffer_write && out_tag == t[1:0] && run_count_reg[t] == 8'd0) begin
+        run_start_reg[t] <= write_ptr_reg;
       end
     end
   end
@@ -434,68 +523,62 @@ module dwd_focus #(
       .rd_en  (buffer_read),
       .rd_addr(read_ptr_reg),
       .rd_data(buffer_data),
-      .wr_en  (out_valid),
+      .wr_en  (buffer_write),
       .wr_addr(write_ptr_reg),
       .wr_data({out_context[1:0], out_last, out_delay})
   );
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_buffer_tags
+      assign buffer_tags[g] = (run_count_reg[g] != 8'd0) || (fc_valid_reg && beat_tag == g);
+    end
+  endgenerate
 
   assign fc_valid = fc_valid_reg && !beat_dropped;
   assign fc_delay = buffer_data[DELAY_W-1:0];
   assign fc_last  = buffer_data[DELAY_W];
   assign fc_tag   = beat_tag;
 
-  // Block headers
+  // Block headers. Room counts the headers on their way through the stepper
+  // pipeline.
+  reg  [         1:0] header_flight_reg;
+  wire [         2:0] header_level;
   wire [HEADER_W-1:0] header_data;
-  wire                header_valid;
-  wire                header_dropped = dropped_reg[header_data[1:0]];
 
-  assign header_pop = header_valid && (fb_ready || header_dropped);
-
-  dwd_fifo #(
-      .WIDTH  (HEADER_W),
-      .DEPTH  (HEADER_DEPTH),
-      .LEVEL_W(3)
-  ) u_header_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(out_header),
-      .s_ready(),
-      .s_data ({out_hold, out_delay, out_context}),
-      .m_valid(header_valid),
-      .m_ready(fb_ready || header_dropped),
-      .m_data (header_data),
-      .level  ()
-  );
-
-  assign fb_valid       = header_valid && !header_dropped;
-  assign fb_context     = header_data[33:0];
-  assign fb_first_delay = header_data[34+:DELAY_W];
-  assign fb_hold_sample = header_data[HEADER_W-1-:16];
-
-  // Work of every tag in the unit: blocks from planning until their last
-  // output leaves or is discarded, and headers in the queue
-  reg  [4:0] blocks_reg                           [0:3];
-  reg  [2:0] headers_reg                          [0:3];
-  wire       plan_push = plan_valid && plan_ready;
-  wire       last_leaves = fc_pop && fc_last;
+  assign header_space = ({1'b0, header_flight_reg} + header_level) < HEADER_DEPTH[2:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (t = 0; t < 4; t = t + 1) begin
-        blocks_reg[t]  <= 5'd0;
-        headers_reg[t] <= 3'd0;
-      end
+      header_flight_reg <= 2'd0;
     end else begin
-      for (t = 0; t < 4; t = t + 1) begin
-        blocks_reg[t] <= blocks_reg[t] + {4'd0, plan_push && plan_context[1:0] == t[1:0]} -
-            {4'd0, last_leaves && beat_tag == t[1:0]} -
-            {4'd0, retire_valid && retire_tag == t[1:0]};
-        headers_reg[t] <= headers_reg[t] + {2'd0, out_header && out_context[1:0] == t[1:0]} -
-            {2'd0, header_pop && header_data[1:0] == t[1:0]};
-      end
+      header_flight_reg <= header_flight_reg + {1'b0, issue_header} - {1'b0, out_header};
     end
   end
 
-  assign tag_busy = (blocks_reg[evt_tag] != 5'd0) || (headers_reg[evt_tag] != 3'd0);
+  dwd_tag_fifo #(
+      .WIDTH(HEADER_W),
+      .DEPTH(HEADER_DEPTH),
+      .PTR_W(2)
+  ) u_header_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dropped   (dropped_reg),
+      .drop_valid(drop_valid),
+      .drop_tag  (drop_tag),
+      .s_valid   (out_header),
+      .s_ready   (),
+      .s_tag     (out_tag),
+      .s_data    ({out_hold, out_delay, out_context}),
+      .m_valid   (fb_valid),
+      .m_ready   (fb_ready),
+      .m_tag     (),
+      .m_data    (header_data),
+      .level     (header_level),
+      .held      (header_tags)
+  );
+
+  assign fb_context     = header_data[33:0];
+  assign fb_first_delay = header_data[34+:DELAY_W];
+  assign fb_hold_sample = header_data[HEADER_W-1-:16];
 
 endmodule

@@ -7,6 +7,9 @@
 // rounds of two events can share the pipelines. The evaluations at the first
 // output of a tile report the anchor code of every pair for that tile, and
 // the hold pass reports its largest pair delay after its last evaluation.
+// Results of a dropped tag are discarded as they leave the pipelines, and a
+// count of evaluations in flight per tag keeps the tag from being handed to a
+// new event before they are out.
 module dwd_sqrt_pool #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -17,6 +20,7 @@ module dwd_sqrt_pool #(
     input wire [ 25:0] scale,
     input wire [191:0] event_constants,
     input wire         results_enable,
+    input wire [  3:0] dropped,
 
     // Issue, every unit in the same cycle
     input wire                issue_valid,
@@ -37,6 +41,7 @@ module dwd_sqrt_pool #(
     input wire [16*UNITS-1:0] issue_kc,
 
     // Results
+    output reg         [        3:0] in_flight,
     output reg                       round_done,
     output reg                       hold_done,
     output reg         [        1:0] hold_done_tag,
@@ -91,6 +96,7 @@ module dwd_sqrt_pool #(
   end
 
   wire unit0_take;
+  wire unit0_keep;
   wire [3:0] unit0_lane;
   wire unit0_last;
   wire unit0_decide;
@@ -148,8 +154,9 @@ module dwd_sqrt_pool #(
           .out_tx_slope  (out_tx_slope)
       );
 
-      wire take = out_valid && results_enable;
       wire [1:0] out_tag = out_info[INFO_W-1-:2];
+      wire take = out_valid && results_enable;
+      wire keep = take && !dropped[out_tag];
       wire [3:0] out_lane = out_info[SLOT_W+7:SLOT_W+4];
       wire [SLOT_W-1:0] out_slot = out_info[SLOT_W+3:4];
       wire out_hold = out_info[3];
@@ -171,15 +178,15 @@ module dwd_sqrt_pool #(
       );
 
       always @(posedge clk) begin
-        if (take && out_kind == KIND_SOURCE) begin
+        if (keep && out_kind == KIND_SOURCE) begin
           source_reg[out_tag] <= out_root;
         end
-        if (take && out_kind == KIND_PLANE) begin
+        if (keep && out_kind == KIND_PLANE) begin
           beam_value_reg <= out_proj[51:4];
           beam_slope_reg <= out_tx_slope;
           beam_curve_reg <= 29'sd0;
         end
-        if (take && out_kind == KIND_DIVERGE) begin
+        if (keep && out_kind == KIND_DIVERGE) begin
           beam_value_reg <= {{2{source_offset[34]}}, source_offset, 11'd0};
           beam_slope_reg <= {out_slope[25], out_slope};
           beam_curve_reg <= $signed({2'b00, out_curve});
@@ -193,7 +200,7 @@ module dwd_sqrt_pool #(
       ) + beam_value_reg + event_constant;
       wire signed [26:0] pair_slope = {out_slope[25], out_slope} + beam_slope_reg;
       wire signed [28:0] pair_curve = $signed({2'b00, out_curve}) + beam_curve_reg;
-      wire pair = take && out_kind == KIND_PAIR;
+      wire pair = keep && out_kind == KIND_PAIR;
 
       reg write_reg;
       reg [STORE_ADDR_W-1:0] write_addr_reg;
@@ -215,7 +222,7 @@ module dwd_sqrt_pool #(
 
       // The event's first evaluation (a beam or source term) restarts the
       // maximum, in order with the results of the event before
-      wire hold_start = take && out_hold && out_slot[0] && out_kind != KIND_PAIR;
+      wire hold_start = keep && out_hold && out_slot[0] && out_kind != KIND_PAIR;
 
       always @(posedge clk) begin
         if (!rst_n || hold_start) begin
@@ -247,6 +254,7 @@ module dwd_sqrt_pool #(
 
       if (u == 0) begin : g_first
         assign unit0_take = take;
+        assign unit0_keep = keep;
         assign unit0_lane = out_lane;
         assign unit0_hold = out_hold;
         assign unit0_kind = out_kind;
@@ -328,7 +336,8 @@ module dwd_sqrt_pool #(
     end
   endgenerate
 
-  // Unit 0 speaks for the round, every unit runs in step
+  // Unit 0 speaks for the round, every unit runs in step. Rounds of a dropped
+  // tag count too, because the steppers number rounds in their issue order.
   always @(posedge clk) begin
     if (!rst_n) begin
       round_done <= 1'b0;
@@ -342,7 +351,7 @@ module dwd_sqrt_pool #(
     if (!rst_n) begin
       near_valid <= 1'b0;
     end else begin
-      near_valid <= unit0_take && unit0_kind == KIND_PAIR && unit0_decide;
+      near_valid <= unit0_keep && unit0_kind == KIND_PAIR && unit0_decide;
     end
     near_tag   <= unit0_tag;
     near_lane  <= unit0_lane;
@@ -384,6 +393,38 @@ module dwd_sqrt_pool #(
 
   // Whole samples of the largest delay, 27 fraction bits dropped
   assign hold_done_samples = reduce_seen_reg ? reduce_max_reg[47:27] : 21'sd0;
+
+  // Evaluations in flight per tag, from the issue register to the result
+  // registers behind the pipelines and the hold reduction
+  reg [7:0] flight_count_reg[0:3];
+  reg tail_valid_reg;
+  reg [1:0] tail_tag_reg;
+  integer t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid_reg <= 1'b0;
+      for (t = 0; t < 4; t = t + 1) begin
+        flight_count_reg[t] <= 8'd0;
+      end
+    end else begin
+      tail_valid_reg <= unit0_take;
+      for (t = 0; t < 4; t = t + 1) begin
+        flight_count_reg[t] <= flight_count_reg[t] +
+            {7'd0, issue_valid && issue_tag == t[1:0]} -
+            {7'd0, unit0_take && unit0_tag == t[1:0]};
+      end
+    end
+    tail_tag_reg <= unit0_tag;
+  end
+
+  always @* begin
+    for (t = 0; t < 4; t = t + 1) begin
+      in_flight[t] = (flight_count_reg[t] != 8'd0) || (issue_valid && issue_tag == t[1:0]) ||
+          (tail_valid_reg && tail_tag_reg == t[1:0]) ||
+          ((reduce_reg != {(UNIT_W + 1) {1'b0}}) && hold_done_tag == t[1:0]);
+    end
+  end
 
   assign conv_out_valid = conv_unit_valid[0];
   assign conv_out_lane = conv_unit_lane[3:0];

@@ -331,6 +331,105 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
     .next_rows_done(next_rows_done_reg)
 );
 
+// Assertions on tag reuse and drops in the focusing generator
+module dwd_focus_tag_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       evt_take,
+    input wire [1:0] evt_tag,
+    input wire       drop_valid,
+    input wire [1:0] drop_tag,
+    input wire       issue_valid,
+    input wire [1:0] issue_tag,
+    input wire       result_valid,
+    input wire [1:0] result_tag,
+    input wire       fb_valid,
+    input wire [1:0] fb_tag,
+    input wire       fc_valid,
+    input wire [1:0] fc_tag,
+    input wire       out_header,
+    input wire [2:0] header_level,
+    input wire       buffer_write,
+    input wire [7:0] buffer_filled,
+    input wire       buffer_held,
+    input wire [7:0] buffer_reserved
+);
+
+  // Evaluations of every tag between the pool's issue register and the end
+  // of its pipelines
+  reg [7:0] in_flight[0:3];
+  reg [3:0] dropped;
+  integer t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= 4'd0;
+      for (t = 0; t < 4; t = t + 1) begin
+        in_flight[t] <= 8'd0;
+      end
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        in_flight[t] <= in_flight[t] + {7'd0, issue_valid && issue_tag == t[1:0]} -
+            {7'd0, result_valid && result_tag == t[1:0]};
+        if (drop_valid && drop_tag == t[1:0]) begin
+          dropped[t] <= 1'b1;
+        end else if (evt_take && evt_tag == t[1:0]) begin
+          dropped[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No evaluation of a tag is in flight when an event of that tag is taken
+  a_accept_pool_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_take |-> in_flight[evt_tag] == 8'd0);
+  a_pool_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(result_valid && in_flight[result_tag] == 8'd0));
+
+  // From the cycle after a drop until the tag is taken again, nothing of the
+  // tag leaves the unit
+  a_dropped_header :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> !dropped[fb_tag]);
+  a_dropped_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> !dropped[fc_tag]);
+
+  // The header queue and the delay buffer always have the room that was
+  // reserved
+  a_header_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != 3'd4);
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write |-> buffer_filled + {7'd0, buffer_held} < 8'd128);
+  a_buffer_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_reserved <= 8'd128 && buffer_filled + {7'd0, buffer_held} <= buffer_reserved);
+
+endmodule
+
+bind dwd_focus dwd_focus_tag_checker u_focus_tag_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .evt_take       (evt_valid && evt_ready),
+    .evt_tag        (evt_tag),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag),
+    .issue_valid    (issue_valid),
+    .issue_tag      (issue_tag),
+    .result_valid   (u_pool.unit0_take),
+    .result_tag     (u_pool.unit0_tag),
+    .fb_valid       (fb_valid),
+    .fb_tag         (fb_context[1:0]),
+    .fc_valid       (fc_valid),
+    .fc_tag         (fc_tag),
+    .out_header     (out_header),
+    .header_level   (header_level),
+    .buffer_write   (buffer_write),
+    .buffer_filled  (filled_reg),
+    .buffer_held    (fc_valid_reg),
+    .buffer_reserved(reserved_reg)
+);
+
 // Assertions on the purging tag FIFO
 module dwd_tag_fifo_checker #(
     parameter integer DEPTH = 4,
