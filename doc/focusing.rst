@@ -381,6 +381,7 @@ module                    job
 ``dwd_focus_convert``     anchor pair to forward differences
 ``dwd_delay_stepper``     span control, ``P`` steppers, rounding, step clamp,
                           last-delay RAM
+``dwd_tag_fifo``          header queue, whose entries a drop removes by tag
 ========================  =====================================================
 
 The shared leaf ``dwd_sqrt_unit #(IN_W)`` has the ports ``clk``, ``radicand``
@@ -530,25 +531,45 @@ issuing, and was out about 4,000 cycles before the event ahead issued its last
 round.
 
 A tag is taken again only when none of its earlier work is left in the unit.
-The unit counts, per tag, the blocks between the planner and the exit of
-their last output, and the headers in the header queue.
+``evt_ready`` stays low while the offered tag is held by either planner
+context, has an evaluation in the pool, a block in the block queue or the
+steppers, a header in the header queue or outputs in the delay buffer. The
+pool counts its evaluations in flight per tag, from the issue register to the
+result registers and the hold reduction. There is no generation bit beside
+the tag. Old work of a tag has either left the unit or been discarded before
+the tag comes back, so a new event can never pick it up, however many drops
+come in a row.
 
 Drops
 ~~~~~
 
 ``drop_valid`` marks its tag as dropped until the tag is taken again as a new
-event. Nothing is flushed. Every stage discards the dropped tag's work as it
-passes, so the events before and after it go on untouched:
+event. From the drop cycle on, every queue of the unit gives up the tag's
+entries without waiting for the engine, and the pipelines discard the tag's
+results as they come out, so the events before and after it go on untouched:
 
-* The planner's next-event context stops at once when its event is dropped,
-  and the current-event context stops before the next block. A block already
-  handed to the steppers still gets all its rounds, because the span
-  controller counts rounds and would wait for missing ones.
-* The steppers step the blocks of a dropped tag as usual but write no delay
-  and no header.
-* The delay buffer and the header queue drop entries of that tag at their
-  output, one per cycle, without a transfer. A beat or header of that tag can
-  therefore fall from the cycle after the drop.
+* The next-event context leaves its hold pass in the cycle after the drop.
+  The current-event context hands out no further block. The block it is
+  planning still gets its remaining rounds, because the span controller counts
+  rounds, but each of them is closed by a single pair evaluation, one per
+  cycle.
+* The pool writes no anchor of the tag into the store, sends no code of it to
+  the row memory and leaves the hold maximum alone. The rounds still count at
+  the steppers, and a hold pass that had issued its last evaluation still
+  reports its end, so the planner's wait for it ends.
+* The steppers step the tag's blocks that they already hold without writing a
+  delay or a header.
+* The header queue kills every header of the tag in the drop cycle and moves
+  past them in the next one. The delay buffer does not write outputs of the
+  tag that are still in the stepper pipeline, and its read pointer jumps over
+  the tag's run of outputs as soon as it reaches it. The outputs of a tag
+  always form one run in the buffer, because blocks leave the steppers in
+  order and a tag comes back only after its run is gone.
+
+A header or beat of the tag can therefore fall from the cycle after the drop.
+A tag dropped in its hold pass is free again one pool latency later, a few
+cycles under 100. A drop in the rounds of a block also waits until the
+steppers have stepped the tag's blocks they hold, at one output per cycle.
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool
@@ -608,6 +629,11 @@ anchor positions include 0, 32 and 64. A second checker in the same file,
 bound into the planner, asserts that the two event contexts never issue in
 the same cycle, that no event is taken while a hold pass is still in the
 pool, and that neither half of the row memory holds more rows than it has.
+A third checker counts the pool's evaluations per tag from its issue register
+to the end of its pipelines and asserts that none of a tag is in flight when
+an event of that tag is taken, and that no header or beat of a dropped tag
+leaves the unit before the tag is taken again. It also checks that the header
+queue and the delay buffer always have the room that was reserved.
 
 The events cover blocks in which every lane, some lanes (down to two) or no
 lane has a near pair, lanes that hold near and far pairs side by side, one

@@ -165,6 +165,7 @@ module                       unit             job
 ``dwd_focus_divider``        focus            pipelined SRT divider, carry-save remainder
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
+``dwd_tag_fifo``             focus            header queue, whose entries a drop removes by tag
 ``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
                                               clamp, last-delay RAM
 ``dwd_sqrt_unit``            focus            pipelined integer square root
@@ -882,6 +883,17 @@ only the shadows converted for it. The planner holds two events. The next
 one runs its hold pass in the pool cycles that the current one leaves idle,
 and becomes current as soon as the current one has issued its last round.
 Every evaluation carries its event tag, so the pool runs on across events.
+
+The pool discards the results of a dropped tag at the end of its pipelines
+and counts the evaluations in flight per tag. Focus takes an event only when
+its tag has no evaluation in flight and no entry in the planner's two
+contexts, the block queue, the steppers, the header queue or the delay buffer.
+This guard is what makes a tag safe to hand out again after a drop, and no
+generation bit goes with the tag. A drop empties the planner, the header
+queue and the delay buffer of the tag at once. The block being planned gets
+its remaining rounds closed at one per cycle, because the span controller
+counts rounds, and the steppers step the blocks they hold without output, so
+none of this waits for the engine. ``focusing.rst`` gives the details.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
