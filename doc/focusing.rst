@@ -544,8 +544,14 @@ passes, so the events before and after it go on untouched:
   and the current-event context stops before the next block. A block already
   handed to the steppers still gets all its rounds, because the span
   controller counts rounds and would wait for missing ones.
-* The steppers step the blocks of a dropped tag as usual but write no delay
-  and no header.
+* The steppers purge the tag's work at once. A block of that tag leaves the
+  span controller at intake, or as soon as no lane walk is under way, and
+  hands back all its rounds. Its handoff entries and its shadows, converted
+  or still in the converter, are marked dead and thrown away when they reach
+  the head, and a running block of that tag stops in the next cycle. The
+  dead marks are kept, so a tag that is taken again cannot pick up old spans.
+  The steppers report per tag whether they still hold live work of it
+  (``tag_busy``), and that falls within ``L + 16`` cycles of the drop.
 * The delay buffer and the header queue drop entries of that tag at their
   output, one per cycle, without a transfer. A beat or header of that tag can
   therefore fall from the cycle after the drop.

@@ -5,9 +5,9 @@
 // conversion overlaps the previous one. A pair's stepper loads a shadow at a
 // position only when a span of its own was converted for it, and steps by
 // additions in between. Rounding to 1/16 and the step clamp follow, with each
-// block starting from the pair's last delay of the previous tile. Blocks of
-// a dropped event are stepped as usual, to keep the rounds in step, but put
-// out nothing.
+// block starting from the pair's last delay of the previous tile. A drop
+// purges the tag's blocks and spans at once, and their rounds are released as
+// if the blocks had been stepped.
 module dwd_delay_stepper #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -56,9 +56,11 @@ module dwd_delay_stepper #(
     output reg  [              33:0] out_context,
     output reg  [              15:0] out_hold,
 
-    // Block of a dropped event whose last output was not put out
-    output reg       retire_valid,
-    output reg [1:0] retire_tag
+    // Block of a dropped event whose last output was not put out, and the
+    // tags that still have work here
+    output reg        retire_valid,
+    output reg  [1:0] retire_tag,
+    output wire [3:0] tag_busy
 );
 
   `include "dwd_defs.vh"
@@ -107,6 +109,14 @@ module dwd_delay_stepper #(
   reg queue_write_reg;
 
   wire ctl_near_block = (ctl_last_round_reg > NORMAL_LAST);
+  wire [4:0] ctl_unreleased = ctl_last_round_reg + 5'd1 - ctl_released_reg;
+
+  // A dropped block leaves the controller as soon as no lane walk is under
+  // way, and a block that arrives dropped leaves at intake. Both hand back
+  // all their rounds, which the planner issues whether dropped or not.
+  wire ctl_dead = ((ctl_state_reg == CTL_WAIT) || (ctl_state_reg == CTL_DONE)) &&
+      dropped[ctl_context_reg[1:0]];
+  wire ctl_unpushed = (ctl_state_reg == CTL_WAIT) && (ctl_span_reg == 7'd0);
   wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
   wire [2:0] shadow_claims = {1'b0, inflight_reg} + {1'b0, shadow_count_reg};
 
@@ -118,10 +128,12 @@ module dwd_delay_stepper #(
       ((near_needed < block_rounds) ? near_needed : block_rounds);
   // A short block can leave before its last rounds are done, so the count
   // of the next block's rounds can start below zero
-  wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && (shadow_claims < 3'd2) &&
+  wire ctl_can_read = (ctl_state_reg == CTL_WAIT) && !ctl_dead && (shadow_claims < 3'd2) &&
       !rounds_ready[7] && (rounds_ready >= rounds_needed) &&
       ((ctl_span_reg != 7'd0) || (queue_count_reg != 2'd2));
   wire ctl_start = (ctl_state_reg == CTL_IDLE) && blk_valid;
+  wire intake_purge = ctl_start && dropped[blk_context[1:0]];
+  wire ctl_accept = ctl_start && !intake_purge;
 
   // Lanes of the span: those with a pair whose next anchor is here
   reg [LANES-1:0] ctl_span_lanes;
@@ -231,7 +243,7 @@ module dwd_delay_stepper #(
   always @(posedge clk) begin
     for (k = 0; k < LANES; k = k + 1) begin
       for (j = 0; j < UNITS; j = j + 1) begin
-        if (ctl_start) begin
+        if (ctl_accept) begin
           pair_next_reg[k*UNITS+j] <= 7'd0;
           pair_rank_reg[k*UNITS+j] <= 5'd0;
         end else if (ctl_pick_take && (ctl_first == k[3:0]) && unit_member[j]) begin
@@ -260,7 +272,10 @@ module dwd_delay_stepper #(
       inflight_reg <= inflight_reg + {1'b0, conv_begin} - {1'b0, conv_done};
       case (ctl_state_reg)
         CTL_IDLE: begin
-          if (ctl_start) begin
+          if (intake_purge) begin
+            slot_release <= blk_last_round + 5'd1;
+            ctl_base_reg <= ctl_base_reg + {3'd0, blk_last_round} + 8'd1;
+          end else if (ctl_start) begin
             ctl_codes_reg      <= blk_codes;
             ctl_union_reg      <= blk_union;
             ctl_last_round_reg <= blk_last_round;
@@ -271,7 +286,11 @@ module dwd_delay_stepper #(
           end
         end
         CTL_WAIT: begin
-          if (ctl_can_read) begin
+          if (ctl_dead) begin
+            slot_release  <= ctl_unreleased;
+            ctl_base_reg  <= ctl_base_reg + {3'd0, ctl_last_round_reg} + 8'd1;
+            ctl_state_reg <= CTL_IDLE;
+          end else if (ctl_can_read) begin
             conv_valid    <= 1'b1;
             ctl_lane_reg  <= ctl_first;
             ctl_left_reg  <= ctl_rest;
@@ -291,8 +310,8 @@ module dwd_delay_stepper #(
           // A normal block frees each round once its spans are converted, a
           // block with dense anchors frees them all after its last span. A
           // short last tile stops at its last output.
-          if (ctl_following >= ctl_context_reg[22:16]) begin
-            slot_release  <= ctl_last_round_reg + 5'd1 - ctl_released_reg;
+          if (ctl_dead || (ctl_following >= ctl_context_reg[22:16])) begin
+            slot_release  <= ctl_unreleased;
             ctl_base_reg  <= ctl_base_reg + {3'd0, ctl_last_round_reg} + 8'd1;
             ctl_state_reg <= CTL_IDLE;
           end else begin
@@ -317,14 +336,37 @@ module dwd_delay_stepper #(
     end
   end
 
+  // A handoff entry is dead from the cycle its tag is dropped. The mark is
+  // kept, so the tag can come back while a dead entry still waits behind a
+  // live one.
+  reg [1:0] queue_dead_reg;
+  reg [1:0] queue_held;
+  reg [1:0] queue_newly_dead;
+  reg [1:0] queue_tag[0:1];
+  reg [1:0] queue_entry_dead;
+  integer e;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      queue_held[e] = (queue_count_reg == 2'd2) ||
+          ((queue_count_reg == 2'd1) && (queue_read_reg == e[0]));
+      queue_tag[e] = queue_data_reg[e][1:0];
+      queue_entry_dead[e] = queue_dead_reg[e] || dropped[queue_tag[e]];
+      queue_newly_dead[e] = queue_held[e] && !queue_dead_reg[e] && dropped[queue_tag[e]];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_count_reg <= 2'd0;
       queue_read_reg  <= 1'b0;
       queue_write_reg <= 1'b0;
+      queue_dead_reg  <= 2'b00;
     end else begin
+      queue_dead_reg <= queue_entry_dead;
       if (queue_push) begin
         queue_data_reg[queue_write_reg] <= {ctl_union_reg, ctl_context_reg};
+        queue_dead_reg[queue_write_reg] <= 1'b0;
         queue_write_reg <= !queue_write_reg;
       end
       if (queue_pop) begin
@@ -342,18 +384,22 @@ module dwd_delay_stepper #(
   reg previous_valid_reg;
   reg [5:0] previous_place_reg;
   reg same_place_reg;
+  reg last_put_reg;
 
   wire [65+33:0] queue_head = queue_data_reg[queue_read_reg];
   wire [5:0] head_place = {queue_head[11:10], queue_head[15:12]};
+  wire head_dead = queue_entry_dead[queue_read_reg];
   wire block_dropped = dropped[block_context_reg[1:0]];
+  wire run_purge = run_reg && block_dropped;
   wire emit_index = (index_reg < block_context_reg[22:16]);
-  wire emit = emit_index && !block_dropped;
+  wire emit = emit_index;
   wire span_start = block_union_reg[{1'b0, index_reg[5:0]}] && emit_index;
   wire first = (index_reg == 7'd0);
-  wire header = first && !block_dropped;
+  wire header = first;
   wire last_index = (index_reg == block_context_reg[22:16] - 7'd1);
-  wire issue = run_reg && (!span_start || shadow_count_reg != 2'd0) && (!emit || buffer_space) &&
-      (!header || header_space);
+  wire shadow_ready;
+  wire issue = run_reg && !block_dropped && (!span_start || shadow_ready) &&
+      (!emit || buffer_space) && (!header || header_space);
 
   // A block runs to its last output, but at least to index 3. The last-delay
   // write of a place lands two cycles after its block, and a short block in
@@ -361,17 +407,47 @@ module dwd_delay_stepper #(
   wire [6:0] end_index = (block_context_reg[22:16] < 7'd4) ? 7'd3 : block_context_reg[22:16] - 7'd1;
   wire block_end = issue && (index_reg == end_index);
   wire next_ready = (queue_count_reg != 2'd0);
+  wire live_pop = next_ready && !head_dead && (!run_reg || block_end || run_purge);
+  wire dead_pop = next_ready && head_dead;
 
-  assign shadow_take = issue && span_start;
+  // Two shadows, claimed by a conversion as it starts, then filled and taken
+  // in turn. Each carries the tag of its span and a sticky dead mark like the
+  // handoff entries, and a dead shadow at the head is thrown away.
+  reg [1:0] shadow_tag_reg[0:1];
+  reg [1:0] shadow_dead_reg;
+  reg claim_slot_reg;
+  reg [1:0] shadow_claimed;
+  reg [1:0] shadow_entry_dead;
 
-  // Two shadows, filled and taken in turn
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      shadow_claimed[e] = (shadow_claims == 3'd2) ||
+          ((shadow_claims == 3'd1) && (shadow_read_reg == e[0]));
+      shadow_entry_dead[e] = shadow_dead_reg[e] || dropped[shadow_tag_reg[e]];
+    end
+  end
+
+  wire shadow_head_dead = shadow_entry_dead[shadow_read_reg];
+  wire shadow_discard = (shadow_count_reg != 2'd0) && shadow_head_dead;
+
+  assign shadow_ready = (shadow_count_reg != 2'd0) && !shadow_head_dead;
+  assign shadow_take  = (issue && span_start) || shadow_discard;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       shadow_count_reg <= 2'd0;
       shadow_write_reg <= 1'b0;
       shadow_read_reg  <= 1'b0;
+      claim_slot_reg   <= 1'b0;
+      shadow_dead_reg  <= 2'b00;
     end else begin
       shadow_count_reg <= shadow_count_reg + {1'b0, conv_done} - {1'b0, shadow_take};
+      shadow_dead_reg  <= shadow_entry_dead;
+      if (conv_begin) begin
+        shadow_tag_reg[claim_slot_reg]  <= ctl_context_reg[1:0];
+        shadow_dead_reg[claim_slot_reg] <= 1'b0;
+        claim_slot_reg                  <= !claim_slot_reg;
+      end
       if (conv_done) begin
         shadow_write_reg <= !shadow_write_reg;
       end
@@ -380,7 +456,8 @@ module dwd_delay_stepper #(
       end
     end
   end
-  assign queue_pop = next_ready && (!run_reg || block_end);
+
+  assign queue_pop = live_pop || dead_pop;
   assign issue_emit = issue && emit;
   assign issue_header = issue && header;
 
@@ -389,19 +466,26 @@ module dwd_delay_stepper #(
       run_reg            <= 1'b0;
       index_reg          <= 7'd0;
       previous_valid_reg <= 1'b0;
-      retire_valid       <= 1'b0;
+      last_put_reg       <= 1'b0;
     end else begin
-      retire_valid <= issue && last_index && block_dropped;
       if (issue) begin
         index_reg <= index_reg + 7'd1;
+      end
+      if (issue && last_index) begin
+        last_put_reg <= 1'b1;
       end
       if (block_end) begin
         previous_valid_reg <= !block_context_reg[25];
         run_reg <= 1'b0;
       end
-      if (queue_pop) begin
-        run_reg   <= 1'b1;
-        index_reg <= 7'd0;
+      if (run_purge) begin
+        previous_valid_reg <= 1'b0;
+        run_reg <= 1'b0;
+      end
+      if (live_pop) begin
+        run_reg      <= 1'b1;
+        index_reg    <= 7'd0;
+        last_put_reg <= 1'b0;
       end
     end
   end
@@ -410,13 +494,58 @@ module dwd_delay_stepper #(
     if (block_end) begin
       previous_place_reg <= {block_context_reg[11:10], block_context_reg[15:12]};
     end
-    retire_tag <= block_context_reg[1:0];
-    if (queue_pop) begin
+    if (live_pop) begin
       block_context_reg <= queue_head[33:0];
       block_union_reg <= queue_head[65+33:34];
       same_place_reg    <= (block_end || previous_valid_reg) &&
           (head_place == (block_end ? {block_context_reg[11:10], block_context_reg[15:12]} :
           previous_place_reg));
+    end
+  end
+
+  // Retirement of purged blocks. A block is counted once, where it dies: at
+  // intake, in the controller before its handoff, in the handoff queue or
+  // while it runs, unless its last output was already put out. Several can
+  // die in one cycle, so they are counted per tag and reported one a cycle.
+  localparam integer PENDING_W = 4;
+
+  reg [PENDING_W-1:0] pending_reg[0:3];
+  reg [3:0] pending_any;
+  reg [1:0] report_tag;
+  reg [2:0] deaths[0:3];
+  integer t;
+
+  always @* begin
+    report_tag = 2'd0;
+    for (t = 3; t >= 0; t = t - 1) begin
+      pending_any[t] = (pending_reg[t] != {PENDING_W{1'b0}});
+      if (pending_any[t]) begin
+        report_tag = t[1:0];
+      end
+    end
+    for (t = 0; t < 4; t = t + 1) begin
+      deaths[t] = {2'd0, intake_purge && (blk_context[1:0] == t[1:0])} +
+          {2'd0, ctl_dead && ctl_unpushed && (ctl_context_reg[1:0] == t[1:0])} +
+          {2'd0, queue_newly_dead[0] && (queue_tag[0] == t[1:0])} +
+          {2'd0, queue_newly_dead[1] && (queue_tag[1] == t[1:0])} +
+          {2'd0, run_purge && !last_put_reg && (block_context_reg[1:0] == t[1:0])};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        pending_reg[t] <= {PENDING_W{1'b0}};
+      end
+      retire_valid <= 1'b0;
+      retire_tag   <= 2'd0;
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        pending_reg[t] <= pending_reg[t] + {{(PENDING_W - 3) {1'b0}}, deaths[t]} -
+            {{(PENDING_W - 1) {1'b0}}, (pending_any != 4'd0) && (report_tag == t[1:0])};
+      end
+      retire_valid <= (pending_any != 4'd0);
+      retire_tag   <= report_tag;
     end
   end
 
@@ -432,7 +561,7 @@ module dwd_delay_stepper #(
       .ADDR_W(LAST_ADDR_W)
   ) u_last (
       .clk    (clk),
-      .rd_en  (queue_pop),
+      .rd_en  (live_pop),
       .rd_addr({head_place[5:4], head_place[GROUP_W-1:0]}),
       .rd_data(last_delay),
       .wr_en  (last_write_reg),
@@ -487,6 +616,31 @@ module dwd_delay_stepper #(
     round_hold_reg <= (block_context_reg[15:2] == 14'd0) ?
         hold_values[16*block_context_reg[1:0]+:16] : 16'd0;
   end
+
+  // Tags with work here. Dead entries and in-flight conversions into a dead
+  // shadow do not count: their marks are sticky, so a returning tag cannot
+  // revive them.
+  reg [3:0] busy;
+
+  always @* begin
+    for (t = 0; t < 4; t = t + 1) begin
+      busy[t] = pending_any[t] ||
+          ((ctl_state_reg != CTL_IDLE) && (ctl_context_reg[1:0] == t[1:0])) ||
+          (run_reg && (block_context_reg[1:0] == t[1:0])) ||
+          (round_valid_reg && (round_context_reg[1:0] == t[1:0])) ||
+          ((out_valid || out_header) && (out_context[1:0] == t[1:0]));
+      for (e = 0; e < 2; e = e + 1) begin
+        if (queue_held[e] && !queue_entry_dead[e] && (queue_tag[e] == t[1:0])) begin
+          busy[t] = 1'b1;
+        end
+        if (shadow_claimed[e] && !shadow_entry_dead[e] && (shadow_tag_reg[e] == t[1:0])) begin
+          busy[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tag_busy = busy;
 
   // Pair steppers
   wire [7:0] out_mask = out_context[33:26];

@@ -379,7 +379,8 @@ module dwd_focus #(
       .out_context    (out_context),
       .out_hold       (out_hold),
       .retire_valid   (retire_valid),
-      .retire_tag     (retire_tag)
+      .retire_tag     (retire_tag),
+      .tag_busy       ()
   );
 
   // Delay buffer of two blocks. Room is reserved when an output is issued, so

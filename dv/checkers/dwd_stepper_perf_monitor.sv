@@ -87,7 +87,7 @@ bind dwd_delay_stepper dwd_stepper_perf_monitor u_stepper_perf_monitor (
     .run(run_reg),
     .issue(issue),
     .emit(emit),
-    .shadow_wait(span_start && (shadow_count_reg == 2'd0)),
+    .shadow_wait(span_start && !shadow_ready),
     .rounds_wait((inflight_reg == 2'd0) && ((ctl_state_reg == CTL_IDLE) || (ctl_state_reg == CTL_WAIT))),
     .buffer_wait(emit && !buffer_space),
     .block_end(block_end),
