@@ -27,6 +27,7 @@ for f in dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt
   echo "$rtl/$f.v" >> "$files"
 done
 echo "$root/dv/checkers/dwd_focus_checker.sv" >> "$files"
+echo "$root/dv/checkers/dwd_stepper_checker.sv" >> "$files"
 echo "$root/dv/tb/focus/tb_focus.sv" >> "$files"
 
 # The testbench ends with PASS only when every header and delay matched

@@ -2,7 +2,8 @@
 
 RTL_DIR ?= rtl
 
-UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behind-large
+UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behind-large \
+  focus-purge-small focus-purge-large
 
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
   dwd_sqrt_unit dwd_delay_stepper dwd_focus_eval dwd_focus_mult dwd_focus_delay \
@@ -23,6 +24,12 @@ run-focus-small run-focus-large: run-focus-%:
 run-focus-behind-small run-focus-behind-large: run-focus-behind-%:
 	$(call run_test,focus-behind-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/behind-$* $(abspath dv/tests/cases/focus_behind.json))
 
+# Drops with the consumer stalled and every queue full, and the dropped tags
+# coming back
+run-focus-purge-small run-focus-purge-large: run-focus-purge-%:
+	$(call run_test,focus-purge-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/purge-$* $(abspath dv/tests/cases/focus_purge.json))
+
 # Direct run with a non-zero exit on any mismatch
-focus: run-focus-study run-focus-small run-focus-large run-focus-behind-small run-focus-behind-large
+focus: run-focus-study run-focus-small run-focus-large run-focus-behind-small run-focus-behind-large \
+  run-focus-purge-small run-focus-purge-large
 	@! ls $(BUILD_DIR)/results/focus-*.fail 2>/dev/null
