@@ -557,8 +557,14 @@ results as they come out, so the events before and after it go on untouched:
   the row memory and leaves the hold maximum alone. The rounds still count at
   the steppers, and a hold pass that had issued its last evaluation still
   reports its end, so the planner's wait for it ends.
-* The steppers step the tag's blocks that they already hold without writing a
-  delay or a header.
+* The steppers purge the tag's work at once. A block of that tag leaves the
+  span controller at intake, or as soon as no lane walk is under way, and
+  hands back all its rounds. Its handoff entries and its shadows, converted
+  or still in the converter, are marked dead and thrown away when they reach
+  the head, and a running block of that tag stops in the next cycle. The
+  dead marks are kept, so a tag that is taken again cannot pick up old spans.
+  The steppers report per tag whether they still hold live work of it
+  (``tag_busy``), and that falls within ``L + 16`` cycles of the drop.
 * The header queue kills every header of the tag in the drop cycle and moves
   past them in the next one. The delay buffer does not write outputs of the
   tag that are still in the stepper pipeline, and its read pointer jumps over
@@ -568,8 +574,7 @@ results as they come out, so the events before and after it go on untouched:
 
 A header or beat of the tag can therefore fall from the cycle after the drop.
 A tag dropped in its hold pass is free again one pool latency later, a few
-cycles under 100. A drop in the rounds of a block also waits until the
-steppers have stepped the tag's blocks they hold, at one output per cycle.
+cycles under 100.
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool

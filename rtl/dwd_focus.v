@@ -350,8 +350,6 @@ module dwd_focus #(
   wire out_header;
   wire [33:0] out_context;
   wire [15:0] out_hold;
-  wire retire_valid;
-  wire [1:0] retire_tag;
 
   dwd_delay_stepper #(
       .LANES (LANES),
@@ -392,35 +390,28 @@ module dwd_focus #(
       .out_header     (out_header),
       .out_context    (out_context),
       .out_hold       (out_hold),
-      .retire_valid   (retire_valid),
-      .retire_tag     (retire_tag)
+      .retire_valid   (),
+      .retire_tag     (),
+      .tag_busy       (stepper_tags)
   );
 
-  // Blocks of every tag in the block queue and in the steppers. A block leaves
-  // the steppers with its last output, or unseen when its tag was dropped.
-  reg  [2:0] queue_blocks_reg  [0:3];
-  reg  [2:0] stepper_blocks_reg[0:3];
+  // Blocks of every tag in the block queue
+  reg  [2:0] queue_blocks_reg[0:3];
   wire       plan_push = plan_valid && plan_ready;
   wire       block_take = block_valid && block_ready;
   wire [1:0] block_tag = block_data[1:0];
   wire [1:0] out_tag = out_context[1:0];
-  wire       block_leaves = out_valid && out_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (t = 0; t < 4; t = t + 1) begin
-        queue_blocks_reg[t]   <= 3'd0;
-        stepper_blocks_reg[t] <= 3'd0;
+        queue_blocks_reg[t] <= 3'd0;
       end
     end else begin
       for (t = 0; t < 4; t = t + 1) begin
         queue_blocks_reg[t] <= queue_blocks_reg[t] +
             {2'd0, plan_push && plan_context[1:0] == t[1:0]} -
             {2'd0, block_take && block_tag == t[1:0]};
-        stepper_blocks_reg[t] <= stepper_blocks_reg[t] +
-            {2'd0, block_take && block_tag == t[1:0]} -
-            {2'd0, block_leaves && out_tag == t[1:0]} -
-            {2'd0, retire_valid && retire_tag == t[1:0]};
       end
     end
   end
@@ -428,8 +419,7 @@ module dwd_focus #(
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_block_tags
-      assign queue_tags[g]   = (queue_blocks_reg[g] != 3'd0);
-      assign stepper_tags[g] = (stepper_blocks_reg[g] != 3'd0);
+      assign queue_tags[g] = (queue_blocks_reg[g] != 3'd0);
     end
   endgenerate
 
