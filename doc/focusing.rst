@@ -574,7 +574,9 @@ results as they come out, so the events before and after it go on untouched:
 
 A header or beat of the tag can therefore fall from the cycle after the drop.
 A tag dropped in its hold pass is free again one pool latency later, a few
-cycles under 100.
+cycles under 100. A drop in the rounds of a block adds the closing rounds.
+With the next event on the tag already offered, the tag came back 86 to 111
+cycles after such a drop in both builds.
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool

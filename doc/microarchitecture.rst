@@ -889,11 +889,13 @@ and counts the evaluations in flight per tag. Focus takes an event only when
 its tag has no evaluation in flight and no entry in the planner's two
 contexts, the block queue, the steppers, the header queue or the delay buffer.
 This guard is what makes a tag safe to hand out again after a drop, and no
-generation bit goes with the tag. A drop empties the planner, the header
-queue and the delay buffer of the tag at once. The block being planned gets
-its remaining rounds closed at one per cycle, because the span controller
-counts rounds, and the steppers step the blocks they hold without output, so
-none of this waits for the engine. ``focusing.rst`` gives the details.
+generation bit goes with the tag. A drop empties the planner, the steppers,
+the header queue and the delay buffer of the tag at once, so none of this
+waits for the engine. The block being planned gets its remaining rounds
+closed at one per cycle, because the span controller counts rounds. A tag
+dropped in its hold pass or its rounds is free again about 90 to 110 cycles
+after the drop, one pool latency plus the closing rounds. ``focusing.rst``
+gives the details.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
