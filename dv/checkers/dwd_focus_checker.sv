@@ -257,7 +257,8 @@ module dwd_planner_checker (
     input wire hold_done,
     input wire evt_ready,
     input wire promote,
-    input wire current_idle
+    input wire current_idle,
+    input wire hold_pending
 );
 
   // The pool takes one context per cycle
@@ -277,6 +278,13 @@ module dwd_planner_checker (
   a_promote_idle :
   assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
 
+  // The hold pass needs no room anywhere downstream: it takes every pool cycle
+  // that the current event leaves, even while the store or the steppers are
+  // full
+  a_hold_pass_issues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_pending |-> round_issue || next_issue);
+
 endmodule
 
 bind dwd_block_planner dwd_planner_checker u_planner_checker (
@@ -289,7 +297,8 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
     .hold_done   (hold_done),
     .evt_ready   (evt_ready),
     .promote     (promote),
-    .current_idle(state_reg == S_IDLE)
+    .current_idle(state_reg == S_IDLE),
+    .hold_pending((next_state_reg == N_SOURCE || next_state_reg == N_ROUND) && !next_stop)
 );
 
 // Assertions on the planner's anchor rows
