@@ -884,6 +884,18 @@ one runs its hold pass in the pool cycles that the current one leaves idle,
 and becomes current as soon as the current one has issued its last round.
 Every evaluation carries its event tag, so the pool runs on across events.
 
+No result of the pool ever waits for room, because its room is taken before
+the evaluation is issued. A round of the current event takes a round of the
+anchor store. The codes of a tile go to the half of the row memory that holds
+one tile ahead, and the planner never walks further ahead than that. The hold
+pass writes only its units' hold maximum, and one hold pass at a time is in
+the pool. The hold pass therefore needs no room downstream and takes every
+pool cycle that the current event leaves, also while the store and the
+steppers are full because the engine is stalled. In
+``top_rate_256x8_30_back_to_back`` (short events back to back at 256 x 8 and
+30 MSPS) every event's hold pass was out before the event ahead of it had
+issued its last round.
+
 The pool discards the results of a dropped tag at the end of its pipelines
 and counts the evaluations in flight per tag. Focus takes an event only when
 its tag has no evaluation in flight and no entry in the planner's two
