@@ -53,8 +53,11 @@ module dwd_focus #(
   `include "dwd_defs.vh"
   `include "dwd_build.vh"
 
-  localparam integer BUFFER_DEPTH = 128;
-  localparam integer HEADER_DEPTH = 4;
+  localparam integer BUFFER_ADDR_W = 7;
+  localparam integer BUFFER_DEPTH = 1 << BUFFER_ADDR_W;
+  localparam integer COUNT_W = BUFFER_ADDR_W + 1;
+  localparam integer HEADER_PTR_W = 2;
+  localparam integer HEADER_DEPTH = 1 << HEADER_PTR_W;
   localparam integer DELAY_W = 20 * PAIRS;
   localparam integer HEADER_W = 34 + DELAY_W + 16;
   localparam integer ELEMENT_DEPTH = 4 * GROUPS_MAX;
@@ -68,7 +71,7 @@ module dwd_focus #(
   wire event_take = evt_valid && evt_ready;
 
   // Dropped tags, until the tag comes back as a new event
-  reg  [3:0] dropped_reg;
+  reg [3:0] dropped_reg;
   wire [3:0] drop_now = drop_valid ? (4'd1 << drop_tag) : 4'd0;
   wire [3:0] dropping = dropped_reg | drop_now;
   integer t;
@@ -396,7 +399,7 @@ module dwd_focus #(
   );
 
   // Blocks of every tag in the block queue
-  reg  [2:0] queue_blocks_reg[0:3];
+  reg  [2:0] queue_blocks_reg                        [0:3];
   wire       plan_push = plan_valid && plan_ready;
   wire       block_take = block_valid && block_ready;
   wire [1:0] block_tag = block_data[1:0];
@@ -429,58 +432,58 @@ module dwd_focus #(
   // taken again only after its run is gone. A drop discards the run at once.
   // Outputs of the tag still in the stepper pipeline are not written, and the
   // read pointer jumps over the run as soon as it reaches it.
-  reg  [        7:0] reserved_reg;
-  reg  [        7:0] filled_reg;
-  reg  [        6:0] write_ptr_reg;
-  reg  [        6:0] read_ptr_reg;
-  reg                fc_valid_reg;
-  reg  [        6:0] run_start_reg  [0:3];
-  reg  [        7:0] run_count_reg  [0:3];
-  wire [DELAY_W+2:0] buffer_data;
-  wire [        1:0] beat_tag = buffer_data[DELAY_W+2-:2];
-  wire               beat_dropped = dropped_reg[beat_tag];
-  wire               fc_pop = fc_valid_reg && (fc_ready || beat_dropped);
-  wire               buffer_write = out_valid && !dropping[out_tag];
-  wire               dead_write = out_valid && dropping[out_tag];
+  reg  [      COUNT_W-1:0] reserved_reg;
+  reg  [      COUNT_W-1:0] filled_reg;
+  reg  [BUFFER_ADDR_W-1:0] write_ptr_reg;
+  reg  [BUFFER_ADDR_W-1:0] read_ptr_reg;
+  reg                      fc_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] run_start_reg                                       [0:3];
+  reg  [      COUNT_W-1:0] run_count_reg                                       [0:3];
+  wire [      DELAY_W+2:0] buffer_data;
+  wire [              1:0] beat_tag = buffer_data[DELAY_W+2-:2];
+  wire                     beat_dropped = dropped_reg[beat_tag];
+  wire                     fc_pop = fc_valid_reg && (fc_ready || beat_dropped);
+  wire                     buffer_write = out_valid && !dropping[out_tag];
+  wire                     dead_write = out_valid && dropping[out_tag];
 
   // Run at the read pointer
-  reg  [        3:0] head_run;
-  reg  [        1:0] head_tag;
+  reg  [              3:0] head_run;
+  reg  [              1:0] head_tag;
 
   always @* begin
     head_tag = 2'd0;
     for (t = 0; t < 4; t = t + 1) begin
-      head_run[t] = (run_count_reg[t] != 8'd0) && (run_start_reg[t] == read_ptr_reg);
+      head_run[t] = (run_count_reg[t] != {COUNT_W{1'b0}}) && (run_start_reg[t] == read_ptr_reg);
       if (head_run[t]) begin
         head_tag = t[1:0];
       end
     end
   end
 
-  wire       run_skip = (head_run & dropped_reg) != 4'd0;
-  wire [7:0] skip_count = run_skip ? run_count_reg[head_tag] : 8'd0;
-  wire       buffer_read = (filled_reg != 8'd0) && (!fc_valid_reg || fc_pop) && !run_skip;
+  wire run_skip = (head_run & dropped_reg) != 4'd0;
+  wire [COUNT_W-1:0] skip_count = run_skip ? run_count_reg[head_tag] : {COUNT_W{1'b0}};
+  wire buffer_read = (filled_reg != {COUNT_W{1'b0}}) && (!fc_valid_reg || fc_pop) && !run_skip;
 
-  assign buffer_space = (reserved_reg != BUFFER_DEPTH[7:0]);
+  assign buffer_space = (reserved_reg != BUFFER_DEPTH[COUNT_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserved_reg  <= 8'd0;
-      filled_reg    <= 8'd0;
-      write_ptr_reg <= 7'd0;
-      read_ptr_reg  <= 7'd0;
+      reserved_reg  <= {COUNT_W{1'b0}};
+      filled_reg    <= {COUNT_W{1'b0}};
+      write_ptr_reg <= {BUFFER_ADDR_W{1'b0}};
+      read_ptr_reg  <= {BUFFER_ADDR_W{1'b0}};
       fc_valid_reg  <= 1'b0;
       for (t = 0; t < 4; t = t + 1) begin
-        run_count_reg[t] <= 8'd0;
+        run_count_reg[t] <= {COUNT_W{1'b0}};
       end
     end else begin
-      reserved_reg <= reserved_reg + {7'd0, issue_emit} - {7'd0, fc_pop} - {7'd0, dead_write} -
+      reserved_reg <= reserved_reg + {{BUFFER_ADDR_W{1'b0}}, issue_emit} - {{BUFFER_ADDR_W{1'b0}}, fc_pop} - {{BUFFER_ADDR_W{1'b0}}, dead_write} -
           skip_count;
-      filled_reg <= filled_reg + {7'd0, buffer_write} - {7'd0, buffer_read} - skip_count;
+      filled_reg <= filled_reg + {{BUFFER_ADDR_W{1'b0}}, buffer_write} - {{BUFFER_ADDR_W{1'b0}}, buffer_read} - skip_count;
       if (buffer_write) begin
-        write_ptr_reg <= write_ptr_reg + 7'd1;
+        write_ptr_reg <= write_ptr_reg + 1'b1;
       end
-      read_ptr_reg <= read_ptr_reg + skip_count[6:0] + {6'd0, buffer_read};
+      read_ptr_reg <= read_ptr_reg + skip_count[BUFFER_ADDR_W-1:0] + {{(BUFFER_ADDR_W - 1){1'b0}}, buffer_read};
       if (buffer_read) begin
         fc_valid_reg <= 1'b1;
       end else if (fc_pop) begin
@@ -488,17 +491,17 @@ module dwd_focus #(
       end
       for (t = 0; t < 4; t = t + 1) begin
         if (run_skip && head_tag == t[1:0]) begin
-          run_count_reg[t] <= 8'd0;
+          run_count_reg[t] <= {COUNT_W{1'b0}};
         end else begin
-          run_count_reg[t] <= run_count_reg[t] + {7'd0, buffer_write && out_tag == t[1:0]} -
-              {7'd0, buffer_read && head_tag == t[1:0]};
+          run_count_reg[t] <= run_count_reg[t] + {{BUFFER_ADDR_W{1'b0}}, buffer_write && out_tag == t[1:0]} -
+              {{BUFFER_ADDR_W{1'b0}}, buffer_read && head_tag == t[1:0]};
         end
       end
     end
     for (t = 0; t < 4; t = t + 1) begin
       if (buffer_read && head_tag == t[1:0]) begin
-        run_start_reg[t] <= run_start_reg[t] + 7'd1;
-      end else if (buffer_write && out_tag == t[1:0] && run_count_reg[t] == 8'd0) begin
+        run_start_reg[t] <= run_start_reg[t] + 1'b1;
+      end else if (buffer_write && out_tag == t[1:0] && run_count_reg[t] == {COUNT_W{1'b0}}) begin
         run_start_reg[t] <= write_ptr_reg;
       end
     end
@@ -507,7 +510,7 @@ module dwd_focus #(
   dwd_ram_1r1w #(
       .WIDTH (DELAY_W + 3),
       .DEPTH (BUFFER_DEPTH),
-      .ADDR_W(7)
+      .ADDR_W(BUFFER_ADDR_W)
   ) u_buffer (
       .clk    (clk),
       .rd_en  (buffer_read),
@@ -520,7 +523,7 @@ module dwd_focus #(
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_buffer_tags
-      assign buffer_tags[g] = (run_count_reg[g] != 8'd0) || (fc_valid_reg && beat_tag == g);
+      assign buffer_tags[g] = (run_count_reg[g] != {COUNT_W{1'b0}}) || (fc_valid_reg && beat_tag == g);
     end
   endgenerate
 
@@ -531,11 +534,12 @@ module dwd_focus #(
 
   // Block headers. Room counts the headers on their way through the stepper
   // pipeline.
-  reg  [         1:0] header_flight_reg;
-  wire [         2:0] header_level;
-  wire [HEADER_W-1:0] header_data;
+  reg  [           1:0] header_flight_reg;
+  wire [HEADER_PTR_W:0] header_level;
+  wire [  HEADER_W-1:0] header_data;
 
-  assign header_space = ({1'b0, header_flight_reg} + header_level) < HEADER_DEPTH[2:0];
+  assign header_space = ({{(HEADER_PTR_W - 1) {1'b0}}, header_flight_reg} + header_level) <
+      HEADER_DEPTH[HEADER_PTR_W:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -548,7 +552,7 @@ module dwd_focus #(
   dwd_tag_fifo #(
       .WIDTH(HEADER_W),
       .DEPTH(HEADER_DEPTH),
-      .PTR_W(2)
+      .PTR_W(HEADER_PTR_W)
   ) u_header_queue (
       .clk       (clk),
       .rst_n     (rst_n),

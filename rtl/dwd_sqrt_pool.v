@@ -427,7 +427,7 @@ module dwd_sqrt_pool #(
   end
 
   assign conv_out_valid = conv_unit_valid[0];
-  assign conv_out_lane = conv_unit_lane[3:0];
-  assign conv_out_last = conv_unit_last[0];
+  assign conv_out_lane  = conv_unit_lane[3:0];
+  assign conv_out_last  = conv_unit_last[0];
 
 endmodule
