@@ -341,7 +341,10 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
 );
 
 // Assertions on tag reuse and drops in the focusing generator
-module dwd_focus_tag_checker (
+module dwd_focus_tag_checker #(
+    parameter integer COUNT_W      = 8,
+    parameter integer HEADER_PTR_W = 2
+) (
     input wire       clk,
     input wire       rst_n,
     input wire       evt_take,
@@ -356,13 +359,17 @@ module dwd_focus_tag_checker (
     input wire [1:0] fb_tag,
     input wire       fc_valid,
     input wire [1:0] fc_tag,
-    input wire       out_header,
-    input wire [2:0] header_level,
-    input wire       buffer_write,
-    input wire [7:0] buffer_filled,
-    input wire       buffer_held,
-    input wire [7:0] buffer_reserved
+    input wire                    out_header,
+    input wire [  HEADER_PTR_W:0] header_level,
+    input wire                    buffer_write,
+    input wire [     COUNT_W-1:0] buffer_filled,
+    input wire                    buffer_held,
+    input wire [     COUNT_W-1:0] buffer_reserved
 );
+
+  localparam [HEADER_PTR_W:0] HEADER_DEPTH = 1 << HEADER_PTR_W;
+  localparam [COUNT_W-1:0] BUFFER_DEPTH = 1 << (COUNT_W - 1);
+
 
   // Evaluations of every tag between the pool's issue register and the end
   // of its pipelines
@@ -406,17 +413,21 @@ module dwd_focus_tag_checker (
   // The header queue and the delay buffer always have the room that was
   // reserved
   a_header_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != HEADER_DEPTH);
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_write |-> buffer_filled + {7'd0, buffer_held} < 8'd128);
+      buffer_write |-> buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} < BUFFER_DEPTH);
   a_buffer_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_reserved <= 8'd128 && buffer_filled + {7'd0, buffer_held} <= buffer_reserved);
+      buffer_reserved <= BUFFER_DEPTH &&
+      buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} <= buffer_reserved);
 
 endmodule
 
-bind dwd_focus dwd_focus_tag_checker u_focus_tag_checker (
+bind dwd_focus dwd_focus_tag_checker #(
+    .COUNT_W     (COUNT_W),
+    .HEADER_PTR_W(HEADER_PTR_W)
+) u_focus_tag_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .evt_take       (evt_valid && evt_ready),
