@@ -86,7 +86,6 @@ module dwd_block_planner #(
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_BLOCK = 3'd1;
   localparam [2:0] S_BEAMS = 3'd2;
-  localparam [2:0] S_ELEMS = 3'd3;
   localparam [2:0] S_ROUND = 3'd4;
   localparam [2:0] S_RESET_DRAIN = 3'd5;
 
@@ -276,7 +275,9 @@ module dwd_block_planner #(
   wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
       next_last_pass;
   wire beam_port = (state_reg == S_BEAMS) && (load_reg < UNITS[3:0]);
-  wire elem_port = (state_reg == S_ELEMS) && (load_reg < 4'd2);
+  // The elements of a block's group are read while its row is read, so they
+  // are in place for the first pair of its first round
+  wire elem_port = (state_reg == S_BLOCK) && need_elems && (load_reg < 4'd2);
   wire next_beam_req = (next_state_reg == N_BEAMS) && (next_load_reg < UNITS[3:0]) && !beam_port;
   wire next_elem_req = (next_state_reg == N_ELEMS) && (next_load_reg < 4'd2) && !elem_port;
   wire next_load_tail = ((next_state_reg == N_BEAMS) && (next_load_reg >= UNITS[3:0])) ||
@@ -307,7 +308,8 @@ module dwd_block_planner #(
   // steppers count rounds and would wait for the missing ones.
   assign stop = dropped[tag_reg] || abandon_reg;
 
-  assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
+  assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg &&
+      (!need_elems || load_reg == 4'd2);
   assign blk_last_round = block_rounds_m1;
   assign blk_union = union_reg;
   assign blk_codes = codes_reg;
@@ -361,10 +363,14 @@ module dwd_block_planner #(
           if (stop) begin
             state_reg <= S_IDLE;
           end else if (blk_valid && blk_ready) begin
-            load_reg  <= 4'd0;
-            round_reg <= 5'd0;
-            step_reg  <= 5'd0;
-            state_reg <= need_beams ? S_BEAMS : (need_elems ? S_ELEMS : S_ROUND);
+            elems_loaded_reg <= 1'b1;
+            loaded_group_reg <= group_reg;
+            load_reg         <= 4'd0;
+            round_reg        <= 5'd0;
+            step_reg         <= 5'd0;
+            state_reg        <= need_beams ? S_BEAMS : S_ROUND;
+          end else if (elem_port) begin
+            load_reg <= load_reg + 4'd1;
           end
         end
         S_BEAMS: begin
@@ -372,17 +378,6 @@ module dwd_block_planner #(
             beams_loaded_reg <= 1'b1;
             loaded_pass_reg  <= pass_reg;
             load_reg         <= 4'd0;
-            round_reg        <= 5'd0;
-            step_reg         <= 5'd0;
-            state_reg        <= need_elems ? S_ELEMS : S_ROUND;
-          end else begin
-            load_reg <= load_reg + 4'd1;
-          end
-        end
-        S_ELEMS: begin
-          if (load_reg == 4'd3) begin
-            elems_loaded_reg <= 1'b1;
-            loaded_group_reg <= group_reg;
             round_reg        <= 5'd0;
             step_reg         <= 5'd0;
             state_reg        <= S_ROUND;

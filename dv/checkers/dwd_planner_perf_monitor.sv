@@ -199,7 +199,8 @@ bind dwd_block_planner dwd_planner_perf_monitor #(
     .block_state  (state_reg == S_BLOCK),
     .block_offered(blk_valid),
     .block_taken  (blk_valid && blk_ready),
-    .loading      ((state_reg == S_BEAMS) || (state_reg == S_ELEMS)),
+    .loading      ((state_reg == S_BEAMS) || (state_reg == S_BLOCK && load_reg < 4'd2 &&
+        (!elems_loaded_reg || loaded_group_reg != group_reg))),
     .round_state  (state_reg == S_ROUND),
     .round_issue  (round_issue),
     .round_full   (!dense_round),
