@@ -342,6 +342,7 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
 
 // Assertions on tag reuse and drops in the focusing generator
 module dwd_focus_tag_checker #(
+    parameter integer BUFFER_DEPTH = 128,
     parameter integer COUNT_W      = 8,
     parameter integer HEADER_PTR_W = 2
 ) (
@@ -368,7 +369,7 @@ module dwd_focus_tag_checker #(
 );
 
   localparam [HEADER_PTR_W:0] HEADER_DEPTH = 1 << HEADER_PTR_W;
-  localparam [COUNT_W-1:0] BUFFER_DEPTH = 1 << (COUNT_W - 1);
+  localparam [COUNT_W-1:0] BUFFER_SIZE = BUFFER_DEPTH[COUNT_W-1:0];
 
 
   // Evaluations of every tag between the pool's issue register and the end
@@ -416,15 +417,16 @@ module dwd_focus_tag_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != HEADER_DEPTH);
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_write |-> buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} < BUFFER_DEPTH);
+      buffer_write |-> buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} < BUFFER_SIZE);
   a_buffer_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_reserved <= BUFFER_DEPTH &&
+      buffer_reserved <= BUFFER_SIZE &&
       buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} <= buffer_reserved);
 
 endmodule
 
 bind dwd_focus dwd_focus_tag_checker #(
+    .BUFFER_DEPTH(BUFFER_DEPTH),
     .COUNT_W     (COUNT_W),
     .HEADER_PTR_W(HEADER_PTR_W)
 ) u_focus_tag_checker (
