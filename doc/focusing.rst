@@ -495,10 +495,13 @@ Events
 The planner has two event contexts. The next event's context takes an event
 as soon as the one before it has become current, loads its beams and elements
 into registers of its own and runs the event's hold pass. The current event's
-context plans blocks. The pool and the beam and element ports go to the
-current event whenever it wants them, and the hold pass gets the cycles it
-leaves free: its waits for the block queue and the anchor store, its element
-loads, and the time after its last round. A hold round that the current
+context plans blocks. It reads a block's elements while it reads the block's
+row, so the elements are in place for the first pair of the first round and
+a block costs its rounds, its beam loads when the pass changes, and about
+three cycles for the row and the hand-off. The pool and the beam and element
+ports go to the current event whenever it wants them, and the hold pass gets
+the cycles it leaves free: its waits for the block queue and the anchor
+store, its element reads, and the time after its last round. A hold round that the current
 event cuts into issues its beam term again and goes on with the next lane,
 because each pool unit holds one beam term. When the current event has issued
 its last round and the hold pass is out, the next event becomes current and
