@@ -555,7 +555,10 @@ results as they come out, so the events before and after it go on untouched:
   The current-event context hands out no further block. The block it is
   planning still gets its remaining rounds, because the span controller counts
   rounds, but each of them is closed by a single pair evaluation, one per
-  cycle.
+  cycle. Rows that a dropped event left in the row memory are never read,
+  and its half is cleared when the next event is taken or becomes current.
+  Blocks of the tag still in the block queue go to the span controller at
+  one per cycle, which drops them at intake.
 * The pool writes no anchor of the tag into the store, sends no code of it to
   the row memory and leaves the hold maximum alone. The rounds still count at
   the steppers, and a hold pass that had issued its last evaluation still
