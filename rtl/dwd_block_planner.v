@@ -251,14 +251,13 @@ module dwd_block_planner #(
   wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit;
 
   // A beam term opens every round and comes again before a lane whose units
-  // moved. Pairs issue otherwise. Once the event is dropped, each remaining
-  // round of the block is closed by one pair evaluation marked last. Its
-  // results are discarded, but the steppers count the round.
-  wire stop;
-  wire beam_issue = round_issue && !stop &&
+  // moved. Pairs issue otherwise. From the cycle after the drop is seen, each
+  // remaining round of the block is closed by one pair evaluation marked
+  // last. Its results are discarded, but the steppers count the round.
+  wire beam_issue = round_issue && !abandon_reg &&
       ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
   wire pair_issue = round_issue && !beam_issue;
-  wire lane_step_last = pair_issue && (stop || (lanes_left_reg == {LANES{1'b0}}));
+  wire lane_step_last = pair_issue && (abandon_reg || (lanes_left_reg == {LANES{1'b0}}));
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
   wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
 
@@ -266,9 +265,13 @@ module dwd_block_planner #(
   // current event leaves free. A hold round that the current event cuts into
   // issues its beam term again before it goes on, because the pool keeps one
   // beam term per unit.
+  // One hold pass is in the pool at a time, because the units share one hold
+  // maximum. An event can be taken while the previous pass is still in the
+  // pool, and its own pass starts once that hold is out.
   wire next_stop = dropped[next_tag_reg] && (next_state_reg != N_IDLE);
-  wire next_source_issue = (next_state_reg == N_SOURCE) && !round_issue && !next_stop;
-  wire next_round_issue = (next_state_reg == N_ROUND) && !round_issue && !next_stop;
+  wire next_open = !round_issue && !next_stop && !hold_wait_reg;
+  wire next_source_issue = (next_state_reg == N_SOURCE) && next_open;
+  wire next_round_issue = (next_state_reg == N_ROUND) && next_open;
   wire next_issue = next_source_issue || next_round_issue;
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
@@ -288,8 +291,7 @@ module dwd_block_planner #(
   wire promote = (state_reg == S_IDLE) && (next_state_reg == N_READY) && !next_stop;
   wire intake = evt_valid && evt_ready;
 
-  assign evt_ready = rst_n && (next_state_reg == N_IDLE) && !hold_wait_reg &&
-      (state_reg != S_RESET_DRAIN);
+  assign evt_ready = rst_n && (next_state_reg == N_IDLE) && (state_reg != S_RESET_DRAIN);
 
   always @* begin
     context_tags = 4'd0;
@@ -306,7 +308,7 @@ module dwd_block_planner #(
   // A dropped event is handed no further block. The block already handed to
   // the steppers still gets all its rounds, closed one per cycle, because the
   // steppers count rounds and would wait for the missing ones.
-  assign stop = dropped[tag_reg] || abandon_reg;
+  wire stop = dropped[tag_reg] || abandon_reg;
 
   assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg &&
       (!need_elems || load_reg == 4'd2);

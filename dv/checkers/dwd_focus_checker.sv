@@ -255,7 +255,6 @@ module dwd_planner_checker (
     input wire next_final,
     input wire hold_wait,
     input wire hold_done,
-    input wire evt_ready,
     input wire promote,
     input wire current_idle,
     input wire hold_pending
@@ -265,12 +264,12 @@ module dwd_planner_checker (
   a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(round_issue && next_issue));
 
-  // One hold pass in the pool at a time: no event is taken between a hold
-  // pass's last evaluation and its hold
+  // One hold pass in the pool at a time: no hold evaluation is issued between
+  // a hold pass's last evaluation and its hold
   a_hold_wait :
   assert property (@(posedge clk) disable iff (!rst_n) next_final |=> hold_wait);
-  a_hold_blocks_intake :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !evt_ready);
+  a_hold_blocks_next_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !next_issue);
   a_hold_done_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) hold_done |-> hold_wait);
 
@@ -295,10 +294,10 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
     .next_final  (next_final),
     .hold_wait   (hold_wait_reg),
     .hold_done   (hold_done),
-    .evt_ready   (evt_ready),
     .promote     (promote),
     .current_idle(state_reg == S_IDLE),
-    .hold_pending((next_state_reg == N_SOURCE || next_state_reg == N_ROUND) && !next_stop)
+    .hold_pending((next_state_reg == N_SOURCE || next_state_reg == N_ROUND) && !next_stop &&
+        !hold_wait_reg)
 );
 
 // Assertions on the planner's anchor rows
