@@ -518,9 +518,11 @@ The pool keeps the largest pair value of the hold pass per unit. The first
 evaluation of the hold pass (its first beam or source term) restarts that
 maximum, and its last evaluation carries a mark. When the marked result
 leaves the pool, the pool reduces the units to one maximum and the planner
-stores the hold of that tag. The next event is taken only once that hold is
-stored, so one hold pass at most is in the pool. The hold is known long before
-the first block's first output can be stepped and its header sent.
+stores the hold of that tag. The next event can be taken before that, and
+loads its beams and elements, but its own hold pass issues nothing until the
+hold is stored, so one hold pass at most is in the pool. The hold is known
+long before the first block's first output can be stepped and its header
+sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
 pass), the hold pass issues 8 x 18 = 144 evaluations. An event that finds the
@@ -581,8 +583,11 @@ results as they come out, so the events before and after it go on untouched:
 A header or beat of the tag can therefore fall from the cycle after the drop.
 A tag dropped in its hold pass is free again one pool latency later, a few
 cycles under 100. A drop in the rounds of a block adds the closing rounds.
-With the next event on the tag already offered, the tag came back 86 to 111
-cycles after such a drop in both builds.
+With the next event on the tag already offered, it was taken 97 to 117
+cycles after such a drop in both builds. An event that the second context
+holds still has to become current first, and the offered event waits for
+that as it would without the drop (159 cycles after the drop in one large
+case).
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool
@@ -640,8 +645,9 @@ step invariant within blocks and across tiles, and ``fb_first_delay``. It
 also asserts that a block has dense rounds only with a near pair and that its
 anchor positions include 0, 32 and 64. A second checker in the same file,
 bound into the planner, asserts that the two event contexts never issue in
-the same cycle, that no event is taken while a hold pass is still in the
-pool, and that neither half of the row memory holds more rows than it has.
+the same cycle, that no hold evaluation is issued while another hold pass is
+still in the pool, that a hold pass takes every pool cycle the current event
+leaves, and that neither half of the row memory holds more rows than it has.
 A third checker counts the pool's evaluations per tag from its issue register
 to the end of its pipelines and asserts that none of a tag is in flight when
 an event of that tag is taken, and that no header or beat of a dropped tag

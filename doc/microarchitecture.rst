@@ -905,7 +905,7 @@ generation bit goes with the tag. A drop empties the planner, the steppers,
 the header queue and the delay buffer of the tag at once, so none of this
 waits for the engine. The block being planned gets its remaining rounds
 closed at one per cycle, because the span controller counts rounds. A tag
-dropped in its hold pass or its rounds is free again about 90 to 110 cycles
+dropped in its hold pass or its rounds is free again about 100 to 120 cycles
 after the drop, one pool latency plus the closing rounds. ``focusing.rst``
 gives the details.
 
