@@ -778,7 +778,7 @@ focus               element words 0 and 1 per lane,            16 x (20 x 64)   
                     ``dwd_ram_sp``
 focus               delay buffer, two blocks, with last and    2,563 x 128           643 x 128
                     tag, ``dwd_ram_1r1w``
-focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
+focus               header queue, ``dwd_tag_fifo``             4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
 focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
