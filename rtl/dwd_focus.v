@@ -3,9 +3,9 @@
 // hold pass in the pool cycles the current event leaves idle. The steppers fill in every output between
 // anchors and write the delays into a buffer of two blocks, so a block header
 // leaves as soon as its first output is known, well before the engine starts
-// that block. A drop removes the tag's entries from the buffer and header
-// queue at once and the pool discards its results, and the tag is taken again
-// only once no stage holds any of its work.
+// that block. A drop removes the tag's entries from every queue at once and
+// the pipelines discard its results, and the tag is taken again only once no
+// stage holds any of its work.
 module dwd_focus #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8
