@@ -381,6 +381,7 @@ module                    job
 ``dwd_focus_convert``     anchor pair to forward differences
 ``dwd_delay_stepper``     span control, ``P`` steppers, rounding, step clamp,
                           last-delay RAM
+``dwd_tag_fifo``          header queue, whose entries a drop removes by tag
 ========================  =====================================================
 
 The shared leaf ``dwd_sqrt_unit #(IN_W)`` has the ports ``clk``, ``radicand``
@@ -494,10 +495,13 @@ Events
 The planner has two event contexts. The next event's context takes an event
 as soon as the one before it has become current, loads its beams and elements
 into registers of its own and runs the event's hold pass. The current event's
-context plans blocks. The pool and the beam and element ports go to the
-current event whenever it wants them, and the hold pass gets the cycles it
-leaves free: its waits for the block queue and the anchor store, its element
-loads, and the time after its last round. A hold round that the current
+context plans blocks. It reads a block's elements while it reads the block's
+row, so the elements are in place for the first pair of the first round and
+a block costs its rounds, its beam loads when the pass changes, and about
+three cycles for the row and the hand-off. The pool and the beam and element
+ports go to the current event whenever it wants them, and the hold pass gets
+the cycles it leaves free: its waits for the block queue and the anchor
+store, its element reads, and the time after its last round. A hold round that the current
 event cuts into issues its beam term again and goes on with the next lane,
 because each pool unit holds one beam term. When the current event has issued
 its last round and the hold pass is out, the next event becomes current and
@@ -514,9 +518,11 @@ The pool keeps the largest pair value of the hold pass per unit. The first
 evaluation of the hold pass (its first beam or source term) restarts that
 maximum, and its last evaluation carries a mark. When the marked result
 leaves the pool, the pool reduces the units to one maximum and the planner
-stores the hold of that tag. The next event is taken only once that hold is
-stored, so one hold pass at most is in the pool. The hold is known long before
-the first block's first output can be stepped and its header sent.
+stores the hold of that tag. The next event can be taken before that, and
+loads its beams and elements, but its own hold pass issues nothing until the
+hold is stored, so one hold pass at most is in the pool. The hold is known
+long before the first block's first output can be stepped and its header
+sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
 pass), the hold pass issues 8 x 18 = 144 evaluations. An event that finds the
@@ -530,25 +536,58 @@ issuing, and was out about 4,000 cycles before the event ahead issued its last
 round.
 
 A tag is taken again only when none of its earlier work is left in the unit.
-The unit counts, per tag, the blocks between the planner and the exit of
-their last output, and the headers in the header queue.
+``evt_ready`` stays low while the offered tag is held by either planner
+context, has an evaluation in the pool, a block in the block queue or the
+steppers, a header in the header queue or outputs in the delay buffer. The
+pool counts its evaluations in flight per tag, from the issue register to the
+result registers and the hold reduction. There is no generation bit beside
+the tag. Old work of a tag has either left the unit or been discarded before
+the tag comes back, so a new event can never pick it up, however many drops
+come in a row.
 
 Drops
 ~~~~~
 
 ``drop_valid`` marks its tag as dropped until the tag is taken again as a new
-event. Nothing is flushed. Every stage discards the dropped tag's work as it
-passes, so the events before and after it go on untouched:
+event. From the drop cycle on, every queue of the unit gives up the tag's
+entries without waiting for the engine, and the pipelines discard the tag's
+results as they come out, so the events before and after it go on untouched:
 
-* The planner's next-event context stops at once when its event is dropped,
-  and the current-event context stops before the next block. A block already
-  handed to the steppers still gets all its rounds, because the span
-  controller counts rounds and would wait for missing ones.
-* The steppers step the blocks of a dropped tag as usual but write no delay
-  and no header.
-* The delay buffer and the header queue drop entries of that tag at their
-  output, one per cycle, without a transfer. A beat or header of that tag can
-  therefore fall from the cycle after the drop.
+* The next-event context leaves its hold pass in the cycle after the drop.
+  The current-event context hands out no further block. The block it is
+  planning still gets its remaining rounds, because the span controller counts
+  rounds, but each of them is closed by a single pair evaluation, one per
+  cycle. Rows that a dropped event left in the row memory are never read,
+  and its half is cleared when the next event is taken or becomes current.
+  Blocks of the tag still in the block queue go to the span controller at
+  one per cycle, which drops them at intake.
+* The pool writes no anchor of the tag into the store, sends no code of it to
+  the row memory and leaves the hold maximum alone. The rounds still count at
+  the steppers, and a hold pass that had issued its last evaluation still
+  reports its end, so the planner's wait for it ends.
+* The steppers purge the tag's work at once. A block of that tag leaves the
+  span controller at intake, or as soon as no lane walk is under way, and
+  hands back all its rounds. Its handoff entries and its shadows, converted
+  or still in the converter, are marked dead and thrown away when they reach
+  the head, and a running block of that tag stops in the next cycle. The
+  dead marks are kept, so a tag that is taken again cannot pick up old spans.
+  The steppers report per tag whether they still hold live work of it
+  (``tag_busy``), and that falls within ``L + 16`` cycles of the drop.
+* The header queue kills every header of the tag in the drop cycle and moves
+  past them in the next one. The delay buffer does not write outputs of the
+  tag that are still in the stepper pipeline, and its read pointer jumps over
+  the tag's run of outputs as soon as it reaches it. The outputs of a tag
+  always form one run in the buffer, because blocks leave the steppers in
+  order and a tag comes back only after its run is gone.
+
+A header or beat of the tag can therefore fall from the cycle after the drop.
+A tag dropped in its hold pass is free again one pool latency later, a few
+cycles under 100. A drop in the rounds of a block adds the closing rounds.
+With the next event on the tag already offered, it was taken 97 to 117
+cycles after such a drop in both builds. An event that the second context
+holds still has to become current first, and the offered event waits for
+that as it would without the drop (159 cycles after the drop in one large
+case).
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool
@@ -606,8 +645,14 @@ step invariant within blocks and across tiles, and ``fb_first_delay``. It
 also asserts that a block has dense rounds only with a near pair and that its
 anchor positions include 0, 32 and 64. A second checker in the same file,
 bound into the planner, asserts that the two event contexts never issue in
-the same cycle, that no event is taken while a hold pass is still in the
-pool, and that neither half of the row memory holds more rows than it has.
+the same cycle, that no hold evaluation is issued while another hold pass is
+still in the pool, that a hold pass takes every pool cycle the current event
+leaves, and that neither half of the row memory holds more rows than it has.
+A third checker counts the pool's evaluations per tag from its issue register
+to the end of its pipelines and asserts that none of a tag is in flight when
+an event of that tag is taken, and that no header or beat of a dropped tag
+leaves the unit before the tag is taken again. It also checks that the header
+queue and the delay buffer always have the room that was reserved.
 
 The events cover blocks in which every lane, some lanes (down to two) or no
 lane has a near pair, lanes that hold near and far pairs side by side, one

@@ -165,6 +165,7 @@ module                       unit             job
 ``dwd_focus_divider``        focus            pipelined SRT divider, carry-save remainder
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
+``dwd_tag_fifo``             focus            header queue, whose entries a drop removes by tag
 ``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
                                               clamp, last-delay RAM
 ``dwd_sqrt_unit``            focus            pipelined integer square root
@@ -797,7 +798,7 @@ focus               element words 0 and 1 per lane,            16 x (20 x 64)   
                     ``dwd_ram_sp``
 focus               delay buffer, two blocks, with last and    2,563 x 128           643 x 128
                     tag, ``dwd_ram_1r1w``
-focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
+focus               header queue, ``dwd_tag_fifo``             4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
 focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
@@ -902,6 +903,31 @@ only the shadows converted for it. The planner holds two events. The next
 one runs its hold pass in the pool cycles that the current one leaves idle,
 and becomes current as soon as the current one has issued its last round.
 Every evaluation carries its event tag, so the pool runs on across events.
+
+No result of the pool ever waits for room, because its room is taken before
+the evaluation is issued. A round of the current event takes a round of the
+anchor store. The codes of a tile go to the half of the row memory that holds
+one tile ahead, and the planner never walks further ahead than that. The hold
+pass writes only its units' hold maximum, and one hold pass at a time is in
+the pool. The hold pass therefore needs no room downstream and takes every
+pool cycle that the current event leaves, also while the store and the
+steppers are full because the engine is stalled. In
+``top_rate_256x8_30_back_to_back`` (short events back to back at 256 x 8 and
+30 MSPS) every event's hold pass was out before the event ahead of it had
+issued its last round.
+
+The pool discards the results of a dropped tag at the end of its pipelines
+and counts the evaluations in flight per tag. Focus takes an event only when
+its tag has no evaluation in flight and no entry in the planner's two
+contexts, the block queue, the steppers, the header queue or the delay buffer.
+This guard is what makes a tag safe to hand out again after a drop, and no
+generation bit goes with the tag. A drop empties the planner, the steppers,
+the header queue and the delay buffer of the tag at once, so none of this
+waits for the engine. The block being planned gets its remaining rounds
+closed at one per cycle, because the span controller counts rounds. A tag
+dropped in its hold pass or its rounds is free again about 100 to 120 cycles
+after the drop, one pool latency plus the closing rounds. ``focusing.rst``
+gives the details.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,7 +73,10 @@ module dwd_block_planner #(
     output wire [              4:0] blk_last_round,
     output wire [             64:0] blk_union,
     output wire [7*LANES*UNITS-1:0] blk_codes,
-    output wire [             63:0] hold_values
+    output wire [             63:0] hold_values,
+
+    // Tags that either context holds
+    output reg [3:0] context_tags
 );
 
   `include "dwd_defs.vh"
@@ -83,7 +86,6 @@ module dwd_block_planner #(
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_BLOCK = 3'd1;
   localparam [2:0] S_BEAMS = 3'd2;
-  localparam [2:0] S_ELEMS = 3'd3;
   localparam [2:0] S_ROUND = 3'd4;
   localparam [2:0] S_RESET_DRAIN = 3'd5;
 
@@ -249,10 +251,13 @@ module dwd_block_planner #(
   wire round_open = (state_reg == S_ROUND) && (step_reg == 5'd0) && round_credit;
 
   // A beam term opens every round and comes again before a lane whose units
-  // moved. Pairs issue otherwise.
-  wire beam_issue = round_issue && ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
+  // moved. Pairs issue otherwise. From the cycle after the drop is seen, each
+  // remaining round of the block is closed by one pair evaluation marked
+  // last. Its results are discarded, but the steppers count the round.
+  wire beam_issue = round_issue && !abandon_reg &&
+      ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
   wire pair_issue = round_issue && !beam_issue;
-  wire lane_step_last = pair_issue && (lanes_left_reg == {LANES{1'b0}});
+  wire lane_step_last = pair_issue && (abandon_reg || (lanes_left_reg == {LANES{1'b0}}));
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
   wire need_elems = !elems_loaded_reg || (loaded_group_reg != group_reg);
 
@@ -260,16 +265,22 @@ module dwd_block_planner #(
   // current event leaves free. A hold round that the current event cuts into
   // issues its beam term again before it goes on, because the pool keeps one
   // beam term per unit.
+  // One hold pass is in the pool at a time, because the units share one hold
+  // maximum. An event can be taken while the previous pass is still in the
+  // pool, and its own pass starts once that hold is out.
   wire next_stop = dropped[next_tag_reg] && (next_state_reg != N_IDLE);
-  wire next_source_issue = (next_state_reg == N_SOURCE) && !round_issue && !next_stop;
-  wire next_round_issue = (next_state_reg == N_ROUND) && !round_issue && !next_stop;
+  wire next_open = !round_issue && !next_stop && !hold_wait_reg;
+  wire next_source_issue = (next_state_reg == N_SOURCE) && next_open;
+  wire next_round_issue = (next_state_reg == N_ROUND) && next_open;
   wire next_issue = next_source_issue || next_round_issue;
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
   wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
       next_last_pass;
   wire beam_port = (state_reg == S_BEAMS) && (load_reg < UNITS[3:0]);
-  wire elem_port = (state_reg == S_ELEMS) && (load_reg < 4'd2);
+  // The elements of a block's group are read while its row is read, so they
+  // are in place for the first pair of its first round
+  wire elem_port = (state_reg == S_BLOCK) && need_elems && (load_reg < 4'd2);
   wire next_beam_req = (next_state_reg == N_BEAMS) && (next_load_reg < UNITS[3:0]) && !beam_port;
   wire next_elem_req = (next_state_reg == N_ELEMS) && (next_load_reg < 4'd2) && !elem_port;
   wire next_load_tail = ((next_state_reg == N_BEAMS) && (next_load_reg >= UNITS[3:0])) ||
@@ -280,17 +291,27 @@ module dwd_block_planner #(
   wire promote = (state_reg == S_IDLE) && (next_state_reg == N_READY) && !next_stop;
   wire intake = evt_valid && evt_ready;
 
-  assign evt_ready = rst_n && (next_state_reg == N_IDLE) && !hold_wait_reg &&
-      (state_reg != S_RESET_DRAIN);
+  assign evt_ready = rst_n && (next_state_reg == N_IDLE) && (state_reg != S_RESET_DRAIN);
+
+  always @* begin
+    context_tags = 4'd0;
+    if (event_active) begin
+      context_tags[tag_reg] = 1'b1;
+    end
+    if (next_busy) begin
+      context_tags[next_tag_reg] = 1'b1;
+    end
+  end
   assign hdr_tag = evt_tag;
   assign results_enable = (state_reg != S_RESET_DRAIN);
 
-  // A dropped event stops at the next block boundary. The block already
-  // handed to the steppers gets all its rounds, because the steppers count
-  // rounds and would wait for the missing ones.
+  // A dropped event is handed no further block. The block already handed to
+  // the steppers still gets all its rounds, closed one per cycle, because the
+  // steppers count rounds and would wait for the missing ones.
   wire stop = dropped[tag_reg] || abandon_reg;
 
-  assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg;
+  assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg &&
+      (!need_elems || load_reg == 4'd2);
   assign blk_last_round = block_rounds_m1;
   assign blk_union = union_reg;
   assign blk_codes = codes_reg;
@@ -344,10 +365,14 @@ module dwd_block_planner #(
           if (stop) begin
             state_reg <= S_IDLE;
           end else if (blk_valid && blk_ready) begin
-            load_reg  <= 4'd0;
-            round_reg <= 5'd0;
-            step_reg  <= 5'd0;
-            state_reg <= need_beams ? S_BEAMS : (need_elems ? S_ELEMS : S_ROUND);
+            elems_loaded_reg <= 1'b1;
+            loaded_group_reg <= group_reg;
+            load_reg         <= 4'd0;
+            round_reg        <= 5'd0;
+            step_reg         <= 5'd0;
+            state_reg        <= need_beams ? S_BEAMS : S_ROUND;
+          end else if (elem_port) begin
+            load_reg <= load_reg + 4'd1;
           end
         end
         S_BEAMS: begin
@@ -357,31 +382,13 @@ module dwd_block_planner #(
             load_reg         <= 4'd0;
             round_reg        <= 5'd0;
             step_reg         <= 5'd0;
-            state_reg        <= need_elems ? S_ELEMS : S_ROUND;
-          end else begin
-            load_reg <= load_reg + 4'd1;
-          end
-        end
-        S_ELEMS: begin
-          if (load_reg == 4'd3) begin
-            elems_loaded_reg <= 1'b1;
-            loaded_group_reg <= group_reg;
-            round_reg        <= 5'd0;
-            step_reg         <= 5'd0;
             state_reg        <= S_ROUND;
           end else begin
             load_reg <= load_reg + 4'd1;
           end
         end
         S_ROUND: begin
-          if (step_reg == 5'd0 && round_issue) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
-            step_reg       <= 5'd1;
-          end else if (pair_issue && !lane_step_last) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
-          end else if (lane_step_last) begin
+          if (lane_step_last) begin
             if (round_reg != rounds_m1) begin
               step_reg  <= 5'd0;
               round_reg <= round_reg + 5'd1;
@@ -403,6 +410,13 @@ module dwd_block_planner #(
               end
               state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
             end
+          end else if (step_reg == 5'd0 && round_issue) begin
+            lane_reg       <= lane_first;
+            lanes_left_reg <= lane_rest;
+            step_reg       <= 5'd1;
+          end else if (pair_issue) begin
+            lane_reg       <= lane_first;
+            lanes_left_reg <= lane_rest;
           end
         end
         S_RESET_DRAIN: begin

@@ -255,27 +255,34 @@ module dwd_planner_checker (
     input wire next_final,
     input wire hold_wait,
     input wire hold_done,
-    input wire evt_ready,
     input wire promote,
-    input wire current_idle
+    input wire current_idle,
+    input wire hold_pending
 );
 
   // The pool takes one context per cycle
   a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(round_issue && next_issue));
 
-  // One hold pass in the pool at a time: no event is taken between a hold
-  // pass's last evaluation and its hold
+  // One hold pass in the pool at a time: no hold evaluation is issued between
+  // a hold pass's last evaluation and its hold
   a_hold_wait :
   assert property (@(posedge clk) disable iff (!rst_n) next_final |=> hold_wait);
-  a_hold_blocks_intake :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !evt_ready);
+  a_hold_blocks_next_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !next_issue);
   a_hold_done_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) hold_done |-> hold_wait);
 
   // The next event becomes current only behind an idle current context
   a_promote_idle :
   assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
+
+  // The hold pass needs no room anywhere downstream: it takes every pool cycle
+  // that the current event leaves, even while the store or the steppers are
+  // full
+  a_hold_pass_issues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_pending |-> round_issue || next_issue);
 
 endmodule
 
@@ -287,9 +294,10 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
     .next_final  (next_final),
     .hold_wait   (hold_wait_reg),
     .hold_done   (hold_done),
-    .evt_ready   (evt_ready),
     .promote     (promote),
-    .current_idle(state_reg == S_IDLE)
+    .current_idle(state_reg == S_IDLE),
+    .hold_pending((next_state_reg == N_SOURCE || next_state_reg == N_ROUND) && !next_stop &&
+        !hold_wait_reg)
 );
 
 // Assertions on the planner's anchor rows
@@ -329,4 +337,161 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
     .rows_done     (rows_done_reg),
     .rows_used     (rows_used_reg),
     .next_rows_done(next_rows_done_reg)
+);
+
+// Assertions on tag reuse and drops in the focusing generator
+module dwd_focus_tag_checker #(
+    parameter integer BUFFER_DEPTH = 128,
+    parameter integer COUNT_W      = 8,
+    parameter integer HEADER_PTR_W = 2
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       evt_take,
+    input wire [1:0] evt_tag,
+    input wire       drop_valid,
+    input wire [1:0] drop_tag,
+    input wire       issue_valid,
+    input wire [1:0] issue_tag,
+    input wire       result_valid,
+    input wire [1:0] result_tag,
+    input wire       fb_valid,
+    input wire [1:0] fb_tag,
+    input wire       fc_valid,
+    input wire [1:0] fc_tag,
+    input wire                    out_header,
+    input wire [  HEADER_PTR_W:0] header_level,
+    input wire                    buffer_write,
+    input wire [     COUNT_W-1:0] buffer_filled,
+    input wire                    buffer_held,
+    input wire [     COUNT_W-1:0] buffer_reserved
+);
+
+  localparam [HEADER_PTR_W:0] HEADER_DEPTH = 1 << HEADER_PTR_W;
+  localparam [COUNT_W-1:0] BUFFER_SIZE = BUFFER_DEPTH[COUNT_W-1:0];
+
+
+  // Evaluations of every tag between the pool's issue register and the end
+  // of its pipelines
+  reg [7:0] in_flight[0:3];
+  reg [3:0] dropped;
+  integer t;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= 4'd0;
+      for (t = 0; t < 4; t = t + 1) begin
+        in_flight[t] <= 8'd0;
+      end
+    end else begin
+      for (t = 0; t < 4; t = t + 1) begin
+        in_flight[t] <= in_flight[t] + {7'd0, issue_valid && issue_tag == t[1:0]} -
+            {7'd0, result_valid && result_tag == t[1:0]};
+        if (drop_valid && drop_tag == t[1:0]) begin
+          dropped[t] <= 1'b1;
+        end else if (evt_take && evt_tag == t[1:0]) begin
+          dropped[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No evaluation of a tag is in flight when an event of that tag is taken
+  a_accept_pool_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_take |-> in_flight[evt_tag] == 8'd0);
+  a_pool_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(result_valid && in_flight[result_tag] == 8'd0));
+
+  // From the cycle after a drop until the tag is taken again, nothing of the
+  // tag leaves the unit
+  a_dropped_header :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> !dropped[fb_tag]);
+  a_dropped_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> !dropped[fc_tag]);
+
+  // The header queue and the delay buffer always have the room that was
+  // reserved
+  a_header_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != HEADER_DEPTH);
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write |-> buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} < BUFFER_SIZE);
+  a_buffer_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_reserved <= BUFFER_SIZE &&
+      buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} <= buffer_reserved);
+
+endmodule
+
+bind dwd_focus dwd_focus_tag_checker #(
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .COUNT_W     (COUNT_W),
+    .HEADER_PTR_W(HEADER_PTR_W)
+) u_focus_tag_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .evt_take       (evt_valid && evt_ready),
+    .evt_tag        (evt_tag),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag),
+    .issue_valid    (issue_valid),
+    .issue_tag      (issue_tag),
+    .result_valid   (u_pool.unit0_take),
+    .result_tag     (u_pool.unit0_tag),
+    .fb_valid       (fb_valid),
+    .fb_tag         (fb_context[1:0]),
+    .fc_valid       (fc_valid),
+    .fc_tag         (fc_tag),
+    .out_header     (out_header),
+    .header_level   (header_level),
+    .buffer_write   (buffer_write),
+    .buffer_filled  (filled_reg),
+    .buffer_held    (fc_valid_reg),
+    .buffer_reserved(reserved_reg)
+);
+
+// Assertions on the purging tag FIFO
+module dwd_tag_fifo_checker #(
+    parameter integer DEPTH = 4,
+    parameter integer PTR_W = 2
+) (
+    input wire           clk,
+    input wire           rst_n,
+    input wire [    3:0] dropped,
+    input wire           drop_valid,
+    input wire [    1:0] drop_tag,
+    input wire [    3:0] held,
+    input wire           m_valid,
+    input wire           m_ready,
+    input wire [    1:0] m_tag,
+    input wire [PTR_W:0] level
+);
+
+  a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH[PTR_W:0]);
+  a_valid_level :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> level != {(PTR_W + 1) {1'b0}});
+  a_no_dropped_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & dropped) == 4'd0);
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid && !m_ready && !(drop_valid && drop_tag == m_tag) |=> m_valid);
+
+endmodule
+
+bind dwd_tag_fifo dwd_tag_fifo_checker #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_tag_fifo_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dropped   (dropped),
+    .drop_valid(drop_valid),
+    .drop_tag  (drop_tag),
+    .held      (held),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_tag     (m_tag),
+    .level     (level)
 );
