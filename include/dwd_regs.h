@@ -30,7 +30,15 @@
 #define DWD_REG_SAT_COUNT_BASE    0x0C000u
 #define DWD_REG_SAT_COUNT(c)      (DWD_REG_SAT_COUNT_BASE + 4u * (uint32_t)(c))
 
-#define DWD_ID_VALUE              0x44574441u
+/* ID */
+#define DWD_ID_MINOR_SHIFT        0
+#define DWD_ID_MINOR_MASK         0x000000FFu
+#define DWD_ID_MAJOR_SHIFT        8
+#define DWD_ID_MAJOR_MASK         0x0000FF00u
+#define DWD_ID_CODE_SHIFT         16
+#define DWD_ID_CODE_MASK          0xFFFF0000u
+#define DWD_ID_CODE               0x4457u
+#define DWD_ID_VALUE              0x44570100u
 
 /* BUILD */
 #define DWD_BUILD_LANES_SHIFT     0

@@ -40,7 +40,7 @@ constexpr int kCounters = 9;
 constexpr uint32_t kBankBusy = 0x064;
 constexpr uint32_t kSatBase = 0x0C000;
 constexpr uint32_t kTableBase = 0x10000;
-constexpr uint32_t kIdValue = 0x44574441;
+constexpr uint32_t kIdValue = 0x44570100;
 }  // namespace reg
 
 enum Counter {
