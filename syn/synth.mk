@@ -6,7 +6,26 @@ SYN_DIR   ?= $(BUILD_DIR)/synth/$(SYN_BUILD)/$(SYN_TOP)$(if $(SYN_HIER),_hier)
 SYN_SDC   ?= syn/dwd_top.sdc
 # The build's LANES and UNITS, for a top that has these parameters
 SYN_HAS    = $(shell grep -l -E 'parameter +integer +$(1) *=' $(RTL_DIR)/$(SYN_TOP).v 2>/dev/null)
-SYN_PARAMS ?= $(if $(call SYN_HAS,LANES),LANES=$(LANES_$(SYN_BUILD))) $(if $(call SYN_HAS,UNITS),UNITS=$(UNITS_$(SYN_BUILD)))
+SYN_BUILD_PARAMS = $(if $(call SYN_HAS,LANES),LANES=$(LANES_$(SYN_BUILD))) $(if $(call SYN_HAS,UNITS),UNITS=$(UNITS_$(SYN_BUILD)))
+
+# Parameters of one unit that replace the build's, as NAME=VALUE words in
+# SYN_OVERRIDE_<unit>. Synthesis takes them, so the layout and the proof of
+# that unit do too. A submodule gets the values of its instance, where these
+# differ from its defaults.
+SYN_OVERRIDE_dwd_block_planner ?= SLOT_W=5
+SYN_OVERRIDE_dwd_planner_issue ?= SLOT_W=5
+SYN_OVERRIDE_dwd_sqrt_pool     ?= SLOT_W=5
+SYN_OVERRIDE_dwd_focus_eval    ?= INFO_W=15
+SYN_OVERRIDE_dwd_focus_convert ?= INFO_W=6
+SYN_OVERRIDE_dwd_apod_beam     ?= TAG_W=$(if $(filter large,$(SYN_BUILD)),6,5)
+SYN_OVERRIDE_dwd_apod_pair     ?= INDEX_W=12
+# The two steppers repeat the same logic for every lane, unit and pair, and
+# are built with fewer pairs to keep their layout under the 40,000 cells of
+# the split rule (syn/README.rst).
+SYN_OVERRIDE_dwd_delay_stepper ?= SLOT_W=5 UNITS=1
+SYN_OVERRIDE_dwd_apod_stepper  ?= SLOTS=8 SLOT_W=3 LANES=4 UNITS=1
+SYN_OVERRIDDEN = $(foreach word,$(SYN_OVERRIDE_$(SYN_TOP)),$(firstword $(subst =, ,$(word)))=%)
+SYN_PARAMS ?= $(strip $(filter-out $(SYN_OVERRIDDEN),$(SYN_BUILD_PARAMS)) $(SYN_OVERRIDE_$(SYN_TOP)))
 SYN_UNITS := dwd_seq dwd_regs dwd_ingest dwd_chmem dwd_apod dwd_window_bank \
              dwd_coef_table dwd_beam_unit dwd_iq_fir_table dwd_iq_demod dwd_dma dwd_axi_master \
              dwd_focus
@@ -125,7 +144,8 @@ equiv:
 PNR_UNITS ?= dwd_regs dwd_axi_master dwd_seq dwd_chmem dwd_coef_table dwd_iq_fir_table \
              dwd_iq_demod dwd_dma dwd_ingest_trim dwd_ingest_pack dwd_lane dwd_lane_sum \
              dwd_tile_acc dwd_window_lane dwd_window_prep dwd_apod_beam dwd_apod_beam_sets \
-             dwd_apod_pair dwd_apod_tables dwd_block_planner dwd_focus_convert dwd_focus_eval
+             dwd_apod_pair dwd_apod_tables dwd_apod_stepper dwd_block_planner dwd_focus_convert \
+             dwd_focus_eval dwd_delay_stepper
 
 .PHONY: pnr-units pnr-table
 pnr-units:
