@@ -34,6 +34,10 @@ Tests
        bit-exact against the study's integer model. ``focus-behind-*`` runs
        a short event from the skin right behind a long one and bounds the
        short event's first header and idle outputs.
+   * - ``focus_convert``
+     - The span converter alone, bit-exact against the study's forward
+       differences on random, extreme and nearly equal anchor pairs, with
+       its latency of nine cycles.
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
