@@ -12,6 +12,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import dwd_geometry as geo  # noqa: E402
+import focus_near_pairs as near_pairs  # noqa: E402
 import focus_study as model  # noqa: E402
 
 HEADER_WORDS = 16
@@ -29,6 +30,51 @@ NEVER = 0xFFFFFFFF
 # backpressure holds the consumer's ready back by that many percent while its
 # outputs stream, in place of the testbench's setting.
 TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
+
+# Sequencer and consumer controls of an event, in the order of control.hex:
+# its tag (the event's index modulo 4 unless given), an offer held back until
+# this many cycles after the drop of the event before it, a drop this many
+# cycles after its first header was taken, a consumer stall of the given
+# length this many cycles after the event was taken or once this many of its
+# outputs were taken, a drop this many cycles into that stall, a flag that
+# fails the run unless its drop lands before its first header, and a flag
+# (keep_table) for an event whose bank already holds its element table, which
+# is then not written again, so the event can be offered while an event on
+# that bank still runs. An event offered alone waits until every event before
+# it has come out or was dropped.
+CONTROL_KEYS = ("tag", "offer_after_drop", "drop_after_first_header", "stall_after_taken",
+                "stall_after_outputs", "drop_in_stall", "drop_in_hold", "keep_table",
+                "offer_alone")
+CONTROL_WORDS = 11
+
+
+def per_build(spec, lanes):
+    """Resolve the values given per build ({"large": .., "small": ..})."""
+    build = "large" if lanes == 16 else "small"
+    return {key: value[build] if isinstance(value, dict) and build in value else value
+            for key, value in spec.items()}
+
+
+def control_words(spec, k, table_loaded):
+    """Control words of one event, NEVER where a control is not used."""
+    words = [spec.get("tag", k % 4), spec.get("offer_after_drop", NEVER),
+             spec.get("drop_after_first_header", NEVER)]
+    for key in ("stall_after_taken", "stall_after_outputs"):
+        words += spec.get(key, [NEVER, NEVER])
+    words += [spec.get("drop_in_stall", NEVER), int(spec.get("drop_in_hold", False)),
+              int(table_loaded), int(spec.get("offer_alone", False))]
+    if "offer_after_drop" in spec and k == 0:
+        raise ValueError(f"{spec['name']}: an offer after a drop needs an event ahead")
+    if not 0 <= words[0] < 4:
+        raise ValueError(f"{spec['name']}: tag {words[0]}")
+    assert len(words) == CONTROL_WORDS
+    return words
+
+
+def most_near_pairs(ev, lanes):
+    """Most near pairs of one beam unit in a block of this event."""
+    counts, _ = near_pairs.near_counts(ev, lanes)
+    return int(counts.max()) if counts.size else 0
 
 
 def build_event(spec, lanes):
@@ -158,8 +204,12 @@ def main():
     output_counts = []
     drops = []
     timing = []
+    control = []
+    bank_tables = {}
+    study_most = None
     for k, spec in enumerate(specs):
-        spec["tag"] = k % 4
+        spec = per_build(spec, lanes)
+        spec.setdefault("tag", k % 4)
         ev = build_event(spec, lanes)
         if ev.elements > groups_max * lanes or ev.beams > beams_max:
             raise ValueError(f"{spec['name']}: too large for this build")
@@ -168,6 +218,23 @@ def main():
             table[2 * e] = int(ev.element_x[e]) & 0xFFFFF
             table[2 * e + 1] = int(ev.element_z[e]) & 0xFFFFF
         element_words += table
+        # An event can keep the table that its bank already holds
+        keep = spec.get("keep_table", False)
+        if keep and bank_tables.get(spec["bank"]) != table:
+            raise ValueError(f"{spec['name']}: bank {spec['bank']} holds another table")
+        control += control_words(spec, k, keep)
+        bank_tables[spec["bank"]] = table
+        if "stray_drop_after_cycles" in spec and any("tag" in s for s in specs):
+            raise ValueError(f"{spec['name']}: a stray drop needs the default tags")
+        # An event meant to carry the most near pairs that the study's
+        # geometries give must reach that count on this build
+        if spec.get("most_near_pairs"):
+            if study_most is None:
+                study_most = max(most_near_pairs(e, lanes) for _, e in model.geometries())
+            if most_near_pairs(ev, lanes) != study_most:
+                raise ValueError(f"{spec['name']}: {most_near_pairs(ev, lanes)} near pairs"
+                                 f" in a beam unit, the study's most is {study_most}")
+            print(f"event {k}: {study_most} near pairs in one beam unit of a block")
         stim += header_words(ev, spec) + beam_words(ev, beams_max)
         h, o, _ = block_stream(ev, spec, lanes, units)
         headers += h
@@ -193,6 +260,7 @@ def main():
     (out / "counts.hex").write_text("".join(f"{c:08x}\n" for c in counts))
     (out / "drops.hex").write_text("".join(f"{d:08x}\n" for d in drops))
     (out / "timing.hex").write_text("".join(f"{d:08x}\n" for d in timing))
+    (out / "control.hex").write_text("".join(f"{d:08x}\n" for d in control))
     return 0
 
 

@@ -19,6 +19,12 @@ module tb_focus;
   localparam integer MAX_HEADERS = 4096;
   localparam integer MAX_OUTPUTS = 65536;
   localparam integer TIMEOUT = 2000000;
+  localparam integer CONTROL_WORDS = 11;
+  localparam integer NEVER = -1;
+
+  // A run in which nothing moves for this long has hung. It is longer than
+  // any consumer stall of the case files.
+  localparam integer HANG_CYCLES = 20000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -105,6 +111,7 @@ module tb_focus;
   reg [31:0] counts[0:2+2*MAX_EVENTS];
   reg [31:0] drops[0:3*MAX_EVENTS-1];
   reg [31:0] timing[0:3*MAX_EVENTS-1];
+  reg [31:0] controls[0:CONTROL_WORDS*MAX_EVENTS-1];
   integer header_late;
   integer idle;
   string dir;
@@ -131,6 +138,22 @@ module tb_focus;
   integer last_output_cycle = 0;
   integer first_header_cycle[0:MAX_EVENTS-1];
   integer last_output_of[0:MAX_EVENTS-1];
+  integer drop_cycle[0:MAX_EVENTS-1];
+  integer errors_of[0:MAX_EVENTS-1];
+  integer stall_start[0:MAX_EVENTS-1];
+  integer stall_length[0:MAX_EVENTS-1];
+  reg [MAX_EVENTS-1:0] header_seen = '0;
+  reg stalled = 1'b0;
+  integer last_progress = 0;
+
+  // Controls of an event from the case file
+  function automatic integer control_of(input integer k, input integer word);
+    return int'(controls[CONTROL_WORDS*k+word]);
+  endfunction
+
+  function automatic bit [1:0] tag_of(input integer k);
+    return controls[CONTROL_WORDS*k][1:0];
+  endfunction
 
   function automatic bit event_done(input integer k);
     return accepted[k] && headers_seen >= header_goal[k] && outputs_seen >= output_goal[k];
@@ -165,8 +188,8 @@ module tb_focus;
   end
 
   always @* begin
-    fb_ready = rst_n && fb_random;
-    fc_ready = rst_n && fc_random && (headers_seen > blocks_out);
+    fb_ready = rst_n && fb_random && !stalled;
+    fc_ready = rst_n && fc_random && !stalled && (headers_seen > blocks_out);
   end
 
   integer next_headers;
@@ -187,6 +210,11 @@ module tb_focus;
         $error("extra block header %h", fb_context);
         errors = errors + 1;
       end else if ({fb_hold_sample, fb_first_delay, fb_context} !== exp_header[headers_seen]) begin
+        for (d = 0; d < events; d = d + 1) begin
+          if (headers_seen >= header_start(d) && headers_seen < header_goal[d]) begin
+            errors_of[d] = errors_of[d] + 1;
+          end
+        end
         if (errors < 20) begin
           $error(
               "header %0d: context %h hold %0d, expected context %h hold %0d%s", headers_seen,
@@ -202,6 +230,7 @@ module tb_focus;
           $display("event %0d: first header %0d cycles after it was taken", d,
                    cycles - accept_cycle[d]);
           first_header_cycle[d] = cycles;
+          header_seen[d] = 1'b1;
         end
       end
       next_headers = next_headers + 1;
@@ -212,7 +241,8 @@ module tb_focus;
         errors = errors + 1;
       end else begin
         if ({fc_last, fc_delay} !== exp_output[outputs_seen] ||
-            fc_tag !== output_event(outputs_seen) % 4) begin
+            fc_tag !== tag_of(output_event(outputs_seen))) begin
+          errors_of[output_event(outputs_seen)] = errors_of[output_event(outputs_seen)] + 1;
           if (errors < 20) begin
             for (p = 0; p < PAIRS; p = p + 1) begin
               if (fc_delay[20*p+:20] !== exp_output[outputs_seen][20*p+:20]) begin
@@ -223,7 +253,7 @@ module tb_focus;
             if (fc_last !== exp_output[outputs_seen][DELAY_W]) begin
               $error("output %0d: last %b", outputs_seen, fc_last);
             end
-            if (fc_tag !== output_event(outputs_seen) % 4) begin
+            if (fc_tag !== tag_of(output_event(outputs_seen))) begin
               $error("output %0d: tag %0d", outputs_seen, fc_tag);
             end
           end
@@ -239,6 +269,23 @@ module tb_focus;
       if (fc_last) next_blocks = next_blocks + 1;
     end
 
+    // Consumer stalls, from a number of cycles after an event was taken or
+    // of its outputs
+    for (d = 0; d < events; d = d + 1) begin
+      if (accepted[d] && stall_start[d] == NEVER && control_of(d, 5) != NEVER &&
+          outputs_seen >= output_start[d] + control_of(d, 5)) begin
+        stall_start[d]  = cycles;
+        stall_length[d] = control_of(d, 6);
+      end
+    end
+    stalled = 1'b0;
+    for (d = 0; d < events; d = d + 1) begin
+      if (stall_start[d] != NEVER && cycles >= stall_start[d] &&
+          cycles < stall_start[d] + stall_length[d]) begin
+        stalled = 1'b1;
+      end
+    end
+
     // Drops. A drop of an event skips the rest of its stream, and the next
     // event's stream must follow with nothing of the dropped event between.
     drop_valid <= 1'b0;
@@ -248,13 +295,26 @@ module tb_focus;
       stray_cycles = drops[3*d+2];
       if (accepted[d] && !drop_sent[d] && !event_done(d) &&
           ((drop_outputs != 32'hFFFFFFFF && outputs_seen >= output_start[d] + int'(drop_outputs)) ||
-           (drop_cycles != 32'hFFFFFFFF && cycles >= accept_cycle[d] + int'(drop_cycles)))) begin
+           (drop_cycles != 32'hFFFFFFFF && cycles >= accept_cycle[d] + int'(drop_cycles)) ||
+           (control_of(d, 2) != NEVER && header_seen[d] &&
+            cycles >= first_header_cycle[d] + control_of(d, 2)) ||
+           (control_of(d, 7) != NEVER && stall_start[d] != NEVER &&
+            cycles >= stall_start[d] + control_of(d, 7)))) begin
         drop_valid <= 1'b1;
-        drop_tag   <= d % 4;
+        drop_tag   <= tag_of(d);
         drop_sent[d] = 1'b1;
-        $display("event %0d dropped after %0d outputs, %0d cycles", d,
+        drop_cycle[d] = cycles;
+        $display("event %0d dropped at cycle %0d, after %0d outputs, %0d cycles", d, cycles,
                  (outputs_seen > output_start[d]) ? outputs_seen - output_start[d] : 0,
                  cycles - accept_cycle[d]);
+        // A drop meant for the hold pass must come before the first header
+        if (control_of(d, 8) != 0) begin
+          if (header_seen[d] || (fb_valid && fb_context[1:0] == tag_of(d))) begin
+            $error("event %0d: the drop meant for its hold pass came after its first header", d);
+            errors = errors + 1;
+          end
+          checks = checks + 1;
+        end
       end else if (accepted[d] && !stray_sent[d] && stray_cycles != 32'hFFFFFFFF &&
                    cycles >= accept_cycle[d] + int'(stray_cycles) &&
                    (d < 2 || event_done(d - 2)) && !(d + 2 < events && accepted[d+2])) begin
@@ -283,6 +343,18 @@ module tb_focus;
     headers_seen <= next_headers;
     outputs_seen <= next_outputs;
     blocks_out   <= next_blocks;
+
+    // Hang watchdog
+    if ((fb_valid && fb_ready) || (fc_valid && fc_ready) || (evt_valid && evt_ready) ||
+        (tbl_valid && tbl_ready) || stalled || drop_valid || !rst_n) begin
+      last_progress = cycles;
+    end
+    if (cycles > last_progress + HANG_CYCLES) begin
+      $error("hang: nothing moved for %0d cycles, %0d of %0d headers, %0d of %0d outputs, evt_valid %b evt_ready %b fb_valid %b fc_valid %b",
+             HANG_CYCLES, headers_seen, header_total, outputs_seen, output_total, evt_valid,
+             evt_ready, fb_valid, fc_valid);
+      $fatal(1, "FAIL");
+    end
   end
 
   // Table bus
@@ -308,11 +380,18 @@ module tb_focus;
     may_start = 1'b1;
     for (j = 0; j < k; j = j + 1) begin
       if (!event_done(j) && !drop_sent[j] &&
-          (stim[j*EVENT_WORDS][14] == stim[k*EVENT_WORDS][14] || j % 4 == k % 4)) begin
+          ((stim[j*EVENT_WORDS][14] == stim[k*EVENT_WORDS][14] && control_of(k, 9) == 0) ||
+           tag_of(j) == tag_of(k))) begin
         may_start = 1'b0;
       end
       if (drops[3*j+2] != 32'hFFFFFFFF && !stray_sent[j] && j + 2 == k) may_start = 1'b0;
     end
+  endfunction
+
+  function automatic bit all_out(input integer k);
+    integer j;
+    all_out = 1'b1;
+    for (j = 0; j < k; j = j + 1) if (!event_done(j) && !drop_sent[j]) all_out = 1'b0;
   endfunction
 
   integer k;
@@ -336,6 +415,7 @@ module tb_focus;
     $readmemh({dir, "/outputs.hex"}, exp_output);
     $readmemh({dir, "/drops.hex"}, drops);
     $readmemh({dir, "/timing.hex"}, timing);
+    $readmemh({dir, "/control.hex"}, controls);
     events = counts[0];
     header_total = counts[1];
     output_total = counts[2];
@@ -346,6 +426,10 @@ module tb_focus;
       output_start[k] = (k == 0) ? 0 : output_goal[k-1];
       header_goal[k] = ((k == 0) ? 0 : header_goal[k-1]) + counts[3+k];
       output_goal[k] = output_start[k] + counts[3+events+k];
+      stall_start[k] = NEVER;
+      stall_length[k] = 0;
+      drop_cycle[k] = NEVER;
+      errors_of[k] = 0;
     end
 
     repeat (4) @(posedge clk);
@@ -356,13 +440,14 @@ module tb_focus;
       control = stim[k*EVENT_WORDS];
       bank = control[14];
 
-      // Element table of the event's bank, with a read-back of two words
-      for (e = 0; e < GROUPS_MAX * LANES; e = e + 1) begin
+      // Element table of the event's bank, with a read-back of two words.
+      // A bank that already holds the table is not written again.
+      for (e = 0; e < GROUPS_MAX * LANES && control_of(k, 9) == 0; e = e + 1) begin
         for (w = 0; w < 2; w = w + 1) begin
           table_access(1'b1, bank[0], 4 * e + w, {12'hABC, elements[k*TABLE_WORDS+2*e+w]}, rdata);
         end
       end
-      for (e = 0; e < 2; e = e + 1) begin
+      for (e = 0; e < 2 && control_of(k, 9) == 0; e = e + 1) begin
         table_access(1'b0, bank[0], 4 * (3 * e + 1) + e, 32'd0, rdata);
         if (rdata !== {12'd0, elements[k*TABLE_WORDS+2*(3*e+1)+e]}) begin
           $error("table read element %0d word %0d: %h", 3 * e + 1, e, rdata);
@@ -371,9 +456,26 @@ module tb_focus;
         checks = checks + 1;
       end
 
-      for (w = 0; w < 16; w = w + 1) hdr_words_by_tag[k%4][32*w+:32] = stim[k*EVENT_WORDS+w];
+      // An event offered alone finds the unit idle
+      while (control_of(k, 10) != 0 && !all_out(k) && cycles < TIMEOUT) @(posedge clk);
+
+      // An event offered after a drop waits for that many cycles past the
+      // drop of the event before it, on the falling edge so that the offer is
+      // seen exactly that many cycles after the drop
+      if (control_of(k, 1) != NEVER) begin
+        @(negedge clk);
+        while (!drop_sent[k-1] && !event_done(k - 1) && cycles < TIMEOUT) @(negedge clk);
+        if (!drop_sent[k-1]) begin
+          $error("event %0d ended before its drop point", k - 1);
+          errors = errors + 1;
+        end else begin
+          while (cycles < drop_cycle[k-1] + control_of(k, 1)) @(negedge clk);
+        end
+      end
+
+      for (w = 0; w < 16; w = w + 1) hdr_words_by_tag[tag_of(k)][32*w+:32] = stim[k*EVENT_WORDS+w];
       for (b = 0; b < BEAMS_MAX; b = b + 1) begin
-        beam_by_tag[k%4][b] = {
+        beam_by_tag[tag_of(k)][b] = {
           stim[k*EVENT_WORDS+16+5*b+4],
           stim[k*EVENT_WORDS+16+5*b+3],
           stim[k*EVENT_WORDS+16+5*b+2],
@@ -382,13 +484,24 @@ module tb_focus;
         };
       end
 
-      @(posedge clk);
-      evt_valid <= 1'b1;
-      evt_tag   <= k % 4;
+      if (control_of(k, 1) != NEVER) begin
+        evt_valid <= 1'b1;
+        evt_tag   <= tag_of(k);
+        $display("event %0d offered at cycle %0d, %0d cycles after the drop of event %0d", k,
+                 cycles, cycles - drop_cycle[k-1], k - 1);
+      end else begin
+        @(posedge clk);
+        evt_valid <= 1'b1;
+        evt_tag   <= tag_of(k);
+      end
       do @(posedge clk); while (!evt_ready && cycles < TIMEOUT);
       evt_valid <= 1'b0;
       accept_cycle[k] = cycles;
       accepted[k] = 1'b1;
+      if (control_of(k, 3) != NEVER) begin
+        stall_start[k]  = cycles + control_of(k, 3);
+        stall_length[k] = control_of(k, 4);
+      end
       ahead = (k > 0 && !event_done(k - 1)) ? output_goal[k-1] - outputs_seen : 0;
       $display("event %0d taken at cycle %0d, %0d outputs of earlier events still to come", k,
                cycles, ahead);
@@ -443,6 +556,9 @@ module tb_focus;
       $error("received %0d headers and %0d outputs, expected %0d and %0d", headers_seen,
              outputs_seen, header_total, output_total);
       errors = errors + 1;
+    end
+    for (k = 0; k < events; k = k + 1) begin
+      if (errors_of[k] != 0) $display("event %0d: %0d headers or outputs differ", k, errors_of[k]);
     end
     $display("focus testbench: %0d checks, %0d errors, last output at cycle %0d", checks, errors,
              last_output_cycle);
