@@ -30,7 +30,7 @@ echo "$root/dv/checkers/dwd_focus_checker.sv" >> "$files"
 echo "$root/dv/tb/focus/tb_focus.sv" >> "$files"
 
 # The testbench ends with PASS only when every header and delay matched
-$FOCUS_SIM -f "$files" "+incdir+$rtl/include" "+dir=$out" 2>&1 | tee "$out/sim.log"
+$FOCUS_SIM -f "$files" "+incdir+$rtl/include" "+dir=$out" ${FOCUS_PLUSARGS:-} 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 if [ "$status" -ne 0 ] || ! grep -q '^PASS$' "$out/sim.log"; then
   echo "focus $build: FAIL" >&2

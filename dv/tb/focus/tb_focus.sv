@@ -125,6 +125,7 @@ module tb_focus;
   integer checks = 0;
   integer seed = 1;
   integer backpressure = 30;
+  bit trace = 1'b0;
 
   // Expected stream positions of every event
   integer header_goal[0:MAX_EVENTS-1];
@@ -144,6 +145,7 @@ module tb_focus;
   integer stall_length[0:MAX_EVENTS-1];
   reg [MAX_EVENTS-1:0] header_seen = '0;
   reg stalled = 1'b0;
+  reg stall_now;
   integer last_progress = 0;
 
   // Controls of an event from the case file
@@ -205,6 +207,14 @@ module tb_focus;
     next_outputs = outputs_seen;
     next_blocks  = blocks_out;
     if (rst_n) cycles = cycles + 1;
+    if (trace && fb_valid && fb_ready) begin
+      $display("cycle %0d: header %0d taken, context %h hold %0d", cycles, headers_seen, fb_context,
+               fb_hold_sample);
+    end
+    if (trace && fc_valid && fc_ready && fc_last) begin
+      $display("cycle %0d: last output of a block taken, output %0d, tag %0d", cycles,
+               outputs_seen, fc_tag);
+    end
     if (fb_valid && fb_ready) begin
       if (headers_seen >= header_total) begin
         $error("extra block header %h", fb_context);
@@ -278,13 +288,14 @@ module tb_focus;
         stall_length[d] = control_of(d, 6);
       end
     end
-    stalled = 1'b0;
+    stall_now = 1'b0;
     for (d = 0; d < events; d = d + 1) begin
       if (stall_start[d] != NEVER && cycles >= stall_start[d] &&
           cycles < stall_start[d] + stall_length[d]) begin
-        stalled = 1'b1;
+        stall_now = 1'b1;
       end
     end
+    stalled <= stall_now;
 
     // Drops. A drop of an event skips the rest of its stream, and the next
     // event's stream must follow with nothing of the dropped event between.
@@ -346,7 +357,7 @@ module tb_focus;
 
     // Hang watchdog
     if ((fb_valid && fb_ready) || (fc_valid && fc_ready) || (evt_valid && evt_ready) ||
-        (tbl_valid && tbl_ready) || stalled || drop_valid || !rst_n) begin
+        (tbl_valid && tbl_ready) || stall_now || drop_valid || !rst_n) begin
       last_progress = cycles;
     end
     if (cycles > last_progress + HANG_CYCLES) begin
@@ -407,6 +418,7 @@ module tb_focus;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     $readmemh({dir, "/counts.hex"}, counts);
     $readmemh({dir, "/stim.hex"}, stim);
@@ -542,7 +554,7 @@ module tb_focus;
                    k, timing[3*k], k - 1);
             errors = errors + 1;
           end
-          if (idle > int'(timing[3*k+1])) begin
+          if (timing[3*k+1] != 32'hFFFFFFFF && idle > int'(timing[3*k+1])) begin
             $error("event %0d: more than %0d idle cycles in its outputs", k, timing[3*k+1]);
             errors = errors + 1;
           end
