@@ -4,6 +4,12 @@ RTL_DIR ?= rtl
 
 UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behind-large
 
+# Drops with the tag handed straight back, consumer stalls and the densest
+# near block, one case file each (dv/tests/cases/focus_NAME.json with the
+# dashes of NAME as underscores)
+FOCUS_CASES = drop-hold drop-rounds drop-behind drop-stalled drop-twice hold-stalled near-most
+UNIT_TESTS += $(foreach c,$(FOCUS_CASES),focus-$(c)-small focus-$(c)-large)
+
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
   dwd_sqrt_unit dwd_delay_stepper dwd_focus_eval dwd_focus_mult dwd_focus_delay \
   dwd_focus_divider dwd_focus_convert dwd_fifo dwd_ram_sp dwd_ram_1r1w
@@ -23,6 +29,13 @@ run-focus-small run-focus-large: run-focus-%:
 run-focus-behind-small run-focus-behind-large: run-focus-behind-%:
 	$(call run_test,focus-behind-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/behind-$* $(abspath dv/tests/cases/focus_behind.json))
 
+define focus_case_rule
+run-focus-$(1)-small run-focus-$(1)-large: run-focus-$(1)-%:
+	$$(call run_test,focus-$(1)-$$*,FOCUS_SIM="$$(call FOCUS_SIM,$$*)" FOCUS_RTL=$$(abspath $$(RTL_DIR)) bash dv/tb/focus/run.sh $$* $$(BUILD_DIR)/focus/$(1)-$$* $$(abspath dv/tests/cases/focus_$(subst -,_,$(1)).json))
+endef
+$(foreach c,$(FOCUS_CASES),$(eval $(call focus_case_rule,$(c))))
+
 # Direct run with a non-zero exit on any mismatch
-focus: run-focus-study run-focus-small run-focus-large run-focus-behind-small run-focus-behind-large
+focus: run-focus-study run-focus-small run-focus-large run-focus-behind-small run-focus-behind-large \
+  $(foreach c,$(FOCUS_CASES),run-focus-$(c)-small run-focus-$(c)-large)
 	@! ls $(BUILD_DIR)/results/focus-*.fail 2>/dev/null
