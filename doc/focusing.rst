@@ -641,6 +641,66 @@ idles for 136 cycles in the large build (199 before the planner had a second
 event context) and 120 in the small one, and ``known_issues.rst`` lists the
 case.
 
+A third set of case files drives the hand-off and the drops the way the
+sequencer does, one make target per file and build (``make
+run-focus-drop-hold-large`` for ``focus_drop_hold.json``, and so on). An
+event can name its tag, keep the element table that its bank already holds,
+and wait until a given number of cycles after the drop of the event before
+it. The next event on a dropped tag is then offered 1, 10, 40 or 93 cycles
+after the drop, either side of the pool latency of 94 cycles, and is taken
+whenever ``evt_ready`` allows. The consumer can also stop taking headers and
+delays for a set time, from a number of cycles after an event is taken or
+after a number of its outputs.
+
+========================  ===================================================
+case file                 stimulus
+========================  ===================================================
+``focus_drop_hold``       drop in the hold pass of an event that found the
+                          unit idle, 70 to 180 cycles after its take (the
+                          testbench fails the run if the drop comes after
+                          the event's first header)
+``focus_drop_rounds``     drop 3 to 40 cycles after the first header, while
+                          the rounds of the first tile still run
+``focus_drop_behind``     drop in the hold pass of the second event context,
+                          behind a long event that must come out whole
+``focus_drop_stalled``    consumer stopped for 2,500 to 3,000 cycles in the
+                          first tile, and the drop 600 to 2,000 cycles into
+                          that stall
+``focus_drop_twice``      two drops in a row on one tag, the second in the
+                          hold pass of the event that took the tag again,
+                          then a third event on it
+``focus_hold_stalled``    consumer stopped for 4,000 cycles right after an
+                          event of every group is taken behind a running one
+``focus_near_most``       the study's densest near block behind a long event,
+                          consumer always ready
+========================  ===================================================
+
+Every header and delay of an event that is not dropped must equal the
+model's. A run in which no header, delay, event or table access moves for
+20,000 cycles, longer than any stall of the files, fails as a hang. In
+``focus_hold_stalled`` the held-back event's first header must come no later
+than the last output of the event ahead, as in ``focus_behind.json``. Its hold
+pass has the whole stall to complete, so the bound holds once the consumer
+takes again. ``focus_near_most`` runs the phased diverging geometry of the
+study below (64 elements, lines from -45 to 45 degrees, 10 MSPS), whose first
+tile has a block in which every lane of a beam unit is near, 16 pairs in the
+large build and 8 in the small one. ``dv/scripts/focus_near_pairs.py``
+counts the near pairs of every block and unit over the study's geometries,
+and no geometry has more. ``gen_focus.py`` checks that the case reaches that
+count, and the event may idle for 2 % of its outputs (20 of 1,024 large, 81
+of 4,096 small).
+
+On this tree ``focus_drop_hold`` and ``focus_drop_twice`` fail on both
+builds. An event offered 1, 10 or 40 cycles after a drop in the hold pass of
+an event on the same tag is taken at once, and some of its delays differ from
+the model's, because work of the dropped event still in the pool is counted
+as its own. Offered 93 cycles after the drop, it comes out exact in
+``focus_drop_hold``. In ``focus_drop_twice`` the third event on the tag is
+wrong in all three sets of the small build and in two of the large one.
+``focus_near_most`` idles for 1,347 cycles in the large build and 1,699 in
+the small one, on span conversion in the near blocks. The other four files
+pass on both builds.
+
 Accuracy study
 --------------
 

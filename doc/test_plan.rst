@@ -33,7 +33,13 @@ Tests
      - The focusing arithmetic against exact geometry, and the RTL delays
        bit-exact against the study's integer model. ``focus-behind-*`` runs
        a short event from the skin right behind a long one and bounds the
-       short event's first header and idle outputs.
+       short event's first header and idle outputs. ``focus-drop-*`` offers
+       the next event on a dropped tag 1 to 93 cycles after drops in the
+       hold pass, the first tile's rounds, the second context and a
+       consumer stall, and after two drops in a row. ``focus-hold-stalled-*``
+       stalls the consumer while a hold pass is pending, and
+       ``focus-near-most-*`` bounds the idle outputs of the study's densest
+       near block. Every run fails on a hang.
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
