@@ -41,11 +41,12 @@ TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
 # (keep_table) for an event whose bank already holds its element table, which
 # is then not written again, so the event can be offered while an event on
 # that bank still runs. An event offered alone waits until every event before
-# it has come out or was dropped.
+# it has come out or was dropped, and an event marked taken_in_stall fails the
+# run unless it is taken while the consumer still stalls.
 CONTROL_KEYS = ("tag", "offer_after_drop", "drop_after_first_header", "stall_after_taken",
                 "stall_after_outputs", "drop_in_stall", "drop_in_hold", "keep_table",
-                "offer_alone")
-CONTROL_WORDS = 11
+                "offer_alone", "taken_in_stall")
+CONTROL_WORDS = 12
 
 
 def per_build(spec, lanes):
@@ -62,7 +63,8 @@ def control_words(spec, k, table_loaded):
     for key in ("stall_after_taken", "stall_after_outputs"):
         words += spec.get(key, [NEVER, NEVER])
     words += [spec.get("drop_in_stall", NEVER), int(spec.get("drop_in_hold", False)),
-              int(table_loaded), int(spec.get("offer_alone", False))]
+              int(table_loaded), int(spec.get("offer_alone", False)),
+              int(spec.get("taken_in_stall", False))]
     if "offer_after_drop" in spec and k == 0:
         raise ValueError(f"{spec['name']}: an offer after a drop needs an event ahead")
     if not 0 <= words[0] < 4:

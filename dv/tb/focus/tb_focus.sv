@@ -19,7 +19,7 @@ module tb_focus;
   localparam integer MAX_HEADERS = 4096;
   localparam integer MAX_OUTPUTS = 65536;
   localparam integer TIMEOUT = 2000000;
-  localparam integer CONTROL_WORDS = 11;
+  localparam integer CONTROL_WORDS = 12;
   localparam integer NEVER = -1;
 
   // A run in which nothing moves for this long has hung. It is longer than
@@ -510,6 +510,14 @@ module tb_focus;
       evt_valid <= 1'b0;
       accept_cycle[k] = cycles;
       accepted[k] = 1'b1;
+      // Taken without the consumer's advance
+      if (control_of(k, 11) != 0) begin
+        if (!stalled) begin
+          $error("event %0d: taken only after the consumer resumed", k);
+          errors = errors + 1;
+        end
+        checks = checks + 1;
+      end
       if (control_of(k, 3) != NEVER) begin
         stall_start[k]  = cycles + control_of(k, 3);
         stall_length[k] = control_of(k, 4);
