@@ -665,7 +665,8 @@ case file                 stimulus
                           behind a long event that must come out whole
 ``focus_drop_stalled``    consumer stopped for 2,500 to 3,000 cycles in the
                           first tile, and the drop 600 to 2,000 cycles into
-                          that stall
+                          that stall (the next event must be taken before
+                          the consumer takes again)
 ``focus_drop_twice``      two drops in a row on one tag, the second in the
                           hold pass of the event that took the tag again,
                           then a third event on it
