@@ -145,6 +145,11 @@ module tb_focus;
   integer stall_length[0:MAX_EVENTS-1];
   reg [MAX_EVENTS-1:0] header_seen = '0;
   reg stalled = 1'b0;
+
+  // Tags dropped and not yet taken again. Like the window bank, the
+  // consumer takes and discards a header or beat of such a tag.
+  reg [3:0] tag_dead = 4'd0;
+  integer discarded = 0;
   reg stall_now;
   integer last_progress = 0;
 
@@ -215,7 +220,9 @@ module tb_focus;
       $display("cycle %0d: last output of a block taken, output %0d, tag %0d", cycles,
                outputs_seen, fc_tag);
     end
-    if (fb_valid && fb_ready) begin
+    if (fb_valid && fb_ready && tag_dead[fb_context[1:0]]) begin
+      discarded = discarded + 1;
+    end else if (fb_valid && fb_ready) begin
       if (headers_seen >= header_total) begin
         $error("extra block header %h", fb_context);
         errors = errors + 1;
@@ -245,7 +252,9 @@ module tb_focus;
       end
       next_headers = next_headers + 1;
     end
-    if (fc_valid && fc_ready) begin
+    if (fc_valid && fc_ready && tag_dead[fc_tag]) begin
+      discarded = discarded + 1;
+    end else if (fc_valid && fc_ready) begin
       if (outputs_seen >= output_total) begin
         $error("extra output");
         errors = errors + 1;
@@ -313,6 +322,7 @@ module tb_focus;
             cycles >= stall_start[d] + control_of(d, 7)))) begin
         drop_valid <= 1'b1;
         drop_tag   <= tag_of(d);
+        tag_dead[tag_of(d)] = 1'b1;
         drop_sent[d] = 1'b1;
         drop_cycle[d] = cycles;
         $display("event %0d dropped at cycle %0d, after %0d outputs, %0d cycles", d, cycles,
@@ -354,6 +364,8 @@ module tb_focus;
     headers_seen <= next_headers;
     outputs_seen <= next_outputs;
     blocks_out   <= next_blocks;
+
+    if (evt_valid && evt_ready) tag_dead[evt_tag] = 1'b0;
 
     // Hang watchdog
     if ((fb_valid && fb_ready) || (fc_valid && fc_ready) || (evt_valid && evt_ready) ||
@@ -580,6 +592,7 @@ module tb_focus;
     for (k = 0; k < events; k = k + 1) begin
       if (errors_of[k] != 0) $display("event %0d: %0d headers or outputs differ", k, errors_of[k]);
     end
+    $display("%0d headers and beats of dropped tags discarded", discarded);
     $display("focus testbench: %0d checks, %0d errors, last output at cycle %0d", checks, errors,
              last_output_cycle);
     if (errors != 0) $fatal(1, "FAIL");
