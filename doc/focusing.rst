@@ -677,7 +677,9 @@ case file                 stimulus
 ========================  ===================================================
 
 Every header and delay of an event that is not dropped must equal the
-model's. A run in which no header, delay, event or table access moves for
+model's. Like the window bank, the testbench takes and discards a header or
+beat of a dropped tag until the tag is taken again, and from then on every
+header and beat of that tag must be the new event's. A run in which no header, delay, event or table access moves for
 20,000 cycles, longer than any stall of the files, fails as a hang. In
 ``focus_hold_stalled`` the held-back event's first header must come no later
 than the last output of the event ahead, as in ``focus_behind.json``. Its hold
