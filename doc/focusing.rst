@@ -693,16 +693,17 @@ and no geometry has more. ``gen_focus.py`` checks that the case reaches that
 count, and the event may idle for 2 % of its outputs (20 of 1,024 large, 81
 of 4,096 small).
 
-On this tree ``focus_drop_hold`` and ``focus_drop_twice`` fail on both
-builds. An event offered 1, 10 or 40 cycles after a drop in the hold pass of
-an event on the same tag is taken at once, and some of its delays differ from
-the model's, because work of the dropped event still in the pool is counted
-as its own. Offered 93 cycles after the drop, it comes out exact in
-``focus_drop_hold``. In ``focus_drop_twice`` the third event on the tag is
-wrong in all three sets of the small build and in two of the large one.
-``focus_near_most`` idles for 1,347 cycles in the large build and 1,699 in
-the small one, on span conversion in the near blocks. The other four files
-pass on both builds.
+Without the drop purge and the tag guard, ``focus_drop_hold`` and
+``focus_drop_twice`` fail on both builds. An event offered 1, 10 or 40 cycles
+after a drop in the hold pass of an event on the same tag is then taken at
+once, and some of its delays differ from the model's, because work of the
+dropped event still in the pool is counted as its own. With the purge and the
+guard, every file passes on both builds except ``focus_near_most``, which
+idles for 1,347 cycles in the large build and 1,699 in the small one, on span
+conversion in the near blocks. A next event that was offered before its tag
+came free was taken 97 to 102 cycles after a drop in a hold pass, 104 to 111
+after a drop in the rounds of the first tile, and 9 to 117 after a drop in a
+consumer stall.
 
 Accuracy study
 --------------
