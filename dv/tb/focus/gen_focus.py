@@ -33,7 +33,8 @@ TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
 
 # Sequencer and consumer controls of an event, in the order of control.hex:
 # its tag (the event's index modulo 4 unless given), an offer held back until
-# this many cycles after the drop of the event before it, a drop this many
+# this many cycles after the drop of the event before it (or of the event
+# that many places back, offer_after_drop_of), a drop this many
 # cycles after its first header was taken, a consumer stall of the given
 # length this many cycles after the event was taken or once this many of its
 # outputs were taken, a drop this many cycles into that stall, a flag that
@@ -45,8 +46,8 @@ TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
 # run unless it is taken while the consumer still stalls.
 CONTROL_KEYS = ("tag", "offer_after_drop", "drop_after_first_header", "stall_after_taken",
                 "stall_after_outputs", "drop_in_stall", "drop_in_hold", "keep_table",
-                "offer_alone", "taken_in_stall")
-CONTROL_WORDS = 12
+                "offer_alone", "taken_in_stall", "offer_after_drop_of")
+CONTROL_WORDS = 13
 
 
 def per_build(spec, lanes):
@@ -64,9 +65,9 @@ def control_words(spec, k, table_loaded):
         words += spec.get(key, [NEVER, NEVER])
     words += [spec.get("drop_in_stall", NEVER), int(spec.get("drop_in_hold", False)),
               int(table_loaded), int(spec.get("offer_alone", False)),
-              int(spec.get("taken_in_stall", False))]
-    if "offer_after_drop" in spec and k == 0:
-        raise ValueError(f"{spec['name']}: an offer after a drop needs an event ahead")
+              int(spec.get("taken_in_stall", False)), spec.get("offer_after_drop_of", 1)]
+    if "offer_after_drop" in spec and not 0 < words[-1] <= k:
+        raise ValueError(f"{spec['name']}: an offer after a drop needs that event ahead")
     if not 0 <= words[0] < 4:
         raise ValueError(f"{spec['name']}: tag {words[0]}")
     assert len(words) == CONTROL_WORDS

@@ -19,7 +19,7 @@ module tb_focus;
   localparam integer MAX_HEADERS = 4096;
   localparam integer MAX_OUTPUTS = 65536;
   localparam integer TIMEOUT = 2000000;
-  localparam integer CONTROL_WORDS = 12;
+  localparam integer CONTROL_WORDS = 13;
   localparam integer NEVER = -1;
 
   // A run in which nothing moves for this long has hung. It is longer than
@@ -423,6 +423,7 @@ module tb_focus;
   integer b;
   integer bank;
   integer ahead;
+  integer trigger;
   reg [31:0] rdata;
   reg [31:0] control;
 
@@ -484,16 +485,17 @@ module tb_focus;
       while (control_of(k, 10) != 0 && !all_out(k) && cycles < TIMEOUT) @(posedge clk);
 
       // An event offered after a drop waits for that many cycles past the
-      // drop of the event before it, on the falling edge so that the offer is
+      // drop of an event before it, on the falling edge so that the offer is
       // seen exactly that many cycles after the drop
       if (control_of(k, 1) != NEVER) begin
+        trigger = k - control_of(k, 12);
         @(negedge clk);
-        while (!drop_sent[k-1] && !event_done(k - 1) && cycles < TIMEOUT) @(negedge clk);
-        if (!drop_sent[k-1]) begin
-          $error("event %0d ended before its drop point", k - 1);
+        while (!drop_sent[trigger] && !event_done(trigger) && cycles < TIMEOUT) @(negedge clk);
+        if (!drop_sent[trigger]) begin
+          $error("event %0d ended before its drop point", trigger);
           errors = errors + 1;
         end else begin
-          while (cycles < drop_cycle[k-1] + control_of(k, 1)) @(negedge clk);
+          while (cycles < drop_cycle[trigger] + control_of(k, 1)) @(negedge clk);
         end
       end
 
@@ -512,7 +514,7 @@ module tb_focus;
         evt_valid <= 1'b1;
         evt_tag   <= tag_of(k);
         $display("event %0d offered at cycle %0d, %0d cycles after the drop of event %0d", k,
-                 cycles, cycles - drop_cycle[k-1], k - 1);
+                 cycles, cycles - drop_cycle[trigger], trigger);
       end else begin
         @(posedge clk);
         evt_valid <= 1'b1;
