@@ -662,7 +662,9 @@ case file                 stimulus
 ``focus_drop_rounds``     drop 3 to 40 cycles after the first header, while
                           the rounds of the first tile still run
 ``focus_drop_behind``     drop in the hold pass of the second event context,
-                          behind a long event that must come out whole
+                          behind a long event that must come out whole, and
+                          a drop of the running event in its first tile's
+                          rounds with an event in the second context
 ``focus_drop_stalled``    consumer stopped for 2,500 to 3,000 cycles in the
                           first tile, and the drop 600 to 2,000 cycles into
                           that stall (the next event must be taken before
