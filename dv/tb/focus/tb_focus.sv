@@ -20,6 +20,21 @@ module tb_focus;
   localparam integer MAX_OUTPUTS = 65536;
   localparam integer TIMEOUT = 2000000;
   localparam integer CONTROL_WORDS = 13;
+
+  // Control words of an event, in the order of control.hex
+  localparam integer C_TAG = 0;
+  localparam integer C_OFFER_GAP = 1;
+  localparam integer C_DROP_AFTER_HEADER = 2;
+  localparam integer C_STALL_AFTER_TAKEN = 3;
+  localparam integer C_STALL_TAKEN_LENGTH = 4;
+  localparam integer C_STALL_AFTER_OUTPUTS = 5;
+  localparam integer C_STALL_OUTPUTS_LENGTH = 6;
+  localparam integer C_DROP_IN_STALL = 7;
+  localparam integer C_DROP_IN_HOLD = 8;
+  localparam integer C_KEEP_TABLE = 9;
+  localparam integer C_ALONE = 10;
+  localparam integer C_TAKEN_IN_STALL = 11;
+  localparam integer C_DROP_BACK = 12;
   localparam integer NEVER = -1;
 
   // A run in which nothing moves for this long has hung. It is longer than
@@ -145,13 +160,13 @@ module tb_focus;
   integer stall_length[0:MAX_EVENTS-1];
   reg [MAX_EVENTS-1:0] header_seen = '0;
   reg stalled = 1'b0;
+  reg stall_now;
+  integer last_progress = 0;
 
   // Tags dropped and not yet taken again. Like the window bank, the
   // consumer takes and discards a header or beat of such a tag.
   reg [3:0] tag_dead = 4'd0;
   integer discarded = 0;
-  reg stall_now;
-  integer last_progress = 0;
 
   // Controls of an event from the case file
   function automatic integer control_of(input integer k, input integer word);
@@ -159,7 +174,18 @@ module tb_focus;
   endfunction
 
   function automatic bit [1:0] tag_of(input integer k);
-    return controls[CONTROL_WORDS*k][1:0];
+    return controls[CONTROL_WORDS*k+C_TAG][1:0];
+  endfunction
+
+  // Drops timed from the first header or from the start of a stall
+  function automatic bit late_drop_due(input integer k);
+    integer after_header;
+    integer in_stall;
+    after_header = control_of(k, C_DROP_AFTER_HEADER);
+    in_stall = control_of(k, C_DROP_IN_STALL);
+    return (after_header != NEVER && header_seen[k] &&
+            cycles >= first_header_cycle[k] + after_header) ||
+           (in_stall != NEVER && stall_start[k] != NEVER && cycles >= stall_start[k] + in_stall);
   endfunction
 
   function automatic bit event_done(input integer k);
@@ -206,6 +232,7 @@ module tb_focus;
   reg [31:0] drop_outputs;
   reg [31:0] drop_cycles;
   reg [31:0] stray_cycles;
+  integer stall_outputs;
 
   always @(posedge clk) begin
     next_headers = headers_seen;
@@ -291,10 +318,11 @@ module tb_focus;
     // Consumer stalls, from a number of cycles after an event was taken or
     // of its outputs
     for (d = 0; d < events; d = d + 1) begin
-      if (accepted[d] && stall_start[d] == NEVER && control_of(d, 5) != NEVER &&
-          outputs_seen >= output_start[d] + control_of(d, 5)) begin
+      stall_outputs = control_of(d, C_STALL_AFTER_OUTPUTS);
+      if (accepted[d] && stall_start[d] == NEVER && stall_outputs != NEVER &&
+          outputs_seen >= output_start[d] + stall_outputs) begin
         stall_start[d]  = cycles;
-        stall_length[d] = control_of(d, 6);
+        stall_length[d] = control_of(d, C_STALL_OUTPUTS_LENGTH);
       end
     end
     stall_now = 1'b0;
@@ -316,10 +344,7 @@ module tb_focus;
       if (accepted[d] && !drop_sent[d] && !event_done(d) &&
           ((drop_outputs != 32'hFFFFFFFF && outputs_seen >= output_start[d] + int'(drop_outputs)) ||
            (drop_cycles != 32'hFFFFFFFF && cycles >= accept_cycle[d] + int'(drop_cycles)) ||
-           (control_of(d, 2) != NEVER && header_seen[d] &&
-            cycles >= first_header_cycle[d] + control_of(d, 2)) ||
-           (control_of(d, 7) != NEVER && stall_start[d] != NEVER &&
-            cycles >= stall_start[d] + control_of(d, 7)))) begin
+           late_drop_due(d))) begin
         drop_valid <= 1'b1;
         drop_tag   <= tag_of(d);
         tag_dead[tag_of(d)] = 1'b1;
@@ -329,7 +354,7 @@ module tb_focus;
                  (outputs_seen > output_start[d]) ? outputs_seen - output_start[d] : 0,
                  cycles - accept_cycle[d]);
         // A drop meant for the hold pass must come before the first header
-        if (control_of(d, 8) != 0) begin
+        if (control_of(d, C_DROP_IN_HOLD) != 0) begin
           if (header_seen[d] || (fb_valid && fb_context[1:0] == tag_of(d))) begin
             $error("event %0d: the drop meant for its hold pass came after its first header", d);
             errors = errors + 1;
@@ -373,9 +398,10 @@ module tb_focus;
       last_progress = cycles;
     end
     if (cycles > last_progress + HANG_CYCLES) begin
-      $error("hang: nothing moved for %0d cycles, %0d of %0d headers, %0d of %0d outputs, evt_valid %b evt_ready %b fb_valid %b fc_valid %b",
-             HANG_CYCLES, headers_seen, header_total, outputs_seen, output_total, evt_valid,
-             evt_ready, fb_valid, fc_valid);
+      $error("hang: nothing moved for %0d cycles, %0d of %0d headers, %0d of %0d outputs",
+             HANG_CYCLES, headers_seen, header_total, outputs_seen, output_total);
+      $display("evt_valid %b evt_ready %b fb_valid %b fc_valid %b", evt_valid, evt_ready,
+               fb_valid, fc_valid);
       $fatal(1, "FAIL");
     end
   end
@@ -400,11 +426,12 @@ module tb_focus;
   // pending stray drop
   function automatic bit may_start(input integer k);
     integer j;
+    bit same_bank;
     may_start = 1'b1;
     for (j = 0; j < k; j = j + 1) begin
+      same_bank = stim[j*EVENT_WORDS][14] == stim[k*EVENT_WORDS][14];
       if (!event_done(j) && !drop_sent[j] &&
-          ((stim[j*EVENT_WORDS][14] == stim[k*EVENT_WORDS][14] && control_of(k, 9) == 0) ||
-           tag_of(j) == tag_of(k))) begin
+          ((same_bank && control_of(k, C_KEEP_TABLE) == 0) || tag_of(j) == tag_of(k))) begin
         may_start = 1'b0;
       end
       if (drops[3*j+2] != 32'hFFFFFFFF && !stray_sent[j] && j + 2 == k) may_start = 1'b0;
@@ -467,12 +494,12 @@ module tb_focus;
 
       // Element table of the event's bank, with a read-back of two words.
       // A bank that already holds the table is not written again.
-      for (e = 0; e < GROUPS_MAX * LANES && control_of(k, 9) == 0; e = e + 1) begin
+      for (e = 0; e < GROUPS_MAX * LANES && control_of(k, C_KEEP_TABLE) == 0; e = e + 1) begin
         for (w = 0; w < 2; w = w + 1) begin
           table_access(1'b1, bank[0], 4 * e + w, {12'hABC, elements[k*TABLE_WORDS+2*e+w]}, rdata);
         end
       end
-      for (e = 0; e < 2 && control_of(k, 9) == 0; e = e + 1) begin
+      for (e = 0; e < 2 && control_of(k, C_KEEP_TABLE) == 0; e = e + 1) begin
         table_access(1'b0, bank[0], 4 * (3 * e + 1) + e, 32'd0, rdata);
         if (rdata !== {12'd0, elements[k*TABLE_WORDS+2*(3*e+1)+e]}) begin
           $error("table read element %0d word %0d: %h", 3 * e + 1, e, rdata);
@@ -482,20 +509,20 @@ module tb_focus;
       end
 
       // An event offered alone finds the unit idle
-      while (control_of(k, 10) != 0 && !all_out(k) && cycles < TIMEOUT) @(posedge clk);
+      while (control_of(k, C_ALONE) != 0 && !all_out(k) && cycles < TIMEOUT) @(posedge clk);
 
       // An event offered after a drop waits for that many cycles past the
       // drop of an event before it, on the falling edge so that the offer is
       // seen exactly that many cycles after the drop
-      if (control_of(k, 1) != NEVER) begin
-        trigger = k - control_of(k, 12);
+      if (control_of(k, C_OFFER_GAP) != NEVER) begin
+        trigger = k - control_of(k, C_DROP_BACK);
         @(negedge clk);
         while (!drop_sent[trigger] && !event_done(trigger) && cycles < TIMEOUT) @(negedge clk);
         if (!drop_sent[trigger]) begin
           $error("event %0d ended before its drop point", trigger);
           errors = errors + 1;
         end else begin
-          while (cycles < drop_cycle[trigger] + control_of(k, 1)) @(negedge clk);
+          while (cycles < drop_cycle[trigger] + control_of(k, C_OFFER_GAP)) @(negedge clk);
         end
       end
 
@@ -510,7 +537,7 @@ module tb_focus;
         };
       end
 
-      if (control_of(k, 1) != NEVER) begin
+      if (control_of(k, C_OFFER_GAP) != NEVER) begin
         evt_valid <= 1'b1;
         evt_tag   <= tag_of(k);
         $display("event %0d offered at cycle %0d, %0d cycles after the drop of event %0d", k,
@@ -525,16 +552,16 @@ module tb_focus;
       accept_cycle[k] = cycles;
       accepted[k] = 1'b1;
       // Taken without the consumer's advance
-      if (control_of(k, 11) != 0) begin
+      if (control_of(k, C_TAKEN_IN_STALL) != 0) begin
         if (!stalled) begin
           $error("event %0d: taken only after the consumer resumed", k);
           errors = errors + 1;
         end
         checks = checks + 1;
       end
-      if (control_of(k, 3) != NEVER) begin
-        stall_start[k]  = cycles + control_of(k, 3);
-        stall_length[k] = control_of(k, 4);
+      if (control_of(k, C_STALL_AFTER_TAKEN) != NEVER) begin
+        stall_start[k]  = cycles + control_of(k, C_STALL_AFTER_TAKEN);
+        stall_length[k] = control_of(k, C_STALL_TAKEN_LENGTH);
       end
       ahead = (k > 0 && !event_done(k - 1)) ? output_goal[k-1] - outputs_seen : 0;
       $display("event %0d taken at cycle %0d, %0d outputs of earlier events still to come", k,
