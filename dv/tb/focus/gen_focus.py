@@ -31,22 +31,20 @@ NEVER = 0xFFFFFFFF
 # outputs stream, in place of the testbench's setting.
 TIMING_KEYS = ("first_header_after", "idle_cycles", "backpressure")
 
-# Sequencer and consumer controls of an event, in the order of control.hex:
-# its tag (the event's index modulo 4 unless given), an offer held back until
-# this many cycles after the drop of the event before it (or of the event
-# that many places back, offer_after_drop_of), a drop this many
-# cycles after its first header was taken, a consumer stall of the given
-# length this many cycles after the event was taken or once this many of its
-# outputs were taken, a drop this many cycles into that stall, a flag that
-# fails the run unless its drop lands before its first header, and a flag
-# (keep_table) for an event whose bank already holds its element table, which
-# is then not written again, so the event can be offered while an event on
-# that bank still runs. An event offered alone waits until every event before
-# it has come out or was dropped, and an event marked taken_in_stall fails the
-# run unless it is taken while the consumer still stalls.
-CONTROL_KEYS = ("tag", "offer_after_drop", "drop_after_first_header", "stall_after_taken",
-                "stall_after_outputs", "drop_in_stall", "drop_in_hold", "keep_table",
-                "offer_alone", "taken_in_stall", "offer_after_drop_of")
+# Sequencer and consumer controls of an event, in the word order of
+# control.hex (stalls take two words):
+#   tag                      its tag, the event's index modulo 4 unless given
+#   offer_after_drop         offer it this many cycles after a drop
+#   drop_after_first_header  drop it this many cycles after its first header
+#   stall_after_taken        [delay, length] of a consumer stall after its take
+#   stall_after_outputs      [outputs, length] of a stall after its outputs
+#   drop_in_stall            drop it this many cycles into that stall
+#   drop_in_hold             fail the run unless the drop precedes its first header
+#   keep_table               its bank already holds its table, which is not
+#                            written again, so it can start beside an event on it
+#   offer_alone              offer it once every earlier event is out or dropped
+#   taken_in_stall           fail the run unless it is taken while the consumer stalls
+#   offer_after_drop_of      the event of that drop, this many places back (1)
 CONTROL_WORDS = 13
 
 
