@@ -702,10 +702,7 @@ once, and some of its delays differ from the model's, because work of the
 dropped event still in the pool is counted as its own. With the purge and the
 guard, every file passes on both builds except ``focus_near_most``, which
 idles for 1,347 cycles in the large build and 1,699 in the small one, on span
-conversion in the near blocks. A next event that was offered before its tag
-came free was taken 97 to 102 cycles after a drop in a hold pass, 104 to 111
-after a drop in the rounds of the first tile, and 9 to 117 after a drop in a
-consumer stall.
+conversion in the near blocks.
 
 Accuracy study
 --------------
