@@ -699,10 +699,13 @@ Without the drop purge and the tag guard, ``focus_drop_hold`` and
 ``focus_drop_twice`` fail on both builds. An event offered 1, 10 or 40 cycles
 after a drop in the hold pass of an event on the same tag is then taken at
 once, and some of its delays differ from the model's, because work of the
-dropped event still in the pool is counted as its own. With the purge and the
-guard, every file passes on both builds except ``focus_near_most``, which
-idles for 1,347 cycles in the large build and 1,699 in the small one, on span
-conversion in the near blocks.
+dropped event still in the pool is counted as its own. With the purge, the
+guard and span conversion ahead of the steppers, every file passes on both
+builds except ``focus_near_most``. It idles for 1,028 cycles in the large
+build and 1,111 in the small one (1,347 and 1,699 without conversion ahead),
+almost all of them in the first-tile blocks whose beam units hold many near
+pairs. In the large build the two blocks with 16 near pairs in a unit take
+383 and 490 cycles more than their 64 outputs.
 
 Accuracy study
 --------------
