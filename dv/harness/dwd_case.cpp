@@ -448,17 +448,21 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.backpressure = int(file.integer("backpressure", 20));
     sc.apb_idle = int(file.integer("apb_idle", 4));
     sc.fire_gap = int(file.integer("fire_gap", 16));
+    sc.fetch_margin = int(file.integer("fetch_margin", 64));
     sc.serial = file.integer("serial", 0) != 0;
     sc.fires_before_enable = int(file.integer("fires_before_enable", 0));
     sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
-    sc.abort_event = int(file.integer("abort_event", -1));
+    for (long long event : file.list("abort_event"))
+        sc.abort_events.insert(int(event));
     {
         const std::string restart = file.text("abort_restart", "quiet");
-        if (restart != "quiet" && restart != "fast") {
-            *error = "abort_restart must be quiet or fast";
+        if (restart != "quiet" && restart != "fast" && restart != "missed") {
+            *error = "abort_restart must be quiet, fast or missed";
             return false;
         }
-        sc.abort_fast = restart == "fast";
+        sc.abort_fast = restart != "quiet";
+        sc.abort_missed = restart == "missed";
+        sc.abort_poll = int(file.integer("abort_poll", 16));
     }
     sc.abort_fetch = int(file.integer("abort_fetch", -1));
     {
@@ -522,7 +526,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             return false;
         }
     }
-    if (sc.abort_fetch >= 0 && (sc.abort_event >= 0 || sc.abort_fires > sc.abort_fetch)) {
+    if (sc.abort_fetch >= 0 && (!sc.abort_events.empty() || sc.abort_fires > sc.abort_fetch)) {
         *error = "abort_fetch takes no abort_event, and abort_fires must not pass it";
         return false;
     }
@@ -544,6 +548,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         return std::set<long long>(l.begin(), l.end());
     }();
     const int overrun_event = int(file.integer("overrun_event", -1));
+    sc.overrun_release = int(file.integer("overrun_release", -1));
     const int compound = int(file.integer("compound", 0));
     const std::string bank_mode = file.text("bank", "alternate");
     const bool rated = file.integer("rated", envelope ? 1 : 0) != 0;
@@ -778,6 +783,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.overrun = i == overrun_event;
             plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
+            plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
             {
                 std::stringstream names(file.event_text(i, "expect", ""));
                 std::string item;

@@ -92,6 +92,7 @@ struct EventPlan {
     bool overrun_expected = false;  // from the channel memory lag, no write stall
     uint32_t expect = 0;            // status flags the model must report for this event
     int fire_delay = 0;             // cycles between the event being ready and its fire
+    int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
     Rating rating;
 };
 
@@ -124,12 +125,15 @@ struct Scenario {
 
     // Program
     int fire_gap = 16;
+    int fetch_margin = 64;          // cycles from a descriptor's last beat to the first fire that may bind to it
     bool serial = false;
     int fires_before_enable = 0;
     int stall_fetch_fires = 0;
     int extra_fires = 0;
-    int abort_event = -1;
+    std::set<int> abort_events;     // events whose capture an abort falls into
     bool abort_fast = false;        // restart as soon as the aborted events are done
+    bool abort_missed = false;      // a fire into the restarted ring before its first fetch
+    int abort_poll = 16;            // cycles between reads of STATUS before a fast restart
     int abort_fetch = -1;           // descriptor whose fetch the abort is timed against
     int abort_fetch_after = -1;     // cycles from its last beat to the abort, or -1 for a held read
     bool abort_fetch_beams = false; // hold the beam entries rather than the header
@@ -151,6 +155,7 @@ struct Scenario {
     int min_utilization = 0;
     int min_held_reads = 0;
     int write_hold_event = -1, write_hold_cycles = 0;
+    int overrun_release = -1;       // cycles from the next fire to the end of an overrun's write hold
     int min_active = 0;
     int max_active = 100;
     uint64_t line_modulo = 16;      // line addresses are line_remainder modulo line_modulo

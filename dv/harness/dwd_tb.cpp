@@ -194,6 +194,7 @@ private:
     bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
     bool b_valid_ = false, r_valid_ = false;
     bool ar_stall_ = false, w_stall_ = false;
+    bool overrun_hold_ = false;              // write channel held for an overrun until the next fire
     uint64_t write_hold_until_ = 0;
     uint64_t read_error_at_ = UINT64_MAX;
     uint64_t write_error_from_ = UINT64_MAX, write_error_to_ = 0;
@@ -914,7 +915,7 @@ int Bench::descriptor_beats(int event) const {
 // Every beat of the descriptor has arrived
 bool Bench::fetched(int event) const {
     const size_t slot = size_t(event) % sc_.ring_size;
-    return desc_beats_[slot] >= descriptor_beats(event) && cycle_ >= desc_done_cycle_[slot] + 64;
+    return desc_beats_[slot] >= descriptor_beats(event) && cycle_ >= desc_done_cycle_[slot] + uint64_t(sc_.fetch_margin);
 }
 
 void Bench::do_reset(int cycles) {
@@ -928,6 +929,7 @@ void Bench::do_reset(int cycles) {
     responded_.clear();
     b_valid_ = r_valid_ = false;
     ar_stall_ = w_stall_ = false;
+    overrun_hold_ = false;
     write_hold_until_ = 0;
     for (int i = 0; i < cycles; ++i)
         tick();
@@ -1149,6 +1151,14 @@ void Bench::program(bool with_reset_fault) {
         }
         fire();
         const uint64_t fired = last_fire_sample_;
+        const uint64_t fire_cycle = cycle_;
+
+        // An overrun's write hold ends a set time after the next fire
+        if (overrun_hold_ && !plan.overrun) {
+            wait_cycles(uint64_t(sc_.overrun_release));
+            w_stall_ = false;
+            overrun_hold_ = false;
+        }
         if (sc_.write_hold_event == event)
             write_hold_until_ = cycle_ + uint64_t(sc_.write_hold_cycles);
         if (plan.overrun || plan.overrun_expected)
@@ -1186,7 +1196,9 @@ void Bench::program(bool with_reset_fault) {
             apb(false, reg::kTableBase + 0x4000u * kFir + 0x2000u * bank + 4, 0);
         }
 
-        if (plan.overrun) {
+        if (plan.overrun && sc_.overrun_release >= 0) {
+            overrun_hold_ = true;
+        } else if (plan.overrun) {
             wait_until("overrun capture end", [&] { return g0_beats_ >= capture_end + 64; });
             wait_cycles(2000);
             w_stall_ = false;
@@ -1211,8 +1223,12 @@ void Bench::program(bool with_reset_fault) {
             next_earliest = g0_beats_;
         }
 
-        if (sc_.abort_event == event) {
-            wait_until("abort point", [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
+        if (sc_.abort_events.count(event)) {
+            if (plan.abort_after_fire >= 0)
+                wait_until("abort point", [&] { return cycle_ >= fire_cycle + uint64_t(plan.abort_after_fire); });
+            else
+                wait_until("abort point",
+                           [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
             apb_write(reg::kCtrl, 2);
             report_abort();
 
@@ -1220,9 +1236,22 @@ void Bench::program(bool with_reset_fault) {
             if (sc_.abort_fast) {
                 waiting_for_ = "no live event after the abort";
                 while ((apb_read(reg::kStatus) >> 2) & 7)
-                    wait_cycles(16);
-                apb_write(reg::kCtrl, 1);
+                    wait_cycles(uint64_t(sc_.abort_poll));
                 event = int(statuses_seen_);
+
+                // A fire while the first fetch is held at the bus goes into debt, and that
+                // descriptor pays it and completes MISSED
+                if (sc_.abort_missed) {
+                    ar_stall_ = true;
+                    log(Op::FetchStall);
+                }
+                apb_write(reg::kCtrl, 1);
+                if (sc_.abort_missed) {
+                    fire();
+                    ar_stall_ = false;
+                    log(Op::FetchRelease);
+                    ++event;
+                }
                 next_earliest = g0_beats_;
                 continue;
             }
