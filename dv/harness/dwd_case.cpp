@@ -77,6 +77,22 @@ std::string CaseFile::text(const std::string &key, const std::string &fallback) 
     return it->second;
 }
 
+void CaseFile::select_build(const std::string &build) {
+    std::map<std::string, std::string> chosen;
+    for (const auto &item : values_) {
+        for (const std::string name : {"large", "small"}) {
+            const std::string prefix = name + ".";
+            if (item.first.compare(0, prefix.size(), prefix) != 0)
+                continue;
+            used_.insert(item.first);
+            if (name == build)
+                chosen[item.first.substr(prefix.size())] = item.second;
+        }
+    }
+    for (const auto &item : chosen)
+        values_[item.first] = item.second;
+}
+
 long long CaseFile::integer(const std::string &key, long long fallback) const {
     auto it = values_.find(key);
     if (it == values_.end())

@@ -17,6 +17,9 @@ class CaseFile {
 public:
     bool load(const std::string &path, std::string *error);
 
+    // "large.key" and "small.key" replace "key" on their own build and are ignored on the other
+    void select_build(const std::string &build);
+
     bool has(const std::string &key) const { return values_.count(key) != 0; }
     std::string text(const std::string &key, const std::string &fallback) const;
     long long integer(const std::string &key, long long fallback) const;

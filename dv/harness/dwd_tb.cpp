@@ -1625,6 +1625,7 @@ int main(int argc, char **argv) {
         std::printf("case %s is for the %s build only\n", case_path.c_str(), builds.c_str());
         return 3;
     }
+    file.select_build(DWD_LANES == 16 ? "large" : "small");
     Scenario scenario;
     if (!build_scenario(file, build, scenario, &problem)) {
         std::fprintf(stderr, "%s: %s\n", case_path.c_str(), problem.c_str());
