@@ -339,10 +339,21 @@ unless the row names one.
      - ``top_abort_fetch_held``, ``top_abort_fetch_beams``,
        ``top_abort_fetch_same_cycle``, ``top_abort_fetch_next_cycle``,
        ``top_abort_fetch_tail``
+   * - abort in the first-tile hold pass of an event, with its tag taken
+       again by the first event after a fast restart, about 90 cycles after
+       the drop, and two such aborts in a row on one tag
+     - ``top_abort_hold_pass`` (a few cycles before the pass ends),
+       ``top_abort_hold_pass_mid``, ``top_abort_hold_pass_twice``
+   * - abort in a hold pass while the event ahead is in the engine, with the
+       restart going straight on, or through an invalid or missed event to
+       the cut tag
+     - ``top_abort_hold_pass_engine``, ``top_abort_hold_pass_invalid``,
+       ``top_abort_hold_pass_missed``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
    * - overrun and a clean next event
-     - ``top_overrun``
+     - ``top_overrun``, ``top_overrun_hold_pass`` (the drop in the next
+       event's hold pass, the dropped tag back after two invalid events)
    * - descriptor read, line write and status write errors
      - ``top_bus_errors``
    * - framing error, repeated and missing beat
