@@ -340,7 +340,7 @@ unless the row names one.
        ``top_abort_fetch_same_cycle``, ``top_abort_fetch_next_cycle``,
        ``top_abort_fetch_tail``
    * - abort in the first-tile hold pass of an event, with its tag taken
-       again by the first event after a fast restart, about 90 cycles after
+       again by the first event after a fast restart, about 100 cycles after
        the drop, and two such aborts in a row on one tag
      - ``top_abort_hold_pass`` (a few cycles before the pass ends),
        ``top_abort_hold_pass_mid``, ``top_abort_hold_pass_twice``
