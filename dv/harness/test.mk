@@ -86,11 +86,13 @@ endef
 $(foreach b,$(BUILDS),$(foreach c,$(DV_RATE_$(b)),$(eval $(call DV_RATE_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b)))))
 
 # Rated-point cases run long, so they have their own target. One short rated
-# case per build, and a short one of random line lengths on the small build,
-# also run in make test.
+# case per build, a short one of random line lengths on the small build and
+# short versions of the dense-anchor scans also run in make test.
 RATE_TESTS    := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(DV_RATE_$(b))))
 RATE_CI_TESTS := top_rate_128x8_60_large top_rate_short_64x4_60_small_small \
-                 top_rate_random_short_small_small
+                 top_rate_random_short_small_small \
+                 top_rate_sector_short_64x16_60_large top_rate_sector_short_64x4_60_small_small \
+                 top_rate_apex_short_128x8_60_large top_rate_apex_short_64x4_60_small_small
 TOP_TESTS     += $(filter $(RATE_CI_TESTS),$(RATE_TESTS))
 
 .PHONY: test-rate
