@@ -81,8 +81,10 @@ Tests
    * - ``top_rate_*`` (``make test-rate``, outside CI)
      - Rated points and design-review points, with the utilization monitor
        (``dwd_perf_monitor``) failing an event below 98 % and giving every
-       idle cycle one cause per block. ``top_rate_short_64x4_60_small`` and
-       ``top_rate_random_short_small`` also run in ``make test``.
+       idle cycle one cause per block. ``top_rate_short_64x4_60_small``,
+       ``top_rate_random_short_small`` and the short dense-anchor scans
+       (``top_rate_sector_short_*``, ``top_rate_apex_short_*``) also run in
+       ``make test``.
 
 Accuracy targets
 ----------------
