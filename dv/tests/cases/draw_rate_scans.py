@@ -46,10 +46,18 @@ CASES = {
 # Short versions for make test: the same scans with lines of 256 outputs
 SHORT_COUNT = 256
 SHORT_SEED = 10
-for _name in list(CASES):
-    _short = _name.replace("top_rate_sector_", "top_rate_sector_short_").replace("top_rate_apex_",
-                                                                                "top_rate_apex_short_")
-    CASES[_short] = dict(CASES[_name], seed=CASES[_name]["seed"] + SHORT_SEED, count=SHORT_COUNT, short=True)
+
+
+def with_short_versions(cases):
+    every = dict(cases)
+    for name, case in cases.items():
+        family, point = name.split("_", 3)[2:]
+        every[f"top_rate_{family}_short_{point}"] = dict(case, seed=case["seed"] + SHORT_SEED, count=SHORT_COUNT,
+                                                        short=True)
+    return every
+
+
+CASES = with_short_versions(CASES)
 
 
 def event_angle(case, angle):
