@@ -59,6 +59,15 @@ def with_short_versions(cases):
 
 CASES = with_short_versions(CASES)
 
+# Apex scans with one start for every event, at the skin on the middle event's line. The lines at -30
+# and 30 degrees start behind the array and cross it in their second tile, so their near pairs have
+# centres inside the block. Lines of 512 outputs keep the growth of the crossing tile inside the lag bound.
+CASES.update({
+    "top_rate_apex_crossing_128x8_60": dict(CASES["top_rate_apex_128x8_60"], seed=87, count=512, crossing=True),
+    "top_rate_apex_crossing_64x4_60_small": dict(CASES["top_rate_apex_64x4_60_small"], seed=88, count=512,
+                                                 crossing=True),
+})
+
 
 def event_angle(case, angle):
     """Middle of an event's fan, kept inside 45 degrees at the sector's edges."""
@@ -70,6 +79,8 @@ def apex_start(case, angle):
     """n0 and capture offset that put the first output of the middle line at the skin."""
     if case["array"] != "linear":
         return 0, 0
+    if case.get("crossing", False):
+        angle = 0.0
     distance = APEX_MM / math.cos(math.radians(angle)) * SCALE_MM
     start = int(round(2 * distance))
     return start, start // 2
@@ -186,9 +197,13 @@ def case_text(name, case, rows):
                 f"{case['beams']} beams at 60 MSPS")
         how = [f"# on the {build} build: three events back to back with lines at -30, 0 and 30 degrees,",
                f"# each a fan of {fan} under a diverging wave from the apex."]
+        if case.get("crossing", False):
+            how += ["# Every event starts at the skin depth of the middle line, so the outer lines start",
+                    "# behind the array and cross it in their second tile."]
     lines = [f"# {what}",
              *how,
-             f"# From the skin at f-number 0.5, {case['count']:,} outputs, bus latency up to 480 cycles."
+             f"# {'At' if case.get('crossing', False) else 'From the skin at'} f-number 0.5, {case['count']:,} outputs, "
+             "bus latency up to 480 cycles."
              + (" Short version for make test." if short else ""),
              f"# Rated: G x P = {groups} x {passes} = C = {CYCLES}, {bytes_per_cycle:g} bytes per cycle, "
              f"lag bound under {10 * math.ceil(worst / 10 + 1):,} samples.",
