@@ -550,8 +550,11 @@ passes, so the events before and after it go on untouched:
   or still in the converter, are marked dead and thrown away when they reach
   the head, and a running block of that tag stops in the next cycle. The
   dead marks are kept, so a tag that is taken again cannot pick up old spans.
-  The steppers report per tag whether they still hold live work of it
-  (``tag_busy``), and that falls within ``L + 16`` cycles of the drop.
+  A running block that already put out some outputs ends with one more beat,
+  marked last, so that the unit counts it until its earlier beats have left
+  the delay buffer. The steppers report per tag whether they still hold live
+  work of it (``tag_busy``), and that falls within ``L + 16`` cycles of the
+  drop.
 * The delay buffer and the header queue drop entries of that tag at their
   output, one per cycle, without a transfer. A beat or header of that tag can
   therefore fall from the cycle after the drop.

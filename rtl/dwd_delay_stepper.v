@@ -113,9 +113,11 @@ module dwd_delay_stepper #(
 
   // A dropped block leaves the controller as soon as no lane walk is under
   // way, and a block that arrives dropped leaves at intake. Both hand back
-  // all their rounds, which the planner issues whether dropped or not.
-  wire ctl_dead = ((ctl_state_reg == CTL_WAIT) || (ctl_state_reg == CTL_DONE)) &&
-      dropped[ctl_context_reg[1:0]];
+  // all their rounds, which the planner issues whether dropped or not. The
+  // mark is kept through a lane walk, in case the tag is taken again.
+  reg ctl_dead_reg;
+  wire ctl_dead_now = ctl_dead_reg || dropped[ctl_context_reg[1:0]];
+  wire ctl_dead = ((ctl_state_reg == CTL_WAIT) || (ctl_state_reg == CTL_DONE)) && ctl_dead_now;
   wire ctl_unpushed = (ctl_state_reg == CTL_WAIT) && (ctl_span_reg == 7'd0);
   wire [7:0] rounds_ready = rounds_done_reg - ctl_base_reg;
   wire [2:0] shadow_claims = {1'b0, inflight_reg} + {1'b0, shadow_count_reg};
@@ -336,6 +338,16 @@ module dwd_delay_stepper #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_dead_reg <= 1'b0;
+    end else if (ctl_accept) begin
+      ctl_dead_reg <= 1'b0;
+    end else if (ctl_state_reg != CTL_IDLE) begin
+      ctl_dead_reg <= ctl_dead_now;
+    end
+  end
+
   // A handoff entry is dead from the cycle its tag is dropped. The mark is
   // kept, so the tag can come back while a dead entry still waits behind a
   // live one.
@@ -398,7 +410,10 @@ module dwd_delay_stepper #(
   wire header = first;
   wire last_index = (index_reg == block_context_reg[22:16] - 7'd1);
   wire shadow_ready;
-  wire issue = run_reg && !block_dropped && (!span_start || shadow_ready) &&
+  reg tail_pending_reg;
+  reg [33:0] tail_context_reg;
+  wire tail_issue = tail_pending_reg && buffer_space;
+  wire issue = run_reg && !block_dropped && !tail_pending_reg && (!span_start || shadow_ready) &&
       (!emit || buffer_space) && (!header || header_space);
 
   // A block runs to its last output, but at least to index 3. The last-delay
@@ -457,8 +472,25 @@ module dwd_delay_stepper #(
     end
   end
 
-  assign queue_pop = live_pop || dead_pop;
-  assign issue_emit = issue && emit;
+  assign queue_pop  = live_pop || dead_pop;
+  assign issue_emit = (issue && emit) || tail_issue;
+
+  // A block purged after some of its outputs went out ends with one more
+  // beat, marked last, behind them. The unit counts a block until its last
+  // beat has left the delay buffer, and a retire here would let that count
+  // reach zero while its earlier beats still wait there.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_pending_reg <= 1'b0;
+    end else if (run_purge && (index_reg != 7'd0) && !last_put_reg) begin
+      tail_pending_reg <= 1'b1;
+    end else if (tail_issue) begin
+      tail_pending_reg <= 1'b0;
+    end
+    if (run_purge) begin
+      tail_context_reg <= block_context_reg;
+    end
+  end
   assign issue_header = issue && header;
 
   always @(posedge clk) begin
@@ -506,11 +538,16 @@ module dwd_delay_stepper #(
   // Retirement of purged blocks. A block is counted once, where it dies: at
   // intake, in the controller before its handoff, in the handoff queue or
   // while it runs, unless its last output was already put out. Several can
-  // die in one cycle, so they are counted per tag and reported one a cycle.
+  // die in one cycle, so they are counted per tag and reported one a cycle,
+  // and only once nothing of the tag is held here. The unit's count of a
+  // tag's blocks then cannot reach zero while a lane walk or a conversion of
+  // it is still under way.
   localparam integer PENDING_W = 4;
 
   reg [PENDING_W-1:0] pending_reg[0:3];
   reg [3:0] pending_any;
+  reg [3:0] pending_free;
+  reg [3:0] holding;
   reg [1:0] report_tag;
   reg [2:0] deaths[0:3];
   integer t;
@@ -518,8 +555,9 @@ module dwd_delay_stepper #(
   always @* begin
     report_tag = 2'd0;
     for (t = 3; t >= 0; t = t - 1) begin
-      pending_any[t] = (pending_reg[t] != {PENDING_W{1'b0}});
-      if (pending_any[t]) begin
+      pending_any[t]  = (pending_reg[t] != {PENDING_W{1'b0}});
+      pending_free[t] = pending_any[t] && !holding[t];
+      if (pending_free[t]) begin
         report_tag = t[1:0];
       end
     end
@@ -528,7 +566,7 @@ module dwd_delay_stepper #(
           {2'd0, ctl_dead && ctl_unpushed && (ctl_context_reg[1:0] == t[1:0])} +
           {2'd0, queue_newly_dead[0] && (queue_tag[0] == t[1:0])} +
           {2'd0, queue_newly_dead[1] && (queue_tag[1] == t[1:0])} +
-          {2'd0, run_purge && !last_put_reg && (block_context_reg[1:0] == t[1:0])};
+          {2'd0, run_purge && (index_reg == 7'd0) && (block_context_reg[1:0] == t[1:0])};
     end
   end
 
@@ -542,9 +580,9 @@ module dwd_delay_stepper #(
     end else begin
       for (t = 0; t < 4; t = t + 1) begin
         pending_reg[t] <= pending_reg[t] + {{(PENDING_W - 3) {1'b0}}, deaths[t]} -
-            {{(PENDING_W - 1) {1'b0}}, (pending_any != 4'd0) && (report_tag == t[1:0])};
+            {{(PENDING_W - 1) {1'b0}}, (pending_free != 4'd0) && (report_tag == t[1:0])};
       end
-      retire_valid <= (pending_any != 4'd0);
+      retire_valid <= (pending_free != 4'd0);
       retire_tag   <= report_tag;
     end
   end
@@ -571,6 +609,7 @@ module dwd_delay_stepper #(
 
   // Pipeline: issue, round, clamp
   reg        round_valid_reg;
+  reg        round_tail_reg;
   reg        round_emit_reg;
   reg        round_first_reg;
   reg        round_header_reg;
@@ -584,12 +623,14 @@ module dwd_delay_stepper #(
   always @(posedge clk) begin
     if (!rst_n) begin
       round_valid_reg <= 1'b0;
+      round_tail_reg  <= 1'b0;
       out_valid       <= 1'b0;
       out_header      <= 1'b0;
       last_write_reg  <= 1'b0;
     end else begin
       round_valid_reg <= issue;
-      out_valid       <= round_valid_reg && round_emit_reg;
+      round_tail_reg  <= tail_issue;
+      out_valid       <= (round_valid_reg && round_emit_reg) || round_tail_reg;
       out_header      <= round_valid_reg && round_header_reg;
       last_write_reg  <= round_valid_reg && round_end_reg;
     end
@@ -603,8 +644,8 @@ module dwd_delay_stepper #(
     round_last_reg      <= last_index;
     round_tile0_reg     <= (block_context_reg[9:2] == 8'd0);
     round_same_reg      <= same_place_reg;
-    round_context_reg   <= block_context_reg;
-    out_last            <= round_last_reg;
+    round_context_reg   <= tail_issue ? tail_context_reg : block_context_reg;
+    out_last            <= round_last_reg || round_tail_reg;
     out_context         <= round_context_reg;
     out_hold            <= round_hold_reg;
     last_write_addr_reg <= {round_context_reg[11:10], round_context_reg[12+GROUP_W-1:12]};
@@ -620,27 +661,27 @@ module dwd_delay_stepper #(
   // Tags with work here. Dead entries and in-flight conversions into a dead
   // shadow do not count: their marks are sticky, so a returning tag cannot
   // revive them.
-  reg [3:0] busy;
 
   always @* begin
     for (t = 0; t < 4; t = t + 1) begin
-      busy[t] = pending_any[t] ||
-          ((ctl_state_reg != CTL_IDLE) && (ctl_context_reg[1:0] == t[1:0])) ||
+      holding[t] = ((ctl_state_reg != CTL_IDLE) && (ctl_context_reg[1:0] == t[1:0])) ||
           (run_reg && (block_context_reg[1:0] == t[1:0])) ||
+          (tail_pending_reg && (tail_context_reg[1:0] == t[1:0])) ||
+          (round_tail_reg && (round_context_reg[1:0] == t[1:0])) ||
           (round_valid_reg && (round_context_reg[1:0] == t[1:0])) ||
           ((out_valid || out_header) && (out_context[1:0] == t[1:0]));
       for (e = 0; e < 2; e = e + 1) begin
         if (queue_held[e] && !queue_entry_dead[e] && (queue_tag[e] == t[1:0])) begin
-          busy[t] = 1'b1;
+          holding[t] = 1'b1;
         end
         if (shadow_claimed[e] && !shadow_entry_dead[e] && (shadow_tag_reg[e] == t[1:0])) begin
-          busy[t] = 1'b1;
+          holding[t] = 1'b1;
         end
       end
     end
   end
 
-  assign tag_busy = busy;
+  assign tag_busy = holding | pending_any;
 
   // Pair steppers
   wire [7:0] out_mask = out_context[33:26];
