@@ -19,6 +19,11 @@ dwd_chmem.v
 dwd_planner_rows.v
 dwd_planner_issue.v
 dwd_block_planner.v
+dwd_add_select.v
+dwd_span_step.v
+dwd_span_queue.v
+dwd_near_store.v
+dwd_span_scheduler.v
 dwd_delay_stepper.v
 dwd_focus_convert.v
 dwd_focus_delay.v

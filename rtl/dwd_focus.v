@@ -254,23 +254,22 @@ module dwd_focus #(
 
   // Square-root pool, anchor store and converters
   wire round_done;
-  wire conv_valid;
+  localparam integer CONV_INFO_W = 13;
+  wire [UNITS-1:0] conv_valid;
   wire [SLOT_W*UNITS-1:0] conv_start_slot;
   wire [SLOT_W*UNITS-1:0] conv_end_slot;
-  wire [3:0] conv_lane;
+  wire [4*UNITS-1:0] conv_lane;
   wire [3*UNITS-1:0] conv_shift;
-  wire [UNITS-1:0] conv_write;
-  wire conv_last;
-  wire conv_out_valid;
-  wire [3:0] conv_out_lane;
-  wire conv_out_last;
-  wire [UNITS-1:0] conv_out_write;
+  wire [CONV_INFO_W*UNITS-1:0] conv_info;
+  wire [UNITS-1:0] conv_out_valid;
+  wire [CONV_INFO_W*UNITS-1:0] conv_out_info;
   wire [274*UNITS-1:0] conv_out_diffs;
 
   dwd_sqrt_pool #(
-      .LANES (LANES),
-      .UNITS (UNITS),
-      .SLOT_W(SLOT_W)
+      .LANES      (LANES),
+      .UNITS      (UNITS),
+      .SLOT_W     (SLOT_W),
+      .CONV_INFO_W(CONV_INFO_W)
   ) u_pool (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -308,12 +307,9 @@ module dwd_focus #(
       .conv_end_slot    (conv_end_slot),
       .conv_lane        (conv_lane),
       .conv_shift       (conv_shift),
-      .conv_write       (conv_write),
-      .conv_last        (conv_last),
+      .conv_info        (conv_info),
       .conv_out_valid   (conv_out_valid),
-      .conv_out_lane    (conv_out_lane),
-      .conv_out_last    (conv_out_last),
-      .conv_out_write   (conv_out_write),
+      .conv_out_info    (conv_out_info),
       .conv_out_diffs   (conv_out_diffs)
   );
 
@@ -354,7 +350,8 @@ module dwd_focus #(
   dwd_delay_stepper #(
       .LANES (LANES),
       .UNITS (UNITS),
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .INFO_W(CONV_INFO_W)
   ) u_stepper (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -373,12 +370,9 @@ module dwd_focus #(
       .conv_end_slot  (conv_end_slot),
       .conv_lane      (conv_lane),
       .conv_shift     (conv_shift),
-      .conv_write     (conv_write),
-      .conv_last      (conv_last),
+      .conv_info      (conv_info),
       .conv_out_valid (conv_out_valid),
-      .conv_out_lane  (conv_out_lane),
-      .conv_out_last  (conv_out_last),
-      .conv_out_write (conv_out_write),
+      .conv_out_info  (conv_out_info),
       .conv_out_diffs (conv_out_diffs),
       .buffer_space   (buffer_space),
       .header_space   (header_space),
@@ -390,8 +384,6 @@ module dwd_focus #(
       .out_header     (out_header),
       .out_context    (out_context),
       .out_hold       (out_hold),
-      .retire_valid   (),
-      .retire_tag     (),
       .tag_busy       (stepper_tags)
   );
 

@@ -3,17 +3,19 @@
 // cycle. Pair results are combined with the beam term and kept in an anchor
 // store of 32 rounds (even and odd rounds in separate RAMs), from which a
 // converter per unit builds the forward differences of a span, each unit
-// from its own pair of rounds. Every evaluation carries its event tag, so
-// rounds of two events can share the pipelines. The evaluations at the first
-// output of a tile report the anchor code of every pair for that tile, and
-// the hold pass reports its largest pair delay after its last evaluation.
+// for a lane and pair of rounds of its own. Every evaluation carries its
+// event tag, so rounds of two events can share the pipelines. The
+// evaluations at the first output of a tile report the anchor code of every
+// pair for that tile, and the hold pass reports its largest pair delay after
+// its last evaluation.
 // Results of a dropped tag are discarded as they leave the pipelines, and a
 // count of evaluations in flight per tag keeps the tag from being handed to a
 // new event before they are out.
 module dwd_sqrt_pool #(
-    parameter integer LANES  = 16,
-    parameter integer UNITS  = 8,
-    parameter integer SLOT_W = 4
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8,
+    parameter integer SLOT_W = 4,
+    parameter integer CONV_INFO_W = 13
 ) (
     input wire         clk,
     input wire         rst_n,
@@ -51,19 +53,16 @@ module dwd_sqrt_pool #(
     output reg         [        3:0] near_lane,
     output reg         [7*UNITS-1:0] near_codes,
 
-    // Span conversion
-    input  wire                    conv_valid,
-    input  wire [SLOT_W*UNITS-1:0] conv_start_slot,
-    input  wire [SLOT_W*UNITS-1:0] conv_end_slot,
-    input  wire [             3:0] conv_lane,
-    input  wire [     3*UNITS-1:0] conv_shift,
-    input  wire [       UNITS-1:0] conv_write,
-    input  wire                    conv_last,
-    output wire                    conv_out_valid,
-    output wire [             3:0] conv_out_lane,
-    output wire                    conv_out_last,
-    output wire [       UNITS-1:0] conv_out_write,
-    output wire [   274*UNITS-1:0] conv_out_diffs
+    // Span conversion, every unit on its own lane
+    input  wire [            UNITS-1:0] conv_valid,
+    input  wire [     SLOT_W*UNITS-1:0] conv_start_slot,
+    input  wire [     SLOT_W*UNITS-1:0] conv_end_slot,
+    input  wire [          4*UNITS-1:0] conv_lane,
+    input  wire [          3*UNITS-1:0] conv_shift,
+    input  wire [CONV_INFO_W*UNITS-1:0] conv_info,
+    output wire [            UNITS-1:0] conv_out_valid,
+    output wire [CONV_INFO_W*UNITS-1:0] conv_out_info,
+    output wire [        274*UNITS-1:0] conv_out_diffs
 );
 
   `include "dwd_build.vh"
@@ -73,27 +72,12 @@ module dwd_sqrt_pool #(
   localparam [1:0] KIND_DIVERGE = 2'd2;
   localparam [1:0] KIND_SOURCE = 2'd3;
   localparam integer INFO_W = 2 + 4 + SLOT_W + 1 + 1 + 1 + 1;
-  localparam integer CONV_INFO_W = 4 + 1 + 1;
   localparam integer STORE_DEPTH = (1 << (SLOT_W - 1)) * LANES;
   localparam integer STORE_ADDR_W = SLOT_W - 1 + LANE_W;
   localparam integer ANCHOR_W = 104;
 
   localparam [6:0] FAR_CODE = 7'h7F;
   localparam [6:0] TILE_INDEX = 7'd64;
-
-  reg conv_valid_reg;
-  reg [3:0] conv_lane_reg;
-  reg conv_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      conv_valid_reg <= 1'b0;
-    end else begin
-      conv_valid_reg <= conv_valid;
-    end
-    conv_lane_reg <= conv_lane;
-    conv_last_reg <= conv_last;
-  end
 
   wire unit0_take;
   wire unit0_keep;
@@ -102,14 +86,11 @@ module dwd_sqrt_pool #(
   wire unit0_decide;
   wire unit0_final;
   wire [7*UNITS-1:0] unit_code;
-  wire [UNITS-1:0] conv_unit_last;
   wire unit0_hold;
   wire [1:0] unit0_kind;
   wire [1:0] unit0_tag;
   wire [48*UNITS-1:0] hold_max;
   wire [UNITS-1:0] hold_seen;
-  wire [UNITS-1:0] conv_unit_valid;
-  wire [4*UNITS-1:0] conv_unit_lane;
 
   genvar u;
   generate
@@ -270,19 +251,24 @@ module dwd_sqrt_pool #(
       // The two rounds of a span always differ in parity
       wire [SLOT_W-1:0] start_slot = conv_start_slot[SLOT_W*u+:SLOT_W];
       wire [SLOT_W-1:0] end_slot = conv_end_slot[SLOT_W*u+:SLOT_W];
+      wire [LANE_W-1:0] conv_unit_lane = conv_lane[4*u+:LANE_W];
       wire [STORE_ADDR_W-1:0] conv_even_addr = start_slot[0] ?
-          {end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
-          {start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
+          {end_slot[SLOT_W-1:1], conv_unit_lane} : {start_slot[SLOT_W-1:1], conv_unit_lane};
       wire [STORE_ADDR_W-1:0] conv_odd_addr = start_slot[0] ?
-          {start_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]} :
-          {end_slot[SLOT_W-1:1], conv_lane[LANE_W-1:0]};
+          {start_slot[SLOT_W-1:1], conv_unit_lane} : {end_slot[SLOT_W-1:1], conv_unit_lane};
+      reg conv_valid_reg;
+      reg [CONV_INFO_W-1:0] conv_info_reg;
       reg [2:0] conv_shift_reg;
-      reg conv_write_reg;
       reg conv_parity_reg;
 
       always @(posedge clk) begin
+        if (!rst_n) begin
+          conv_valid_reg <= 1'b0;
+        end else begin
+          conv_valid_reg <= conv_valid[u];
+        end
+        conv_info_reg   <= conv_info[CONV_INFO_W*u+:CONV_INFO_W];
         conv_shift_reg  <= conv_shift[3*u+:3];
-        conv_write_reg  <= conv_write[u];
         conv_parity_reg <= start_slot[0];
       end
 
@@ -292,7 +278,7 @@ module dwd_sqrt_pool #(
           .ADDR_W(STORE_ADDR_W)
       ) u_store_even (
           .clk    (clk),
-          .rd_en  (conv_valid),
+          .rd_en  (conv_valid[u]),
           .rd_addr(conv_even_addr),
           .rd_data(even_data),
           .wr_en  (write_reg && !write_parity_reg),
@@ -306,7 +292,7 @@ module dwd_sqrt_pool #(
           .ADDR_W(STORE_ADDR_W)
       ) u_store_odd (
           .clk    (clk),
-          .rd_en  (conv_valid),
+          .rd_en  (conv_valid[u]),
           .rd_addr(conv_odd_addr),
           .rd_data(odd_data),
           .wr_en  (write_reg && write_parity_reg),
@@ -314,25 +300,19 @@ module dwd_sqrt_pool #(
           .wr_data(write_data_reg)
       );
 
-      wire [CONV_INFO_W-1:0] conv_unit_info;
-
       dwd_focus_convert #(
           .INFO_W(CONV_INFO_W)
       ) u_convert (
           .clk      (clk),
           .in_valid (conv_valid_reg),
-          .in_info  ({conv_last_reg, conv_write_reg, conv_lane_reg}),
+          .in_info  (conv_info_reg),
           .in_shift (conv_shift_reg),
           .in_start (conv_parity_reg ? odd_data : even_data),
           .in_end   (conv_parity_reg ? even_data : odd_data),
-          .out_valid(conv_unit_valid[u]),
-          .out_info (conv_unit_info),
+          .out_valid(conv_out_valid[u]),
+          .out_info (conv_out_info[CONV_INFO_W*u+:CONV_INFO_W]),
           .out_diffs(conv_out_diffs[274*u+:274])
       );
-
-      assign conv_unit_lane[4*u+:4] = conv_unit_info[3:0];
-      assign conv_out_write[u] = conv_unit_info[4];
-      assign conv_unit_last[u] = conv_unit_info[5];
     end
   endgenerate
 
@@ -425,9 +405,5 @@ module dwd_sqrt_pool #(
           ((reduce_reg != {(UNIT_W + 1) {1'b0}}) && hold_done_tag == t[1:0]);
     end
   end
-
-  assign conv_out_valid = conv_unit_valid[0];
-  assign conv_out_lane = conv_unit_lane[3:0];
-  assign conv_out_last = conv_unit_last[0];
 
 endmodule

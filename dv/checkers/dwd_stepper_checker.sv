@@ -1,4 +1,4 @@
-// Purge and queue invariants of the delay steppers, bound into dwd_delay_stepper
+// Purge and queue invariants of the delay steppers and their span scheduler
 module dwd_stepper_checker #(
     parameter integer LANES = 16
 ) (
@@ -7,22 +7,10 @@ module dwd_stepper_checker #(
     input logic [3:0] dropped,
     input logic [3:0] tag_busy,
     input logic       issue,
-    input logic [1:0] block_tag,
-    input logic [1:0] queue_count,
-    input logic [1:0] shadow_count,
-    input logic [2:0] shadow_claims,
-    input logic       conv_begin,
-    input logic [1:0] conv_tag,
-    input logic       queue_push,
-    input logic       queue_pop,
-    input logic       shadow_take,
-    input logic       conv_done,
-    input logic [3:0] pending_any,
-    input logic [3:0] pending_top
+    input logic [1:0] block_tag
 );
 
-  // The slowest purge waits for a lane walk of the span controller, then
-  // reports up to eight purged blocks one a cycle
+  // The converters' latency and the window's removal of a dead block bound it
   localparam integer PURGE_BOUND = LANES + 16;
 
   genvar t;
@@ -40,45 +28,109 @@ module dwd_stepper_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !dropped[block_tag])
   else $error("output issued for dropped tag %0d", block_tag);
 
-  a_no_dropped_conversion :
-  assert property (@(posedge clk) disable iff (!rst_n) conv_begin |-> !dropped[conv_tag])
-  else $error("conversion started for dropped tag %0d", conv_tag);
+endmodule
 
-  a_handoff_bounds :
+// Span queue: no push into a full queue, no pop of an empty one
+module dwd_span_queue_checker #(
+    parameter integer DEPTH = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       push,
+    input logic       pop,
+    input logic       head_valid,
+    input logic [2:0] body_count
+);
+
+  a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_count <= 2'd2) && !(queue_push && !queue_pop && queue_count == 2'd2) &&
-      !(queue_pop && queue_count == 2'd0))
-  else $error("handoff queue of two entries over- or underflows, count %0d", queue_count);
+      push && !pop |-> !(head_valid && (body_count == 3'(DEPTH - 1))))
+  else $error("span queue of %0d entries pushed when full", DEPTH);
 
-  a_shadow_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (shadow_claims <= 3'd2) && !(shadow_take && !conv_done && shadow_count == 2'd0))
-  else $error("shadows over- or underflow, %0d claimed", shadow_claims);
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  else $error("span queue popped when empty");
 
-  a_pending_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending_top & pending_any) == 4'd0)
-  else $error("purged blocks waiting to be reported overflow their count");
+endmodule
+
+// Span scheduler: the window holds two blocks, and a unit's count of
+// conversions in flight per tag never wraps
+module dwd_span_scheduler_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flight_full,
+    input logic [1:0] window_count
+);
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !flight_full)
+  else $error("a unit's count of conversions in flight reached 15");
+
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n) window_count <= 2'd2)
+  else $error("window of two blocks holds %0d", window_count);
+
+endmodule
+
+// Near-span store: an extension is never written when full, and a result
+// goes to exactly one place
+module dwd_near_store_checker #(
+    parameter integer SLOTS = 4,
+    parameter integer EXT   = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [SLOTS-1:0] store,
+    input logic [SLOTS-1:0] refill,
+    input logic [SLOTS-1:0] room
+);
+
+  a_extension_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (store & ~refill & ~room) == '0)
+  else $error("extension of %0d entries written when full", EXT);
+
+  a_one_extension :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store))
+  else $error("one result written to two extensions");
 
 endmodule
 
 bind dwd_delay_stepper dwd_stepper_checker #(
     .LANES(LANES)
 ) u_stepper_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dropped      (dropped),
-    .tag_busy     (tag_busy),
-    .issue        (issue),
-    .block_tag    (block_context_reg[1:0]),
-    .queue_count  (queue_count_reg),
-    .shadow_count (shadow_count_reg),
-    .shadow_claims(shadow_claims),
-    .conv_begin   (conv_begin),
-    .conv_tag     (ctl_context_reg[1:0]),
-    .queue_push   (queue_push),
-    .queue_pop    (queue_pop),
-    .shadow_take  (shadow_take),
-    .conv_done    (conv_done),
-    .pending_any  (pending_any),
-    .pending_top  ({pending_reg[3][3], pending_reg[2][3], pending_reg[1][3], pending_reg[0][3]})
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .dropped  (dropped_reg),
+    .tag_busy (tag_busy),
+    .issue    (issue),
+    .block_tag(block_context_reg[1:0])
+);
+
+bind dwd_span_queue dwd_span_queue_checker #(
+    .DEPTH(DEPTH)
+) u_span_queue_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .pop       (pop),
+    .head_valid(head_valid),
+    .body_count(body_count_reg)
+);
+
+bind dwd_span_scheduler dwd_span_scheduler_checker u_span_scheduler_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flight_full (flight_full),
+    .window_count(count_reg)
+);
+
+bind dwd_near_store dwd_near_store_checker #(
+    .SLOTS(SLOTS),
+    .EXT  (EXT)
+) u_near_store_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .store (result_store),
+    .refill(refill_pick),
+    .room  (extension_room)
 );

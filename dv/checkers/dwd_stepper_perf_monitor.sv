@@ -15,9 +15,8 @@ module dwd_stepper_perf_monitor (
 );
 
   // Where a stepper cycle goes, first match wins. An anchor wait is a span
-  // start whose shadow is empty while the span controller still waits for
-  // the rounds of that span (or for a block), a conversion wait one whose
-  // conversion is under way.
+  // start whose queue is empty while rounds of the block are still in the
+  // pool, a conversion wait one after every round of the block is in.
   localparam integer KINDS = 7;
   localparam integer KIND_OUTPUT = 0;
   localparam integer KIND_PAST_END = 1;
@@ -87,8 +86,8 @@ bind dwd_delay_stepper dwd_stepper_perf_monitor u_stepper_perf_monitor (
     .run(run_reg),
     .issue(issue),
     .emit(emit),
-    .shadow_wait(span_start && !shadow_ready),
-    .rounds_wait((inflight_reg == 2'd0) && ((ctl_state_reg == CTL_IDLE) || (ctl_state_reg == CTL_WAIT))),
+    .shadow_wait(pair_ready != {PAIRS{1'b1}}),
+    .rounds_wait(!u_scheduler.head_rounds_in),
     .buffer_wait(emit && !buffer_space),
     .block_end(block_end),
     .dropped(block_dropped),

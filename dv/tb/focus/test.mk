@@ -6,8 +6,9 @@ UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behin
   focus-purge-small focus-purge-large
 
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
-  dwd_sqrt_unit dwd_delay_stepper dwd_focus_eval dwd_focus_mult dwd_focus_delay \
-  dwd_focus_divider dwd_focus_convert dwd_fifo dwd_tag_fifo dwd_ram_sp dwd_ram_1r1w
+  dwd_sqrt_unit dwd_add_select dwd_span_step dwd_span_queue dwd_near_store dwd_span_scheduler dwd_delay_stepper \
+  dwd_focus_eval dwd_focus_mult dwd_focus_delay dwd_focus_divider dwd_focus_convert dwd_fifo \
+  dwd_tag_fifo dwd_ram_sp dwd_ram_1r1w
 
 # The unit starts from a random state, so a register that reset misses shows
 FOCUS_SIM = $(SIM) --top tb_focus -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) \
