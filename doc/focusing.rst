@@ -370,7 +370,7 @@ module                    job
                           issue, hold per tag
 ``dwd_planner_rows``      anchor rows and their row memory
 ``dwd_sqrt_pool``         one evaluation pipeline per beam unit, beam terms,
-                          hold maximum, anchor store, converters
+                          hold maximum, anchor store, a converter per unit
 ``dwd_focus_eval``        one evaluation: scaling, squares, square root,
                           both divisions, side data in three RAM lines
 ``dwd_sqrt_unit``         restoring square root, one result bit per stage
@@ -379,8 +379,13 @@ module                    job
 ``dwd_focus_mult``        signed multiplier, carry-save tree over the bit
                           products, 6 cycles (squares fold the array)
 ``dwd_focus_convert``     anchor pair to forward differences
-``dwd_delay_stepper``     span control, ``P`` steppers, rounding, step clamp,
-                          last-delay RAM
+``dwd_delay_stepper``     ``P`` steppers, rounding, step clamp, last-delay
+                          RAM
+``dwd_span_scheduler``    window of two blocks, each pair's next span,
+                          earliest-start pick per unit, round release
+``dwd_span_queue``        span queue of one pair, four entries
+``dwd_near_store``        extensions of the span queues of a unit's near
+                          pairs
 ``dwd_tag_fifo``          header queue, whose entries a drop removes by tag
 ========================  =====================================================
 
@@ -425,30 +430,58 @@ row and hands it to the steppers with the block. The row of the next tile is
 written while the current tile is planned, so only an event with one block
 per tile waits for it, about one evaluation latency per block.
 
-A converter per unit turns two anchors into the forward differences of a
-span, one lane per cycle. These land in one of two shadow copies per pair,
-which the steppers load at the span boundary without losing a cycle. With two
-shadows the span controller starts the next conversion while the previous one
-is still in the converter pipeline, so a span costs two cycles plus one per
-lane converted, rather than that plus the converter latency. The controller
-walks the union of the block's anchor positions. At each position it converts
-the lanes with a pair whose next anchor lies there, and for each such pair
-the span to its own next anchor, from store rounds that follow from the pair's
-rank. It keeps the next anchor and the rank of every pair. A shadow written
-for a pair is marked fresh, and at each position of the union a pair loads
-its shadow only when it is fresh, so every pair follows its own anchors. A
-normal block frees each round as its spans are converted, and a block with
-dense rounds frees all of them after its last span.
+Span conversion runs ahead of the steppers. The span scheduler holds a window
+of two blocks, the one being stepped and the next, also across events. Every
+pair walks its own spans through both blocks in order, with its rank and the
+start of its next span, from store rounds that follow from the rank. A span
+can be converted once its two rounds are in and the pair has room for it.
+Each unit has a converter of its own, and in every cycle it takes the span
+with the earliest start among its pairs, the older block first, and skips
+pairs without room. The pick comes from keys registered a cycle before and is
+checked again at the issue. It leaves out the pair being converted and the one
+converted a cycle before, whose keys are out of date, so a converter turns to
+another pair every cycle while one is eligible, and a single pair gets a
+conversion every third cycle. A conversion carries the span's lane, tag and end through the
+converter, and the result goes into the pair's span queue of four entries,
+the oldest in a register of its own. A pair loads the head of its queue at
+the output where its span starts, and the stepper waits only when a pair
+whose span starts at the next output finds its queue empty. The rounds of
+the oldest block are freed once every pair has converted its spans there,
+and those of a block that leaves earlier when it leaves.
+
+Near pairs need more. Around the closest approach their spans are one and
+two outputs long, while a conversion takes about 14 cycles from the pop that
+frees a queue entry to its result, so four entries would leave the stepper
+waiting at every run of short spans. Each unit therefore has a near-span
+store of four extensions of eight entries. A near pair whose own queue is
+claimed in full borrows a free extension of its unit. Its spans then go to the
+extension whenever the extension holds spans of the pair or the pair's queue
+is full, and the extension refills the queue in order, one span per unit and
+cycle. An extension goes back once it is empty and the pair's claims fit its
+own queue with one entry to spare, so no span in flight can still need it. A
+pair that finds every extension of its unit lent converts with its own four
+entries and may wait.
+
+The near-pair count of the focusing study sets the limit of this. Over all
+geometries of ``focus_study.py`` a block has up to 16 near pairs in one beam
+unit in the large build (every lane) and 8 in the small one, with up to 269
+and 147 spans. One converter per unit cannot turn 269 spans in the 64 cycles
+of a block, and the pool needs even longer for such a block's dense rounds,
+so these blocks wait whatever the storage. Storage for every pair of such a
+unit would be the 12-entry queue per pair that we ruled out for its area. The
+extensions cover a unit with up to four near pairs in a block, which is 63 %
+of the unit-blocks with near pairs in the study in either build. Most of them
+have one to three.
 
 A line's last tile can be short. Its block ends at its last output (at index
-3 at the earliest), the span controller stops after the last span that
-starts before the end, and a block of 32 outputs or fewer without near pairs
-issues only its rounds at 0 and 32. None of this changes a delay, because the
+3 at the earliest), a pair converts no span that starts past the end, and a
+block of 32 outputs or fewer without near pairs issues only its rounds at 0
+and 32. None of this changes a delay, because the
 outputs past the end are never put out and the tile has no successor that
 would read its codes or last delays. A block still takes four cycles at
 least, so that the last-delay write of a place lands before the next block of
 that place reads it. A short block can leave while its unused rounds are
-still in the pool, and the span controller then waits until the count of
+still in the pool, and the span scheduler then waits until the count of
 finished rounds has caught up with the next block's first round.
 
 Every evaluation carries its event tag through the pool, and the event
@@ -458,7 +491,8 @@ two events can be in the pipelines together and can even alternate. The scale
 cycle of its operands.
 
 With ``k`` lanes holding near pairs that start at their closest approach
-(centre 0), the pool and the span controller need these cycles:
+(centre 0), ``k_u`` of them in a given unit, the pool and that unit's
+converter need these cycles:
 
 =====================================  ===============  ===============
 per block                              large            small
@@ -468,8 +502,8 @@ pool capacity, 64 cycles x units       512              256
 normal block, 3 rounds x (L+1)         51               27
 near-skin block, 3 x (L+1) +           63 + 12k         39 + 12k
 12 x (k+1)
-near-skin block in the span            56 + 10k         40 + 10k
-controller, 2 x (L+2) + 10 x (k+2)
+near-skin block in one unit's          32 + 10 k_u      16 + 10 k_u
+converter, 2 (L - k_u) + 12 k_u
 first-tile hold pass, per (pass,       34               18
 group)
 =====================================  ===============  ===============
@@ -482,9 +516,9 @@ holds the origins of a pass's beams gets a few near lanes, and a group away
 from every origin has none and costs as much as a normal block. A block whose
 near pairs have centres inside it has up to 23 rounds and as many positions in
 the union as its pairs' anchor sets cover, up to 65, so it costs more still.
-The steppers also wait in the first spans of a near-skin block, which are one
-to four outputs long, because each conversion is ready about 11 cycles after
-its last lane and only two shadows can be claimed. The generator works ahead
+A converter with three near pairs in a block is busy for about 62 cycles of
+it, which it can spread over the block before, because conversion runs a block
+ahead. The generator works ahead
 of the engine by the delay buffer and the anchor store, and what that does
 not cover shows up as engine cycles waiting for delays (see
 ``known_issues.rst``).
@@ -550,21 +584,23 @@ results as they come out, so the events before and after it go on untouched:
 
 * The next-event context leaves its hold pass in the cycle after the drop.
   The current-event context hands out no further block. The block it is
-  planning still gets its remaining rounds, because the span controller counts
+  planning still gets its remaining rounds, because the span scheduler counts
   rounds, but each of them is closed by a single pair evaluation, one per
   cycle.
 * The pool writes no anchor of the tag into the store, sends no code of it to
   the row memory and leaves the hold maximum alone. The rounds still count at
   the steppers, and a hold pass that had issued its last evaluation still
   reports its end, so the planner's wait for it ends.
-* The steppers purge the tag's work at once. A block of that tag leaves the
-  span controller at intake, or as soon as no lane walk is under way, and
-  hands back all its rounds. Its handoff entries and its shadows, converted
-  or still in the converter, are marked dead and thrown away when they reach
-  the head, and a running block of that tag stops in the next cycle. The
-  dead marks are kept, so a tag that is taken again cannot pick up old spans.
-  The steppers report per tag whether they still hold live work of it
-  (``tag_busy``), and that falls within ``L + 16`` cycles of the drop.
+* The steppers purge the tag's work a cycle after the drop. A block of that
+  tag leaves the span scheduler's window at once, or is taken off the block
+  queue unused, and hands back all its rounds. Pairs still converting it
+  start over on the next block. Its spans in the span queues and the near-span
+  store are marked dead and thrown away when they reach a head, and a running
+  block of that tag stops. A conversion in flight comes back dead, because the
+  tag counts as busy until it is back. The dead marks are kept, so a tag that
+  is taken again cannot pick up old spans. The steppers report per tag
+  whether they still hold work of it (``tag_busy``), and that falls within
+  ``L + 16`` cycles of the drop.
 * The header queue kills every header of the tag in the drop cycle and moves
   past them in the next one. The delay buffer does not write outputs of the
   tag that are still in the stepper pipeline, and its read pointer jumps over
@@ -670,9 +706,20 @@ short event's first header must come no later than the last output of the
 long one (``first_header_after``), and its 512 outputs may idle for 10 cycles
 (``idle_cycles``, 2 %). An event can also set its own ``backpressure``. The
 header bound holds on both builds. The idle bound does not: the short event
-idles for 136 cycles in the large build (199 before the planner had a second
-event context) and 120 in the small one, and ``known_issues.rst`` lists the
-case.
+idles for 43 cycles in the large build and 36 in the small one with span
+conversion ahead (136 and 120 with the span controller before it), and
+``known_issues.rst`` lists the case. Its near-skin blocks wait for rounds the
+pool has not delivered (13 cycles in the large build) and, with every round
+in, for conversions (18 cycles in the first near-skin block of either build).
+We have not found what holds those conversions back.
+
+A third set, ``dv/tests/cases/focus_purge.json`` (``make run-focus-purge-small
+run-focus-purge-large``), drops an event while the consumer takes nothing, so
+that the span queues, the delay buffer and the header queue hold its work,
+then drops the event queued behind it in its first tile. The next events
+take the two dropped tags again and must come out exact, and the stepper
+checker asserts that a dropped tag's work leaves the steppers within
+``L + 16`` cycles.
 
 Accuracy study
 --------------

@@ -159,15 +159,21 @@ module                       unit             job
 ``dwd_planner_issue``        focus            transmit fields, beam and element terms, pool
                                               issue, hold per tag
 ``dwd_planner_rows``         focus            anchor rows, row memory, row registers of the block
-``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store
+``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store,
+                                              a converter per unit
 ``dwd_focus_eval``           focus            one anchor evaluation
 ``dwd_focus_mult``           focus            signed multiplier, carry-save tree, 6 cycles
 ``dwd_focus_divider``        focus            pipelined SRT divider, carry-save remainder
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
 ``dwd_tag_fifo``             focus            header queue, whose entries a drop removes by tag
-``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
-                                              clamp, last-delay RAM
+``dwd_delay_stepper``        focus            ``P`` steppers, rounding, step clamp, last-delay
+                                              RAM
+``dwd_span_scheduler``       focus            window of two blocks, next span of every pair,
+                                              earliest-start pick per converter
+``dwd_span_queue``           focus            span queue of one pair, head already stepped
+``dwd_near_store``           focus            extensions lent to a unit's near pairs
+``dwd_add_select``           focus            carry-select adder of the steppers
 ``dwd_sqrt_unit``            focus            pipelined integer square root
 ``dwd_apod``                 apod             event intake, block walk, planner control
 ``dwd_apod_tables``          apod             element words, window table
@@ -785,6 +791,10 @@ focus               anchor rows per block, planner ring, one   1,046 x 128      
                     half per event context
 focus               last delay per (group, pass),              2,560 x 64            640 x 32
                     ``dwd_ram_1r1w``
+focus               span queue per pair, four spans of 284     128 x 4 x 284         64 x 4 x 284
+                    bits, flops
+focus               near-span store per unit, four             8 x 4 x 8 x 284       4 x 4 x 8 x 284
+                    extensions of eight spans, flops
 apod                element words 0 to 2 and 3 (own copy of    3 x (20 x 512),       3 x (20 x 128),
                     0 and 1), ``dwd_ram_1r1w``                 32 x 512              32 x 128
 apod                window table, two banks, flops             2 x 256 x 16          2 x 256 x 16
@@ -877,9 +887,9 @@ tile 0 and each block's round at 64 for the next tile, and the planner keeps
 them in a ring of one row per block. An anchor store of 32 rounds per unit
 hides the evaluation latency of 94 cycles and lets the planner get through
 the next event's first tile while the current event drains.
-The span controller walks the union of a block's anchor positions and
-converts one lane per cycle into two shadow copies per pair, and a pair loads
-only the shadows converted for it. The planner holds two events. The next
+A converter per unit turns the two anchors of a span into its forward
+differences, for a pair of its own unit in every cycle, ahead of the steppers
+(below). The planner holds two events. The next
 one runs its hold pass in the pool cycles that the current one leaves idle,
 and becomes current as soon as the current one has issued its last round.
 Every evaluation carries its event tag, so the pool runs on across events.
@@ -892,10 +902,85 @@ This guard is what makes a tag safe to hand out again after a drop, and no
 generation bit goes with the tag. A drop empties the planner, the steppers,
 the header queue and the delay buffer of the tag at once, so none of this
 waits for the engine. The block being planned gets its remaining rounds
-closed at one per cycle, because the span controller counts rounds. A tag
+closed at one per cycle, because the span scheduler counts rounds. A tag
 dropped in its hold pass or its rounds is free again about 90 to 110 cycles
 after the drop, one pool latency plus the closing rounds. ``focusing.rst``
 gives the details.
+
+Span conversion
+~~~~~~~~~~~~~~~
+
+The steppers put out one output per cycle and load a new span at every anchor
+of a pair. A normal pair has two spans per block, so a block of 64 outputs
+takes ``2L`` conversions per unit (32 large, 16 small). A near pair has up to
+20, most of them one to four outputs long around its closest approach.
+Conversion therefore runs ahead of the steppers on one converter per unit,
+and the results wait in a queue per pair. ``focusing.rst`` gives the order of
+conversion, the extensions for near pairs and the drop rule.
+
+The queue depth follows from the conversion loop. From the pop that frees a
+queue entry to the result that fills it again takes about 14 cycles (the
+claim, the registered key, the pick, the issue, the store read and the
+converter), so a pair with spans of one output needs about 14 entries to keep
+up, and a normal pair two. On the ``focus-behind`` cases, with an earlier
+version of the scheduler and the near store in place, queues of two entries
+left 123 idle cycles in the short event (large) and 122 (small), three left 78
+and 60, and four 72 and 40. We kept four per pair and lend eight more to each
+of up to four near pairs per unit.
+
+We estimated the flops before building it, at about two cells per bit (the
+flop and its input multiplexer):
+
+=====================================  ==========  ==========  ===========  ===========
+storage                                bits large  bits small  cells large  cells small
+=====================================  ==========  ==========  ===========  ===========
+two shadows per pair (before)          70,144      35,072
+span queues, 4 x 284 bits per pair     145,408     72,704      +290 k       +145 k
+near-span store, 4 x 8 x 284 per unit  72,704      36,352      +145 k       +73 k
+=====================================  ==========  ==========  ===========  ===========
+
+An entry holds the 274 bits of a span's differences, which must keep every bit
+that ``arithmetic.rst`` defines, and its end, tag and dead mark, 284 bits in
+all. One RAM per unit cannot serve the queues, since every pair may load a
+span in the same cycle, so all of this is flops.
+
+A short block costs its converters as much as a long one: every pair of the
+block needs its first span, so a block takes ``L`` conversions per unit even
+when it has two outputs. A run of such blocks is paced at about ``L`` cycles a
+block (16 large, 8 small) once the conversion lead is used up.
+
+Synthesized alone (``make synth SYN_TOP=dwd_delay_stepper SYN_BUILD=...``),
+the steppers with their scheduler, queues and stores come out as follows. The
+flops grew by about as much as estimated, the cells by more in the large
+build, where the adders that step a span into its queue's head and the
+scheduler's picks add to the flops and their multiplexers.
+
+=======  ===========  =======  ======  ===========  =======  =======
+build    before       flops    slack   now          flops    slack
+=======  ===========  =======  ======  ===========  =======  =======
+large    521,072      116,280  +38.3   1,197,100    271,387  +57.2
+small    131,492      29,535   +21.1   368,030      86,447   +29.4
+=======  ===========  =======  ======  ===========  =======  =======
+
+Cells and flops are counts, slack is in ps at 480 MHz. The steppers' own
+recurrence, a 44-bit addition per difference and cycle, set the slack in
+both builds, so its adders are split into carry-select halves
+(``dwd_add_select``), and a span enters its queue's head already stepped
+once (``dwd_span_step``), so no adder sits behind the span start's fan-out.
+The new modules alone:
+
+========================  ===========  =======  ===========  =======
+module                    large cells  slack    small cells  slack
+========================  ===========  =======  ===========  =======
+``dwd_span_scheduler``    41,451       +37.3    11,981       +2.5
+``dwd_near_store``        32,707       +2.7     33,625       +0.1
+``dwd_span_queue``        5,214        +16.5    5,214        +16.5
+``dwd_span_step``         1,231        +3.1     1,231        +3.1
+``dwd_add_select``        208          +7.3     208          +7.3
+========================  ===========  =======  ===========  =======
+
+The steppers now have submodules, so a layout could take them one by one. We
+have not laid them out.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -988,11 +1073,12 @@ We read these figures as follows.
   blocks earlier, these waits shrink to what the port forces, as they do in
   ``window_short_*``. The planner's three rounds per block (51 cycles, 27
   small) would come next for a run of short blocks.
-* A first-tile block near the skin needs 12 spans. The pool delivers its rounds
-  in time (no anchor waits), but the stepper waits 60 cycles per block (52
-  small) for span conversions. The waits fall on the span starts between
-  outputs 2 and 32, where spans of 1 to 8 outputs come faster than the span
-  controller converts them through its two shadows. The engine sees these waits
+* A first-tile block near the skin needs 12 spans. The pool delivered its
+  rounds in time (no anchor waits), but with the span controller of that tree
+  the stepper waited 60 cycles per block (52 small) for span conversions. The
+  waits fell on the span starts between outputs 2 and 32, where spans of 1 to
+  8 outputs came faster than the controller converted them through its two
+  shadows. The engine sees these waits
   when the focusing lead is short, which happens when an event starts as soon as
   the previous one ends. The planner took an event, and started its 316-cycle
   hold pass, only once the previous event's last round had been issued. In
@@ -1011,6 +1097,16 @@ We read these figures as follows.
   long ones reach 95.2, 98.9, 96.5 and 96.7 % (89.3, 91.5, 92.7 and 95.1 %
   before). These figures are from ``make run-top_rate_back_to_back_large
   run-top_rate_random_large_large``.
+* With span conversion ahead of the steppers (above), the near-skin blocks no
+  longer hold the steppers up at these points. ``make
+  run-top_rate_back_to_back_large run-top_rate_random_large_large
+  run-top_rate_32x32_60_large`` on this tree gives 100.00 % for every event of
+  the first, at least 99.88 % for every event of the second, and 99.07 to
+  99.09 % for the third (43 cycles waiting for delays and 32 to 34 for
+  prefetch per event). ``make run-top_rate_random_short_small_small`` still
+  misses the target in event 3 (194 outputs, a last tile of 2-output blocks),
+  at 96.04 % with 18 cycles waiting for delays and 46 for prefetch. The tables
+  above are from the older tree and were not run again.
 * A block queue of eight entries instead of four, tried once on
   ``top_rate_128x8_60_tail_large``, let the planner and the steppers run
   through the last tile ahead of the engine (the header queue filled) and

@@ -33,7 +33,8 @@ Tests
      - The focusing arithmetic against exact geometry, and the RTL delays
        bit-exact against the study's integer model. ``focus-behind-*`` runs
        a short event from the skin right behind a long one and bounds the
-       short event's first header and idle outputs.
+       short event's first header and idle outputs. ``focus-purge-*`` drops
+       events while every queue holds their work and takes the tags again.
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
