@@ -709,9 +709,11 @@ header bound holds on both builds. The idle bound does not: the short event
 idles for 43 cycles in the large build and 36 in the small one with span
 conversion ahead (136 and 120 with the span controller before it), and
 ``known_issues.rst`` lists the case. Its near-skin blocks wait for rounds the
-pool has not delivered (13 cycles in the large build) and, with every round
-in, for conversions (18 cycles in the first near-skin block of either build).
-We have not found what holds those conversions back.
+pool has not delivered (13 cycles in the large build) and for conversions (18
+cycles in the first near-skin block of either build). That block's last round
+comes in 62 cycles before it starts in the small build and 41 in the large
+one, and a unit with five near pairs in it (small) has about 66 spans to
+convert, one per cycle, with four extensions for five pairs.
 
 A third set, ``dv/tests/cases/focus_purge.json`` (``make run-focus-purge-small
 run-focus-purge-large``), drops an event while the consumer takes nothing, so
