@@ -529,10 +529,13 @@ Events
 The planner has two event contexts. The next event's context takes an event
 as soon as the one before it has become current, loads its beams and elements
 into registers of its own and runs the event's hold pass. The current event's
-context plans blocks. The pool and the beam and element ports go to the
-current event whenever it wants them, and the hold pass gets the cycles it
-leaves free: its waits for the block queue and the anchor store, its element
-loads, and the time after its last round. A hold round that the current
+context plans blocks. It reads a block's elements while it reads the block's
+row, so the elements are in place for the first pair of the first round and
+a block costs its rounds, its beam loads when the pass changes, and about
+three cycles for the row and the hand-off. The pool and the beam and element
+ports go to the current event whenever it wants them, and the hold pass gets
+the cycles it leaves free: its waits for the block queue and the anchor
+store, its element reads, and the time after its last round. A hold round that the current
 event cuts into issues its beam term again and goes on with the next lane,
 because each pool unit holds one beam term. When the current event has issued
 its last round and the hold pass is out, the next event becomes current and
@@ -549,9 +552,11 @@ The pool keeps the largest pair value of the hold pass per unit. The first
 evaluation of the hold pass (its first beam or source term) restarts that
 maximum, and its last evaluation carries a mark. When the marked result
 leaves the pool, the pool reduces the units to one maximum and the planner
-stores the hold of that tag. The next event is taken only once that hold is
-stored, so one hold pass at most is in the pool. The hold is known long before
-the first block's first output can be stepped and its header sent.
+stores the hold of that tag. The next event can be taken before that, and
+loads its beams and elements, but its own hold pass issues nothing until the
+hold is stored, so one hold pass at most is in the pool. The hold is known
+long before the first block's first output can be stepped and its header
+sent.
 
 For example, with 64 channels and 4 beams in the small build (8 groups, one
 pass), the hold pass issues 8 x 18 = 144 evaluations. An event that finds the
@@ -586,7 +591,10 @@ results as they come out, so the events before and after it go on untouched:
   The current-event context hands out no further block. The block it is
   planning still gets its remaining rounds, because the span scheduler counts
   rounds, but each of them is closed by a single pair evaluation, one per
-  cycle.
+  cycle. Rows that a dropped event left in the row memory are never read,
+  and its half is cleared when the next event is taken or becomes current.
+  Blocks of the tag still in the block queue go to the span controller at
+  one per cycle, which drops them at intake.
 * The pool writes no anchor of the tag into the store, sends no code of it to
   the row memory and leaves the hold maximum alone. The rounds still count at
   the steppers, and a hold pass that had issued its last evaluation still
@@ -611,8 +619,11 @@ results as they come out, so the events before and after it go on untouched:
 A header or beat of the tag can therefore fall from the cycle after the drop.
 A tag dropped in its hold pass is free again one pool latency later, a few
 cycles under 100. A drop in the rounds of a block adds the closing rounds.
-With the next event on the tag already offered, the tag came back 86 to 111
-cycles after such a drop in both builds.
+With the next event on the tag already offered, it was taken 97 to 117
+cycles after such a drop in both builds. An event that the second context
+holds still has to become current first, and the offered event waits for
+that as it would without the drop (159 cycles after the drop in one large
+case).
 
 A drop of a tag that has no work in the unit changes nothing. After reset the
 unit waits 160 cycles before it takes an event, which clears the pool
@@ -670,8 +681,9 @@ step invariant within blocks and across tiles, and ``fb_first_delay``. It
 also asserts that a block has dense rounds only with a near pair and that its
 anchor positions include 0, 32 and 64. A second checker in the same file,
 bound into the planner, asserts that the two event contexts never issue in
-the same cycle, that no event is taken while a hold pass is still in the
-pool, and that neither half of the row memory holds more rows than it has.
+the same cycle, that no hold evaluation is issued while another hold pass is
+still in the pool, that a hold pass takes every pool cycle the current event
+leaves, and that neither half of the row memory holds more rows than it has.
 A third checker counts the pool's evaluations per tag from its issue register
 to the end of its pipelines and asserts that none of a tag is in flight when
 an event of that tag is taken, and that no header or beat of a dropped tag
@@ -706,14 +718,14 @@ short event's first header must come no later than the last output of the
 long one (``first_header_after``), and its 512 outputs may idle for 10 cycles
 (``idle_cycles``, 2 %). An event can also set its own ``backpressure``. The
 header bound holds on both builds. The idle bound does not: the short event
-idles for 43 cycles in the large build and 36 in the small one with span
-conversion ahead (136 and 120 with the span controller before it), and
-``known_issues.rst`` lists the case. Its near-skin blocks wait for rounds the
-pool has not delivered (13 cycles in the large build) and for conversions (18
-cycles in the first near-skin block of either build). That block's last round
-comes in 62 cycles before it starts in the small build and 41 in the large
-one, and a unit with five near pairs in it (small) has about 66 spans to
-convert, one per cycle, with four extensions for five pairs.
+idles for 36 cycles in either build with span conversion ahead (136 and 120
+with the span controller before it), and
+``known_issues.rst`` lists the case. Its two near-skin blocks wait 16 to 18
+cycles each for conversions, and the second one 2 cycles for rounds in the
+large build. The first one's last round comes in 62 cycles before it starts
+in the small build and 49 in the large one, and a unit with five near pairs
+in it (small) has about 66 spans to convert, one per cycle, with four
+extensions for five pairs.
 
 A third set, ``dv/tests/cases/focus_purge.json`` (``make run-focus-purge-small
 run-focus-purge-large``), drops an event while the consumer takes nothing, so

@@ -441,7 +441,9 @@ signal                 width  dir   meaning
 Events are offered in order. The transfer happens when ``evt_valid`` and both
 readies are high, and both generators take the event in that cycle. The apod
 generator sees ``evt_ready_focus``. It holds one taken event while it plans the
-previous one, so ``evt_ready_apod`` is low only while an event is held. The
+previous one, so ``evt_ready_apod`` is low while an event is held. It is also
+low while the offered tag still has work in the apod generator, which after
+a drop lasts at most 26 cycles (see ``apodization.rst``). The
 focus generator has a single ``evt_ready``, so the top gives it ``evt_valid &&
 evt_ready_apod`` as its valid. The DMA gets ``evt_accept`` (the three-way AND)
 with ``evt_accept_tag``. After an abort ``evt_valid`` can fall without a
@@ -729,6 +731,24 @@ the dropped event and may withdraw an offered header or beat of it. The window
 bank takes and discards any header or beat of a dropped tag, frees its slots,
 and takes a header only in a cycle where both generators' valids are high.
 
+In the window bank the dropped mark is registered, so its purge is complete
+two cycles after ``drop_valid``. By then both prefetch windows have let go of
+the tag's blocks and given their ids back, the active window is retired, and
+the front stages hold none of its beats. The bound checker asserts this. A
+refill request of the tag that the port has not yet accepted still holds its
+register, since the refill port has no withdrawal, and its answer comes back
+later. Each lane therefore marks the entries of its refill queue that carry
+the dropped tag as dead in the drop cycle, and a dead answer is thrown away.
+Without this mark the answer would be written into a new block that has the
+same tag and, through the give-back, the same id. That can happen only when
+the tag is fired again before the held request is accepted, which the
+window testbench's ``window_reuse_*`` cases force by stalling the refill
+ports for 12 cycles after each drop and firing the next event on the tag 4
+cycles after it. Such a request is then answered from the new capture, and
+the lane waits for that word. In the system the sequencer writes the
+dropped event's status before it fires the tag again, and a held request of
+a landed word is accepted long before, so this wait does not occur there.
+
 Latencies
 ---------
 
@@ -784,7 +804,7 @@ focus               element words 0 and 1 per lane,            16 x (20 x 64)   
                     ``dwd_ram_sp``
 focus               delay buffer, two blocks, with last and    2,563 x 128           643 x 128
                     tag, ``dwd_ram_1r1w``
-focus               header FIFO, ``dwd_fifo``                  4 entries             4 entries
+focus               header queue, ``dwd_tag_fifo``             4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
 focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
@@ -894,6 +914,18 @@ one runs its hold pass in the pool cycles that the current one leaves idle,
 and becomes current as soon as the current one has issued its last round.
 Every evaluation carries its event tag, so the pool runs on across events.
 
+No result of the pool ever waits for room, because its room is taken before
+the evaluation is issued. A round of the current event takes a round of the
+anchor store. The codes of a tile go to the half of the row memory that holds
+one tile ahead, and the planner never walks further ahead than that. The hold
+pass writes only its units' hold maximum, and one hold pass at a time is in
+the pool. The hold pass therefore needs no room downstream and takes every
+pool cycle that the current event leaves, also while the store and the
+steppers are full because the engine is stalled. In
+``top_rate_256x8_30_back_to_back`` (short events back to back at 256 x 8 and
+30 MSPS) every event's hold pass was out before the event ahead of it had
+issued its last round.
+
 The pool discards the results of a dropped tag at the end of its pipelines
 and counts the evaluations in flight per tag. Focus takes an event only when
 its tag has no evaluation in flight and no entry in the planner's two
@@ -903,7 +935,7 @@ generation bit goes with the tag. A drop empties the planner, the steppers,
 the header queue and the delay buffer of the tag at once, so none of this
 waits for the engine. The block being planned gets its remaining rounds
 closed at one per cycle, because the span scheduler counts rounds. A tag
-dropped in its hold pass or its rounds is free again about 90 to 110 cycles
+dropped in its hold pass or its rounds is free again about 100 to 120 cycles
 after the drop, one pool latency plus the closing rounds. ``focusing.rst``
 gives the details.
 

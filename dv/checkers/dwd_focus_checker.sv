@@ -255,27 +255,34 @@ module dwd_planner_checker (
     input wire next_final,
     input wire hold_wait,
     input wire hold_done,
-    input wire evt_ready,
     input wire promote,
-    input wire current_idle
+    input wire current_idle,
+    input wire hold_pending
 );
 
   // The pool takes one context per cycle
   a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(round_issue && next_issue));
 
-  // One hold pass in the pool at a time: no event is taken between a hold
-  // pass's last evaluation and its hold
+  // One hold pass in the pool at a time: no hold evaluation is issued between
+  // a hold pass's last evaluation and its hold
   a_hold_wait :
   assert property (@(posedge clk) disable iff (!rst_n) next_final |=> hold_wait);
-  a_hold_blocks_intake :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !evt_ready);
+  a_hold_blocks_next_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait |-> !next_issue);
   a_hold_done_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) hold_done |-> hold_wait);
 
   // The next event becomes current only behind an idle current context
   a_promote_idle :
   assert property (@(posedge clk) disable iff (!rst_n) promote |-> current_idle);
+
+  // The hold pass needs no room anywhere downstream: it takes every pool cycle
+  // that the current event leaves, even while the store or the steppers are
+  // full
+  a_hold_pass_issues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_pending |-> round_issue || next_issue);
 
 endmodule
 
@@ -287,9 +294,10 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
     .next_final  (next_final),
     .hold_wait   (hold_wait_reg),
     .hold_done   (hold_done),
-    .evt_ready   (evt_ready),
     .promote     (promote),
-    .current_idle(state_reg == S_IDLE)
+    .current_idle(state_reg == S_IDLE),
+    .hold_pending((next_state_reg == N_SOURCE || next_state_reg == N_ROUND) && !next_stop &&
+        !hold_wait_reg)
 );
 
 // Assertions on the planner's anchor rows
@@ -332,7 +340,11 @@ bind dwd_planner_rows dwd_planner_rows_checker #(
 );
 
 // Assertions on tag reuse and drops in the focusing generator
-module dwd_focus_tag_checker (
+module dwd_focus_tag_checker #(
+    parameter integer BUFFER_DEPTH = 128,
+    parameter integer COUNT_W      = 8,
+    parameter integer HEADER_PTR_W = 2
+) (
     input wire       clk,
     input wire       rst_n,
     input wire       evt_take,
@@ -347,13 +359,17 @@ module dwd_focus_tag_checker (
     input wire [1:0] fb_tag,
     input wire       fc_valid,
     input wire [1:0] fc_tag,
-    input wire       out_header,
-    input wire [2:0] header_level,
-    input wire       buffer_write,
-    input wire [7:0] buffer_filled,
-    input wire       buffer_held,
-    input wire [7:0] buffer_reserved
+    input wire                    out_header,
+    input wire [  HEADER_PTR_W:0] header_level,
+    input wire                    buffer_write,
+    input wire [     COUNT_W-1:0] buffer_filled,
+    input wire                    buffer_held,
+    input wire [     COUNT_W-1:0] buffer_reserved
 );
+
+  localparam [HEADER_PTR_W:0] HEADER_DEPTH = 1 << HEADER_PTR_W;
+  localparam [COUNT_W-1:0] BUFFER_SIZE = BUFFER_DEPTH[COUNT_W-1:0];
+
 
   // Evaluations of every tag between the pool's issue register and the end
   // of its pipelines
@@ -397,17 +413,22 @@ module dwd_focus_tag_checker (
   // The header queue and the delay buffer always have the room that was
   // reserved
   a_header_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) out_header |-> header_level != HEADER_DEPTH);
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_write |-> buffer_filled + {7'd0, buffer_held} < 8'd128);
+      buffer_write |-> buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} < BUFFER_SIZE);
   a_buffer_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_reserved <= 8'd128 && buffer_filled + {7'd0, buffer_held} <= buffer_reserved);
+      buffer_reserved <= BUFFER_SIZE &&
+      buffer_filled + {{(COUNT_W - 1) {1'b0}}, buffer_held} <= buffer_reserved);
 
 endmodule
 
-bind dwd_focus dwd_focus_tag_checker u_focus_tag_checker (
+bind dwd_focus dwd_focus_tag_checker #(
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .COUNT_W     (COUNT_W),
+    .HEADER_PTR_W(HEADER_PTR_W)
+) u_focus_tag_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .evt_take       (evt_valid && evt_ready),
