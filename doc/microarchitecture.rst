@@ -1133,9 +1133,9 @@ We read these figures as follows.
   longer hold the steppers up at these points. ``make
   run-top_rate_back_to_back_large run-top_rate_random_large_large
   run-top_rate_32x32_60_large`` on this tree gives 100.00 % for every event of
-  the first, at least 99.88 % for every event of the second, and 99.07 to
-  99.09 % for the third (43 cycles waiting for delays and 32 to 34 for
-  prefetch per event). ``make run-top_rate_random_short_small_small`` still
+  the first, at least 99.88 % for every event of the second, and 99.21 % for
+  every event of the third (31 cycles waiting for delays and 32 for prefetch
+  per event). ``make run-top_rate_random_short_small_small`` still
   misses the target in event 3 (194 outputs, a last tile of 2-output blocks),
   at 96.04 % with 18 cycles waiting for delays and 46 for prefetch. The tables
   above are from the older tree and were not run again.
