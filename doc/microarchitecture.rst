@@ -1137,7 +1137,7 @@ We read these figures as follows.
   every event of the third (31 cycles waiting for delays and 32 for prefetch
   per event). ``make run-top_rate_random_short_small_small`` still
   misses the target in event 3 (194 outputs, a last tile of 2-output blocks),
-  at 96.04 % with 18 cycles waiting for delays and 46 for prefetch. The tables
+  at 96.76 % with 6 cycles waiting for delays and 46 for prefetch. The tables
   above are from the older tree and were not run again.
 * A block queue of eight entries instead of four, tried once on
   ``top_rate_128x8_60_tail_large``, let the planner and the steppers run
