@@ -33,7 +33,9 @@ Tests
      - The focusing arithmetic against exact geometry, and the RTL delays
        bit-exact against the study's integer model. ``focus-behind-*`` runs
        a short event from the skin right behind a long one and bounds the
-       short event's first header and idle outputs. ``focus-drop-*`` offers
+       short event's first header and idle outputs. ``focus-purge-*`` drops
+       events while every queue holds their work and takes the tags again.
+       ``focus-drop-*`` offers
        the next event on a dropped tag 1 to 93 cycles after drops in the
        hold pass, the first tile's rounds, the second context and a
        consumer stall, and after two drops in a row. ``focus-hold-stalled-*``
