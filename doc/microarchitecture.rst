@@ -178,6 +178,7 @@ module                       unit             job
 ``dwd_apod_stepper``         apod             plan slots, ``ab_*`` headers, weight stepping
 ``dwd_window_bank``          window bank      header pairing, front stages, advance decision,
                                               overrun flag
+``dwd_window_header``        window bank      lane minima of a header, first window of each lane
 ``dwd_window_prep``          window bank      per lane: window base, step, tap offsets
 ``dwd_window_lane``          window bank      per lane: active and prefetch windows, refills
 ``dwd_coef_table``           beam units       FIR coefficients, two banks, shared by all lanes

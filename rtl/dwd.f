@@ -36,6 +36,7 @@ dwd_apod_tables.v
 dwd_apod.v
 dwd_window_lane.v
 dwd_window_prep.v
+dwd_window_header.v
 dwd_window_bank.v
 dwd_coef_table.v
 dwd_lane.v

@@ -126,12 +126,6 @@ module dwd_window_bank #(
   localparam integer ID_W = 3;
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
-  // Scan steps of two units each
-  localparam integer STEP_W = UNIT_W - 1;
-
-  localparam [1:0] HDR_IDLE = 2'd0;
-  localparam [1:0] HDR_SCAN = 2'd1;
-  localparam [1:0] HDR_DONE = 2'd2;
 
   // Registered inputs
   reg  [           15:0] landed_samples_reg;
@@ -146,10 +140,7 @@ module dwd_window_bank #(
   reg                    flag_valid_reg;
   reg  [      TAG_W-1:0] flag_tag_reg;
 
-  // Header intake
-  reg  [            1:0] hdr_state_reg;
-  reg  [     STEP_W-1:0] hdr_step_reg;
-  reg  [INT_W*LANES-1:0] hdr_min_reg;
+  // Id of the next block
   reg  [       ID_W-1:0] next_id_reg;
 
   // Four block slots, by the low bits of the block id
@@ -261,86 +252,35 @@ module dwd_window_bank #(
   wire fc_discard = fc_valid && dropped_reg[fc_tag];
   wire ac_discard = ac_valid && dropped_reg[ac_tag];
 
-  // Header intake: the lane minima of the first delays take two units per
-  // cycle, and the header is taken once a prefetch window is free. A
+  // Header intake: the header is taken once a prefetch window is free. A
   // generator may withdraw a header after a drop, so the scan restarts
   // whenever the pair it started on is no longer offered.
   wire hdr_offer = fb_valid && ab_valid && !dropped_reg[fb_tag] && !dropped_reg[ab_tag];
   wire hdr_take;
+  wire hdr_done;
   wire swap_now;
-  wire [UNIT_W-1:0] hdr_even_unit = {hdr_step_reg, 1'b0};
-  wire [UNIT_W-1:0] hdr_odd_unit = {hdr_step_reg, 1'b1};
   wire [CTX_W-1:0] hdr_context = fb_context;
   wire hdr_first_block = (hdr_context[CTX_TILE+:8] == 8'd0) &&
       (hdr_context[CTX_PASS+:2] == 2'd0) && (hdr_context[CTX_GROUP+:4] == 4'd0);
   wire [1:0] hdr_phase = ~hdr_context[CTX_GROUP+:2];
+  wire [17*LANES-1:0] hdr_start;
+  wire [LANES-1:0] hdr_lanes;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hdr_state_reg <= HDR_IDLE;
-      hdr_step_reg  <= {STEP_W{1'b0}};
-    end else begin
-      case (hdr_state_reg)
-        HDR_IDLE: begin
-          if (hdr_offer) begin
-            hdr_state_reg <= HDR_SCAN;
-            hdr_step_reg  <= {STEP_W{1'b0}};
-          end
-        end
-        HDR_SCAN: begin
-          if (!hdr_offer) hdr_state_reg <= HDR_IDLE;
-          else if (&hdr_step_reg) hdr_state_reg <= HDR_DONE;
-          hdr_step_reg <= hdr_step_reg + 1'b1;
-        end
-        default: begin
-          if (hdr_take || !hdr_offer) hdr_state_reg <= HDR_IDLE;
-        end
-      endcase
-    end
-  end
-
-  reg [  INT_W*LANES-1:0] hdr_min_next;
-  reg [        INT_W-1:0] hdr_even;
-  reg [        INT_W-1:0] hdr_odd;
-  reg [        INT_W-1:0] hdr_value;
-  reg [        UNITS-1:0] hdr_lane_active;
-  reg [DELAY_W*UNITS-1:0] hdr_lane_delay;
-
-  always @(*) begin : scan_minimum
-    integer j;
-
-    for (j = 0; j < LANES; j = j + 1) begin
-      hdr_lane_active = ab_active[j*UNITS+:UNITS];
-      hdr_lane_delay = fb_first_delay[j*UNITS*DELAY_W+:UNITS*DELAY_W];
-      hdr_even = hdr_lane_active[hdr_even_unit] ?
-          hdr_lane_delay[hdr_even_unit*DELAY_W+FRAC_W+:INT_W] : {INT_W{1'b1}};
-      hdr_odd = hdr_lane_active[hdr_odd_unit] ?
-          hdr_lane_delay[hdr_odd_unit*DELAY_W+FRAC_W+:INT_W] : {INT_W{1'b1}};
-      hdr_value = (hdr_odd < hdr_even) ? hdr_odd : hdr_even;
-      if (hdr_step_reg == 0 || hdr_value < hdr_min_reg[j*INT_W+:INT_W]) begin
-        hdr_min_next[j*INT_W+:INT_W] = hdr_value;
-      end else begin
-        hdr_min_next[j*INT_W+:INT_W] = hdr_min_reg[j*INT_W+:INT_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hdr_state_reg == HDR_SCAN) hdr_min_reg <= hdr_min_next;
-  end
-
-  // Base plus group phase of each lane's first window
-  reg [17*LANES-1:0] hdr_start;
-  reg [   LANES-1:0] hdr_lanes;
-
-  always @(*) begin : first_windows
-    integer j;
-
-    for (j = 0; j < LANES; j = j + 1) begin
-      hdr_start[j*17+:17] = {1'b0, hdr_min_reg[j*INT_W+:INT_W]} - 17'd3 + {15'd0, hdr_phase};
-      hdr_lanes[j] = |ab_active[j*UNITS+:UNITS];
-    end
-  end
+  dwd_window_header #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_header (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .offer      (hdr_offer),
+      .take       (hdr_take),
+      .done       (hdr_done),
+      .phase      (hdr_phase),
+      .first_delay(fb_first_delay),
+      .active     (ab_active),
+      .start      (hdr_start),
+      .lanes      (hdr_lanes)
+  );
 
   // Dropped blocks in the prefetch windows give their ids back when no live
   // block follows them. A dropped first window with a live second one leaves
@@ -364,8 +304,7 @@ module dwd_window_bank #(
   wire p1_stays = !p_shift && p1_live_reg;
   wire take_p0 = !p0_stays;
 
-  assign hdr_take = (hdr_state_reg == HDR_DONE) && hdr_offer && !p1_stays && !p0_dead &&
-      !p1_dead && !slot_clash;
+  assign hdr_take = hdr_done && hdr_offer && !p1_stays && !p0_dead && !p1_dead && !slot_clash;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -50,7 +50,7 @@ MUTANTS_CONTROL_window_bank := 2
 MUTANTS_SEED_window_bank    := 1
 # Redrawn once for one datapath row with seed 2 when the line of M014 went
 MUTANTS_TESTS_window_bank   := $(foreach s,random utilization overrun,$(foreach b,large small,window_$(s)_$(b)))
-MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_bank.v
+MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_header.v rtl/dwd_window_bank.v
 
 MUTANTS_SHARE_apod   := 6
 MUTANTS_CONTROL_apod := 3

@@ -1136,7 +1136,7 @@ module tb_window_bank #(
       $display(
           "p0 %b %0d p1 %b %0d w_id %0d next_id %0d prep_id %0d hdr %0d r1 %b r2 %b c %b c_id %0d c_index %0d go %b dropped %b p0_complete %b hold_met %b",
           dut.p0_live_reg, dut.p0_id_reg, dut.p1_live_reg, dut.p1_id_reg, dut.w_id_reg,
-          dut.next_id_reg, dut.prep_id_reg, dut.hdr_state_reg, dut.r1_valid_reg, dut.r2_valid_reg,
+          dut.next_id_reg, dut.prep_id_reg, dut.u_header.hdr_state_reg, dut.r1_valid_reg, dut.r2_valid_reg,
           dut.c_valid_reg, dut.c_id_reg, dut.c_index_reg, dut.go_reg, dut.dropped_reg,
           dut.p0_complete_reg, dut.slot_hold_met_reg);
       errors++;

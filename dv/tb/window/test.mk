@@ -6,11 +6,11 @@
 
 RTL_DIR     ?= rtl
 WINDOW_TB   := dv/tb/window
-WINDOW_RTL   = $(addprefix $(RTL_DIR)/,dwd_window_prep.v dwd_window_lane.v dwd_window_bank.v)
+WINDOW_RTL   = $(addprefix $(RTL_DIR)/,dwd_window_prep.v dwd_window_lane.v dwd_window_header.v dwd_window_bank.v)
 WINDOW_SIM   = $(SIM) -I$(RTL_DIR)/include $(WINDOW_RTL) dv/checkers/dwd_window_bank_checker.sv dv/checkers/dwd_perf_monitor.sv \
   $(WINDOW_TB)/tb_window_bank.sv --top tb_window_bank -GLANES=$(LANES_$(1)) \
   -GUNITS=$(UNITS_$(1)) -GSCENARIO=$(2) $(call SIM_SEED,$(3)) \
-  $(call SIM_RANDOM_STATE,$(3),dwd_window_bank dwd_window_lane dwd_window_prep)
+  $(call SIM_RANDOM_STATE,$(3),dwd_window_bank dwd_window_header dwd_window_lane dwd_window_prep)
 
 WINDOW_SCENARIO_random      := 0
 WINDOW_SCENARIO_utilization := 1
