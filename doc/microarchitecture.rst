@@ -191,7 +191,8 @@ module                       unit             job
 ``dwd_iq_fir_table``         IQ               IQ FIR coefficients, two banks, shared
 ``dwd_sine_table``           IQ               cosine and sine ROM (generated)
 ``dwd_iq_saturate``          IQ               saturation to 24 bits
-``dwd_dma``                  DMA              slot allocation, segments, ordering, completion
+``dwd_dma``                  DMA              slot allocation, segments, ordering
+``dwd_dma_events``           DMA              counts per event, completion, bus error flags
 ``dwd_dma_pack``             DMA              per-unit packing into 16-byte words
 ``dwd_dma_stage``            DMA              staging banks, residue registers, sender, compounding add
 ``dwd_dma_bank``             DMA              one staging bank, its queues and port arbitration

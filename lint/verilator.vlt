@@ -22,11 +22,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'PAIRS'*"
 lint_off -rule PINCONNECTEMPTY
 
 // Header and address ports carry whole words, and each reader uses some fields
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*'hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*'hdr'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*'line_addr'*"
 // The low quotient bits of the output count are fraction
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*count_product*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*output_count_m1*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*count_product*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*output_count_m1*"
 
 // The fire is watched by the checker only; container bits 15:14 and the
 // upper table address bits are unused by design

@@ -52,6 +52,7 @@ dwd_dma_bank.v
 dwd_dma_stage.v
 dwd_dma_pack.v
 dwd_dma_order.v
+dwd_dma_events.v
 dwd_dma.v
 dwd_axi_master.v
 dwd_event_fields.v

@@ -80,49 +80,16 @@ module dwd_dma #(
   localparam integer BLOCK_W = 29;
   localparam integer WORD_INFO_W = 2 + BEAM_W + 13 + 128 + 16 + 1;
 
-  // Reciprocals for ceil(N / D), exact for N up to 16,384
-  function [17:0] decimation_reciprocal;
-    input [2:0] decimation_minus_one;
-    begin
-      case (decimation_minus_one)
-        3'd0: decimation_reciprocal = 18'd131072;
-        3'd1: decimation_reciprocal = 18'd65536;
-        3'd2: decimation_reciprocal = 18'd43691;
-        3'd3: decimation_reciprocal = 18'd32768;
-        3'd4: decimation_reciprocal = 18'd26215;
-        3'd5: decimation_reciprocal = 18'd21846;
-        3'd6: decimation_reciprocal = 18'd18725;
-        default: decimation_reciprocal = 18'd16384;
-      endcase
-    end
-  endfunction
-
-  // ------------------------------------------------------------------
-  // Per-event state
-  // ------------------------------------------------------------------
-  reg  [                  3:0] event_open_reg;
-  reg  [                  3:0] event_dropped_reg;
-  reg  [                  3:0] event_error_reg;
-  reg  [                  3:0] event_accumulate_reg;
-  reg  [                  3:0] event_iq_reg;
-  reg  [                  5:0] event_beams_reg      [0:3];
-  reg  [                  5:0] event_lines_reg      [0:3];
-  reg  [                 12:0] event_words_m1_reg   [0:3];
-  reg  [                  2:0] event_age_reg        [0:3];
-  reg  [             SLOT_W:0] event_slots_reg      [0:3];
-  reg  [                  3:0] event_writes_reg     [0:3];
-  reg  [                  3:0] event_reads_reg      [0:3];
-  reg  [                  2:0] accept_count_reg;
-
-  reg                          accept_pending_reg;
-  reg  [                  1:0] accept_tag_reg;
-
-  // A drop frees slots one cycle late, once the event's words are refused
-  reg                          drop_pending_reg;
-  reg  [                  1:0] drop_pending_tag_reg;
-
+  // Event fields, kept by the event bookkeeping below
+  wire [                  3:0] event_open;
+  wire [                  3:0] event_dropped;
+  wire [                  3:0] event_accumulate;
+  wire [                  3:0] event_iq;
   wire [                  3:0] event_delivered;
-  wire [                  3:0] event_finished;
+  wire [                 11:0] event_ages;
+  wire [                 12:0] event_words_m1;
+  wire                         drop_pending;
+  wire [                  1:0] drop_pending_tag;
 
   // ------------------------------------------------------------------
   // Per-unit word assembly
@@ -147,7 +114,7 @@ module dwd_dma #(
           .s_ot_sample   (s_ot_sample[14*unit+:14]),
           .s_ot_line_last(s_ot_line_last[unit]),
           .s_ot_data     (s_ot_data[64*unit+:64]),
-          .event_iq      (event_iq_reg),
+          .event_iq      (event_iq),
           .m_word_valid  (out_valid[unit]),
           .m_word_ready  (out_ready[unit]),
           .m_word_info   (out_info[WORD_INFO_W*unit+:WORD_INFO_W])
@@ -234,7 +201,7 @@ module dwd_dma #(
     if (a_valid_reg && (!b_valid_reg || b_advance)) begin
       b_info_reg     <= a_info_reg;
       b_line_reg     <= line_addr[39:4];
-      b_words_m1_reg <= event_words_m1_reg[a_tag];
+      b_words_m1_reg <= event_words_m1;
     end
   end
 
@@ -304,7 +271,7 @@ module dwd_dma #(
   };
   wire open_block_match = ((b_block_base ^ b_block_step ^ open_block ^ open_carry) == {BLOCK_W{1'b0}});
 
-  wire b_dropped = event_dropped_reg[b_tag];
+  wire b_dropped = event_dropped[b_tag];
   wire               b_hit = beam_open_reg[b_beam] && (slot_tag_reg[beam_slot_reg[b_beam]] == b_tag) &&
       open_block_match;
   wire b_allocate = b_valid_reg && !b_dropped && !b_hit;
@@ -325,7 +292,7 @@ module dwd_dma #(
   // ------------------------------------------------------------------
   // Read-back issue (accumulate mode)
   // ------------------------------------------------------------------
-  wire                     read_push = b_write && b_allocate && event_accumulate_reg[b_tag];
+  wire                     read_push = b_write && b_allocate && event_accumulate[b_tag];
   wire [       SLOT_W-1:0] read_head;
   wire [              1:0] read_tag;
   wire                     read_skip;
@@ -348,16 +315,12 @@ module dwd_dma #(
   // Slot and event tables seen by the ordering check
   wire [      2*SLOTS-1:0] slot_tags;
   wire [BLOCK_W*SLOTS-1:0] slot_blocks;
-  wire [             11:0] event_ages;
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_view
       assign slot_tags[2*slot+:2] = slot_tag_reg[slot];
       assign slot_blocks[BLOCK_W*slot+:BLOCK_W] = slot_block_reg[slot];
-    end
-    for (slot = 0; slot < 4; slot = slot + 1) begin : g_age_view
-      assign event_ages[3*slot+:3] = event_age_reg[slot];
     end
   endgenerate
 
@@ -379,8 +342,8 @@ module dwd_dma #(
       .read_first      (slot_first_reg[read_head]),
       .read_end        (slot_end_reg[read_head]),
       .read_skip       (read_skip),
-      .event_open      (event_open_reg),
-      .event_dropped   (event_dropped_reg),
+      .event_open      (event_open),
+      .event_dropped   (event_dropped),
       .event_delivered (event_delivered),
       .event_ages      (event_ages),
       .sending         (sending_reg),
@@ -431,13 +394,13 @@ module dwd_dma #(
   wire [1:0] send_tag = slot_tag_reg[send_head];
   wire               send_read_ok = !slot_accumulate_reg[send_head] ||
       (slot_read_reg[send_head] == READ_LANDED) || (slot_read_reg[send_head] == READ_NONE);
-  wire send_discard = send_head_valid && send_read_ok && event_dropped_reg[send_tag];
+  wire send_discard = send_head_valid && send_read_ok && event_dropped[send_tag];
   wire stage_send_ready;
   wire stage_wd_valid;
   wire stage_wd_ready;
   wire send_slot_read;
 
-  wire               send_start = send_head_valid && send_read_ok && !event_dropped_reg[send_tag] &&
+  wire               send_start = send_head_valid && send_read_ok && !event_dropped[send_tag] &&
       stage_send_ready && (!sending_reg || m_wq_ready) && writes_room;
 
   // The address is latched, because a short burst may free its slot before
@@ -527,13 +490,13 @@ module dwd_dma #(
   // Slots of dropped events freed where their read leaves or lands
   reg [SLOTS-1:0] drop_frees;
   wire skip_frees = read_skip && !slot_complete_reg[read_head];
-  wire             land_frees = m_rd_valid && m_rd_last && in_read_valid && event_dropped_reg[landed_tag] &&
+  wire             land_frees = m_rd_valid && m_rd_last && in_read_valid && event_dropped[landed_tag] &&
       !slot_complete_reg[in_read_slot];
 
   always @(*) begin
     for (index = 0; index < SLOTS; index = index + 1) begin
       drop_frees[index] = slot_used_reg[index] && !slot_complete_reg[index] &&
-          (slot_tag_reg[index] == drop_pending_tag_reg) &&
+          (slot_tag_reg[index] == drop_pending_tag) &&
           ((slot_read_reg[index] == READ_NONE) || (slot_read_reg[index] == READ_LANDED));
     end
   end
@@ -553,9 +516,9 @@ module dwd_dma #(
       end
     end else begin
       // Beams of a dropped event close, ahead of new words that open them
-      if (drop_pending_reg) begin
+      if (drop_pending) begin
         for (index = 0; index < BEAMS_MAX; index = index + 1) begin
-          if (slot_tag_reg[beam_slot_reg[index]] == drop_pending_tag_reg) begin
+          if (slot_tag_reg[beam_slot_reg[index]] == drop_pending_tag) begin
             beam_open_reg[index] <= 1'b0;
           end
         end
@@ -565,13 +528,13 @@ module dwd_dma #(
       if (b_write && b_allocate) begin
         slot_used_reg[b_slot]       <= 1'b1;
         slot_complete_reg[b_slot]   <= 1'b0;
-        slot_accumulate_reg[b_slot] <= event_accumulate_reg[b_tag];
+        slot_accumulate_reg[b_slot] <= event_accumulate[b_tag];
         slot_tag_reg[b_slot]        <= b_tag;
         slot_rotation_reg[b_slot]   <= b_beam[2:0];
         slot_block_reg[b_slot]      <= b_block;
         slot_first_reg[b_slot]      <= b_word;
         slot_end_reg[b_slot]        <= b_end_here ? b_line_end[6:0] : 7'd127;
-        slot_read_reg[b_slot]       <= event_accumulate_reg[b_tag] ? READ_QUEUED : READ_NONE;
+        slot_read_reg[b_slot]       <= event_accumulate[b_tag] ? READ_QUEUED : READ_NONE;
       end
       if (b_write) begin
         slot_last_reg[b_slot]      <= b_word;
@@ -608,7 +571,7 @@ module dwd_dma #(
       // slot whose read is still queued or issued is freed when the read
       // leaves the queue or lands, because a freed slot with an entry left in
       // the queue could be allocated again and read twice.
-      if (drop_pending_reg) begin
+      if (drop_pending) begin
         for (index = 0; index < SLOTS; index = index + 1) begin
           if (drop_frees[index]) begin
             slot_used_reg[index] <= 1'b0;
@@ -627,178 +590,60 @@ module dwd_dma #(
   // ------------------------------------------------------------------
   // Event bookkeeping
   // ------------------------------------------------------------------
-  wire [ 5:0] header_beams = hdr[`DWD_CTL_BEAMS];
-  wire        header_iq = hdr[`DWD_CTL_IQ];
-  wire [ 2:0] header_decimation = hdr[`DWD_CTL_DECIMATION];
-  wire [ 7:0] header_compound = hdr[`DWD_CTL_COMPOUND];
-  wire [13:0] header_count_m1 = hdr[32*`DWD_HDR_OUTPUT+:14];
-  wire [ 2:0] header_step = header_iq ? header_decimation : 3'd0;
-  wire [14:0] count_rounded = {1'b0, header_count_m1} + 15'd1 + {12'd0, header_step};
-  wire [32:0] count_product = {18'd0, count_rounded} * {15'd0, decimation_reciprocal(header_step)};
-  wire [15:0] output_count = count_product[32:17];
-  wire [15:0] output_count_m1 = output_count - 16'd1;
-
-  assign hdr_tag = accept_tag_reg;
-
-  genvar tag_index;
-  generate
-    for (tag_index = 0; tag_index < 4; tag_index = tag_index + 1) begin : g_event
-      assign event_delivered[tag_index] = event_dropped_reg[tag_index] ||
-          (event_lines_reg[tag_index] == event_beams_reg[tag_index]);
-      assign event_finished[tag_index] = event_open_reg[tag_index] &&
-          !(accept_pending_reg && (accept_tag_reg == tag_index)) &&
-          event_delivered[tag_index] && (event_slots_reg[tag_index] == {(SLOT_W + 1) {1'b0}}) &&
-          (event_writes_reg[tag_index] == 4'd0) && (event_reads_reg[tag_index] == 4'd0);
-    end
-  endgenerate
-
-  reg     [1:0] done_tag;
-  reg           done_found;
-  integer       done_scan;
-
-  always @(*) begin
-    done_tag   = 2'd0;
-    done_found = 1'b0;
-    for (done_scan = 3; done_scan >= 0; done_scan = done_scan - 1) begin
-      if (event_finished[done_scan]) begin
-        done_tag   = done_scan[1:0];
-        done_found = 1'b1;
-      end
-    end
-  end
-
-  reg       lines_done_reg;
-  reg [1:0] lines_done_tag_reg;
-  reg       lines_done_err_reg;
-
-  assign lines_done = lines_done_reg;
-  assign lines_done_tag = lines_done_tag_reg;
-  assign lines_done_err = lines_done_err_reg;
-
-  // Slot counts per event
   wire [1:0] freed_tag_read = slot_tag_reg[send_read_slot];
-  integer    tag_scan;
-  reg  [SLOT_W:0] drop_freed;
 
-  always @(*) begin
-    drop_freed = {(SLOT_W + 1) {1'b0}};
-    for (index = 0; index < SLOTS; index = index + 1) begin
-      if (drop_pending_reg && drop_frees[index]) begin
-        drop_freed = drop_freed + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      event_open_reg       <= 4'd0;
-      event_dropped_reg    <= 4'd0;
-      event_error_reg      <= 4'd0;
-      event_accumulate_reg <= 4'd0;
-      event_iq_reg         <= 4'd0;
-      accept_count_reg     <= 3'd0;
-      accept_pending_reg   <= 1'b0;
-      accept_tag_reg       <= 2'd0;
-      drop_pending_reg     <= 1'b0;
-      drop_pending_tag_reg <= 2'd0;
-      lines_done_reg       <= 1'b0;
-      lines_done_tag_reg   <= 2'd0;
-      lines_done_err_reg   <= 1'b0;
-      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
-        event_beams_reg[tag_scan]    <= 6'd0;
-        event_lines_reg[tag_scan]    <= 6'd0;
-        event_words_m1_reg[tag_scan] <= 13'd0;
-        event_age_reg[tag_scan]      <= 3'd0;
-        event_slots_reg[tag_scan]    <= {(SLOT_W + 1) {1'b0}};
-        event_writes_reg[tag_scan]   <= 4'd0;
-        event_reads_reg[tag_scan]    <= 4'd0;
-      end
-    end else begin
-      // Latch the header one cycle after the hand-off
-      accept_pending_reg <= evt_accept;
-      if (evt_accept) begin
-        accept_tag_reg                    <= evt_accept_tag;
-        event_open_reg[evt_accept_tag]    <= 1'b1;
-        event_dropped_reg[evt_accept_tag] <= 1'b0;
-        event_error_reg[evt_accept_tag]   <= 1'b0;
-        event_lines_reg[evt_accept_tag]   <= 6'd0;
-        event_age_reg[evt_accept_tag]     <= accept_count_reg;
-        accept_count_reg                  <= accept_count_reg + 3'd1;
-      end
-      if (accept_pending_reg) begin
-        event_beams_reg[accept_tag_reg] <= header_beams;
-        event_iq_reg[accept_tag_reg] <= header_iq;
-        event_accumulate_reg[accept_tag_reg] <= (header_compound != 8'd0);
-        event_words_m1_reg[accept_tag_reg]   <= header_iq ? output_count_m1[13:1] :
-            {1'b0, output_count_m1[13:2]};
-      end
-
-      // Lines delivered to staging
-      if (b_write && b_line_last) begin
-        event_lines_reg[b_tag] <= event_lines_reg[b_tag] + 6'd1;
-      end
-
-      // Slot, write and read counts
-      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
-        event_slots_reg[tag_scan] <= event_slots_reg[tag_scan] +
-            {{SLOT_W{1'b0}}, (b_write && b_allocate && (b_tag == tag_scan[1:0]))} -
-            {{SLOT_W{1'b0}}, (send_slot_read && (freed_tag_read == tag_scan[1:0]))} -
-            {{SLOT_W{1'b0}}, (send_discard && (send_tag == tag_scan[1:0]))} -
-            ((drop_pending_reg && (drop_pending_tag_reg == tag_scan[1:0])) ? drop_freed :
-            {(SLOT_W + 1) {1'b0}}) -
-            {{SLOT_W{1'b0}}, (skip_frees && (read_tag == tag_scan[1:0]))} -
-            {{SLOT_W{1'b0}}, (land_frees && (landed_tag == tag_scan[1:0]))};
-        event_writes_reg[tag_scan] <= event_writes_reg[tag_scan] +
-            ((aw_accept && (aw_tag_reg == tag_scan[1:0])) ? 4'd1 : 4'd0) -
-            ((m_wb_valid && (response_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
-        event_reads_reg[tag_scan] <= event_reads_reg[tag_scan] +
-            ((m_rq_valid && m_rq_ready && (read_tag == tag_scan[1:0])) ? 4'd1 : 4'd0) -
-            ((m_rd_valid && m_rd_last && in_read_valid && (landed_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
-      end
-
-      // Errors
-      if (m_wb_valid && m_wb_err) begin
-        event_error_reg[response_tag] <= 1'b1;
-      end
-      if (m_rd_valid && m_rd_err && in_read_valid) begin
-        event_error_reg[landed_tag] <= 1'b1;
-      end
-
-      drop_pending_reg <= drop_valid;
-      if (drop_valid) begin
-        event_dropped_reg[drop_tag] <= 1'b1;
-        drop_pending_tag_reg        <= drop_tag;
-      end
-
-      // Completion, one event per cycle
-      lines_done_reg <= 1'b0;
-      if (done_found && !lines_done_reg) begin
-        lines_done_reg           <= 1'b1;
-        lines_done_tag_reg       <= done_tag;
-        lines_done_err_reg       <= event_error_reg[done_tag];
-        event_open_reg[done_tag] <= 1'b0;
-      end
-    end
-  end
-
-  // Bus errors go to the sequencer as they happen
-  reg       flag_valid_reg;
-  reg [1:0] flag_tag_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flag_valid_reg <= 1'b0;
-      flag_tag_reg   <= 2'd0;
-    end else begin
-      flag_valid_reg <= (m_wb_valid && m_wb_err) || (m_rd_valid && m_rd_err && in_read_valid);
-      flag_tag_reg   <= (m_wb_valid && m_wb_err) ? response_tag : landed_tag;
-    end
-  end
-
-  assign flag_valid = flag_valid_reg;
-  assign flag_tag = flag_tag_reg;
-  assign flag_bits = {
-    {(`DWD_ST_FLAGS_W - `DWD_ST_BUS_ERROR - 1) {1'b0}}, 1'b1, {`DWD_ST_BUS_ERROR{1'b0}}
-  };
+  dwd_dma_events #(
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .evt_accept        (evt_accept),
+      .evt_accept_tag    (evt_accept_tag),
+      .hdr_tag           (hdr_tag),
+      .hdr               (hdr),
+      .drop_valid        (drop_valid),
+      .drop_tag          (drop_tag),
+      .event_open        (event_open),
+      .event_dropped     (event_dropped),
+      .event_accumulate  (event_accumulate),
+      .event_iq          (event_iq),
+      .event_delivered   (event_delivered),
+      .event_ages        (event_ages),
+      .words_tag         (a_tag),
+      .words_m1          (event_words_m1),
+      .drop_pending      (drop_pending),
+      .drop_pending_tag  (drop_pending_tag),
+      .word_write        (b_write),
+      .word_allocate     (b_allocate),
+      .word_line_last    (b_line_last),
+      .word_tag          (b_tag),
+      .slot_read_free    (send_slot_read),
+      .slot_read_free_tag(freed_tag_read),
+      .send_discard      (send_discard),
+      .send_tag          (send_tag),
+      .drop_frees        (drop_frees),
+      .skip_frees        (skip_frees),
+      .land_frees        (land_frees),
+      .aw_accept         (aw_accept),
+      .aw_tag            (aw_tag_reg),
+      .m_wb_valid        (m_wb_valid),
+      .m_wb_err          (m_wb_err),
+      .response_tag      (response_tag),
+      .m_rq_valid        (m_rq_valid),
+      .m_rq_ready        (m_rq_ready),
+      .read_tag          (read_tag),
+      .m_rd_valid        (m_rd_valid),
+      .m_rd_last         (m_rd_last),
+      .m_rd_err          (m_rd_err),
+      .in_read_valid     (in_read_valid),
+      .landed_tag        (landed_tag),
+      .lines_done        (lines_done),
+      .lines_done_tag    (lines_done_tag),
+      .lines_done_err    (lines_done_err),
+      .flag_valid        (flag_valid),
+      .flag_tag          (flag_tag),
+      .flag_bits         (flag_bits)
+  );
 
 endmodule

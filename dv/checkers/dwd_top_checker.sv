@@ -238,7 +238,7 @@ bind dwd_top dwd_top_checker #(
     .gain_by_tag      (gain_by_tag),
     .apod_hdr_tag     (apod_hdr_tag),
     .apod_hdr         (apod_hdr),
-    .dma_hdr_read     (u_dma.accept_pending_reg),
+    .dma_hdr_read     (u_dma.u_events.accept_pending_reg),
     .dma_hdr_tag      (dma_hdr_tag),
     .dma_hdr          (dma_hdr),
     .ln_valid         (ln_valid),

@@ -37,7 +37,7 @@ MUTANTS_CONTROL_dma := 1
 MUTANTS_SEED_dma    := 1
 MUTANTS_TESTS_dma   := dma_large dma_small dma_large_slow
 MUTANTS_FILES_dma   := rtl/dwd_dma.v rtl/dwd_dma_stage.v rtl/dwd_dma_pack.v rtl/dwd_dma_order.v \
-  rtl/dwd_dma_bank.v rtl/dwd_dma_queue.v
+  rtl/dwd_dma_events.v rtl/dwd_dma_bank.v rtl/dwd_dma_queue.v
 
 MUTANTS_SHARE_ingest   := 2
 MUTANTS_CONTROL_ingest := 1

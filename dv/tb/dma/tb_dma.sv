@@ -704,7 +704,7 @@ module tb_dma #(
       automatic
       bit
       burst_ready = dut.send_head_valid && dut.send_read_ok &&
-          !dut.event_dropped_reg[dut.send_tag] && dut.writes_room;
+          !dut.u_events.event_dropped_reg[dut.send_tag] && dut.writes_room;
       ready_run = burst_ready ? ready_run + 1 : 0;
       if (ready_run > START_CYCLES) begin
         rate_cycles++;
@@ -794,13 +794,13 @@ module tb_dma #(
       $display(
           "tag %0d open %0d lines %0d beams %0d slots %0d writes %0d reads %0d dropped %0d",
           t,
-          dut.event_open_reg[t],
-          dut.event_lines_reg[t],
-          dut.event_beams_reg[t],
-          dut.event_slots_reg[t],
-          dut.event_writes_reg[t],
-          dut.event_reads_reg[t],
-          dut.event_dropped_reg[t]
+          dut.u_events.event_open_reg[t],
+          dut.u_events.event_lines_reg[t],
+          dut.u_events.event_beams_reg[t],
+          dut.u_events.event_slots_reg[t],
+          dut.u_events.event_writes_reg[t],
+          dut.u_events.event_reads_reg[t],
+          dut.u_events.event_dropped_reg[t]
       );
     end
     repeat (10) @(posedge clk);
