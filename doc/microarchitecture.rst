@@ -168,7 +168,8 @@ module                       unit             job
 ``dwd_delay_stepper``        focus            span control, ``P`` steppers, rounding, step
                                               clamp, last-delay RAM
 ``dwd_sqrt_unit``            focus            pipelined integer square root
-``dwd_apod``                 apod             event intake, block walk, planner control
+``dwd_apod``                 apod             event intake, header fields, planner control
+``dwd_apod_walk``            apod             row walk into the beam sets, pair walk per block
 ``dwd_apod_tables``          apod             element words, window table
 ``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
 ``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next row)

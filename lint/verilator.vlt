@@ -61,8 +61,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_tables.v" -match "*'tbl_addr'*"
 // Counts and indices are declared for the large build and the small build
 // reads fewer bits, and the converted minimum half-width is never negative
 lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'groups_reg'*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'last_beam'*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'pair_group_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_walk.v" -match "*'last_beam'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_walk.v" -match "*'pair_group_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'min_half12'*"
 // Products and sums are formed at full width and the fixed-point result is a
 // slice of them, as in the arithmetic of the apodization chapter

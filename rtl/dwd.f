@@ -33,6 +33,7 @@ dwd_apod_beam_sets.v
 dwd_apod_pair.v
 dwd_apod_stepper.v
 dwd_apod_tables.v
+dwd_apod_walk.v
 dwd_apod.v
 dwd_window_lane.v
 dwd_window_prep.v

@@ -54,14 +54,9 @@ module dwd_apod #(
 
   `include "dwd_build.vh"
 
-  localparam integer BEAM_W_P = (UNITS == 8) ? 5 : 4;
   localparam integer ELEMENT_ADDR_W = CHANNEL_W + 1;
   localparam integer ITEM_W = UNIT_W + 5;
   localparam integer WAYS = 4;
-  localparam integer PARTS = UNITS / WAYS;
-  localparam [31:0] UNIT_LAST = UNITS - 1;
-  localparam [31:0] PART_LAST = PARTS - 1;
-  localparam [31:0] LANE_LAST = LANES - 1;
   // Items issued up to a drop leave the beam pipeline within 18 cycles and the
   // pair pipelines within 13, so their tag is discarded for this long
   localparam [4:0] DISCARD_CYCLES = 5'd24;
@@ -71,7 +66,6 @@ module dwd_apod #(
   localparam integer SLOT_W = 3;
   localparam integer SLOTS = 1 << SLOT_W;
   localparam integer TAG_W_P = INDEX_W_P + SLOT_W + 3;
-  localparam integer ROW_W = 28;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_HEADER = 3'd1;
@@ -179,40 +173,9 @@ module dwd_apod #(
   );
 
   // Planner progress, used by the event state
+  wire walk_done;
   wire sets_taken;
   wire pair_busy;
-  wire pair_set_release;
-  wire pair_drop;
-  wire [1:0] sets_dropped;
-  wire [1:0] sets_released;
-  reg pair_set_reg;
-  reg next_set_reg;
-
-  // Row walk
-  reg [7:0] tile_reg;
-  reg [1:0] pass_reg;
-  reg walk_done_reg;
-
-  wire [7:0] last_tile = last_output_reg[13:6];
-  wire [5:0] last_beam = beams_reg - 6'd1;
-  wire [1:0] last_pass = last_beam[UNIT_W+:2];
-  wire [3:0] last_group = groups_reg[3:0] - 4'd1;
-  wire [6:0] block_count = (tile_reg == last_tile) ? ({1'b0, last_output_reg[5:0]} + 7'd1) : 7'd64;
-  wire row_last = (tile_reg == last_tile) && (pass_reg == last_pass);
-  wire [16:0] block_radius = {1'b0, start_reg} + {3'd0, tile_reg, 6'd0};
-
-  reg [7:0] beam_mask;
-  integer mask_unit;
-  always @* begin
-    beam_mask = 8'd0;
-    for (mask_unit = 0; mask_unit < UNITS; mask_unit = mask_unit + 1) begin
-      beam_mask[mask_unit] = ({4'd0, pass_reg} << UNIT_W) + mask_unit[5:0] < beams_reg;
-    end
-  end
-
-  // Block context without the group fields, which the pair side fills in
-  // per block of the row
-  wire [ROW_W-1:0] row_context = {beam_mask, row_last, block_count, pass_reg, tile_reg, tag_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -246,7 +209,7 @@ module dwd_apod #(
           end
         end
         STATE_WALK: begin
-          if (walk_done_reg) begin
+          if (walk_done) begin
             state_reg <= STATE_DRAIN;
           end
         end
@@ -290,254 +253,95 @@ module dwd_apod #(
     end
   end
 
-  // Beam sets in use by the walk
-  reg [1:0] set_busy_reg;
-  reg [ROW_W-1:0] set_context_reg[0:1];
-  reg [3:0] set_last_group_reg[0:1];
+  // Row and pair walks
+  wire feed_valid;
+  wire [ITEM_W-1:0] feed_item;
+  wire [16:0] feed_radius;
+  wire feed_present;
   wire [1:0] set_ready;
-
-
-  // Beam phase: one (unit, anchor) item per cycle into the beam pipeline
-  reg beam_active_reg;
-  reg beam_set_reg;
-  reg [UNIT_W-1:0] beam_unit_reg;
-  reg [1:0] beam_anchor_reg;
-  reg [16:0] beam_radius_reg;
-  reg [1:0] beam_pass_reg;
-  reg feed_valid_reg;
-  reg [ITEM_W-1:0] feed_item_reg;
-  reg [16:0] feed_radius_reg;
-  reg feed_present_reg;
-
-  wire beam_start = (state_reg == STATE_WALK) && !walk_done_reg && !beam_active_reg
-      && !set_busy_reg[beam_set_reg];
-  wire beam_issue = beam_active_reg;
-  wire beam_item_last = (beam_unit_reg == UNIT_LAST[UNIT_W-1:0]) && (beam_anchor_reg == 2'd2);
-  wire [5:0] beam_number = ({4'd0, beam_pass_reg} << UNIT_W) + {{(6 - UNIT_W) {1'b0}}, beam_unit_reg};
-
-  assign beam_rd_en   = beam_issue;
-  assign beam_rd_tag  = tag_reg;
-  assign beam_rd_beam = beam_number[BEAM_W_P-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beam_active_reg <= 1'b0;
-      beam_set_reg <= 1'b0;
-      beam_unit_reg <= {UNIT_W{1'b0}};
-      beam_anchor_reg <= 2'd0;
-      walk_done_reg <= 1'b0;
-      tile_reg <= 8'd0;
-      pass_reg <= 2'd0;
-      set_busy_reg <= 2'b00;
-      feed_valid_reg <= 1'b0;
-    end else begin
-      feed_valid_reg <= beam_issue && !drop_here;
-      if (state_reg == STATE_HEADER) begin
-        walk_done_reg <= 1'b0;
-        tile_reg <= 8'd0;
-        pass_reg <= 2'd0;
-      end
-      if (beam_start) begin
-        beam_active_reg <= 1'b1;
-        beam_unit_reg <= {UNIT_W{1'b0}};
-        beam_anchor_reg <= 2'd0;
-        beam_radius_reg <= block_radius;
-        beam_pass_reg <= pass_reg;
-        set_busy_reg[beam_set_reg] <= 1'b1;
-        set_context_reg[beam_set_reg] <= row_context;
-        set_last_group_reg[beam_set_reg] <= last_group;
-        if (row_last) begin
-          walk_done_reg <= 1'b1;
-        end else if (pass_reg != last_pass) begin
-          pass_reg <= pass_reg + 2'd1;
-        end else begin
-          pass_reg <= 2'd0;
-          tile_reg <= tile_reg + 8'd1;
-        end
-      end
-      if (beam_issue) begin
-        if (beam_anchor_reg == 2'd2) begin
-          beam_anchor_reg <= 2'd0;
-          beam_unit_reg   <= beam_unit_reg + 1'b1;
-        end else begin
-          beam_anchor_reg <= beam_anchor_reg + 2'd1;
-        end
-        if (beam_item_last) begin
-          beam_active_reg <= 1'b0;
-          beam_set_reg <= !beam_set_reg;
-        end
-      end
-      if (sets_released != 2'b00) begin
-        set_busy_reg[pair_set_reg] <= 1'b0;
-      end
-
-      // A drop frees the sets of the dropped event, and the next event's
-      // first row goes to the set that the pair side reads next
-      if (drop_here) begin
-        beam_active_reg <= 1'b0;
-        set_busy_reg <= set_busy_reg & ~sets_dropped & ~sets_released;
-        beam_set_reg <= next_set_reg;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    feed_item_reg <= {tag_reg, beam_set_reg, beam_unit_reg, beam_anchor_reg};
-    feed_radius_reg <= beam_radius_reg + {10'd0, beam_anchor_reg, 5'd0};
-    feed_present_reg <= (beam_number < beams_reg);
-  end
-
-  // Pair phase: four pairs per cycle, lane j with units 4k to 4k+3
-  reg pair_active_reg;
-  reg [SLOT_W-1:0] pair_slot_reg;
-  reg [1:0] pair_tag_reg;
-  reg pair_bank_reg;
-  reg [25:0] pair_scale_reg;
-  reg pair_accept_enable_reg;
-  reg [14:0] pair_accept_cos_reg;
-  reg [15:0] pair_accept_sin_reg;
-  reg [LANE_W-1:0] pair_lane_reg;
-  reg pair_part_reg;
-  reg [3:0] pair_group_reg;
-  reg pair_row_end_reg;
-  reg [3:0] next_group_reg;
-  reg issue_valid_reg;
-  reg [1:0] issue_tag_reg;
-  reg issue_last_reg;
-  reg issue_set_reg;
-  reg [SLOT_W-1:0] issue_slot_reg;
-  reg [LANE_W-1:0] issue_lane_reg;
-  reg issue_part_reg;
-  reg [5:0] pipeline_count_reg;
-
+  wire [1:0] sets_clear;
+  wire release_valid;
+  wire release_set;
   wire stepper_fill_ready;
   wire [SLOT_W-1:0] stepper_fill_slot;
-  wire pair_item_last = (pair_lane_reg == LANE_LAST[LANE_W-1:0]) && (pair_part_reg == PART_LAST[0]);
-  assign pair_set_release = pair_active_reg && pair_item_last && pair_row_end_reg;
-  wire pair_next_set = next_set_reg;
-
-  // Every block of a row reads the row's beam set, which is released after
-  // the pair walk of the row's last group. The next block starts in the cycle
-  // after the last item of this one. The first block of an event waits until
-  // the previous event's pairs are out of the pipelines, because it brings new
-  // event fields to the pair side.
-  wire [ROW_W-1:0] row_next_context = set_context_reg[pair_next_set];
-  wire next_group_last = next_group_reg == set_last_group_reg[pair_next_set];
-  wire next_group_first = next_group_reg == 4'd0;
-  wire [33:0] next_context = {
-    row_next_context[27:20],
-    row_next_context[19] && next_group_last,
-    next_group_last,
-    next_group_first,
-    row_next_context[18:12],
-    next_group_reg,
-    row_next_context[11:0]
-  };
-  wire next_first = (next_context[9:2] == 8'd0) && (next_context[11:10] == 2'd0) && next_group_first;
-  // A slot opened in the cycle of a drop would miss the stepper's own drop
-  // and never close, which stalls every later block, so none is opened then
-  wire pair_start = (!pair_active_reg || pair_item_last) && set_ready[pair_next_set]
-      && stepper_fill_ready && (state_reg == STATE_WALK || state_reg == STATE_DRAIN)
-      && (root_bit_reg == 5'd0) && !(next_first && pair_busy) && !drop_here;
-  wire fill_open = pair_start;
-
-  // A drop of the block under walk stops it at once. The items already issued
-  // are discarded by tag where they leave the pair pipelines.
-  assign pair_drop = drop_valid && pair_active_reg && (drop_tag == pair_tag_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pair_active_reg <= 1'b0;
-      pair_set_reg <= 1'b0;
-      next_set_reg <= 1'b0;
-      next_group_reg <= 4'd0;
-      issue_valid_reg <= 1'b0;
-      issue_last_reg <= 1'b0;
-    end else begin
-      issue_valid_reg <= pair_active_reg && !pair_drop;
-      issue_last_reg  <= pair_active_reg && pair_item_last;
-      if (pair_active_reg) begin
-        if (pair_part_reg == PART_LAST[0]) begin
-          pair_part_reg <= 1'b0;
-          pair_lane_reg <= pair_lane_reg + 1'b1;
-        end else begin
-          pair_part_reg <= 1'b1;
-        end
-        if (pair_item_last) begin
-          pair_active_reg <= 1'b0;
-        end
-      end
-      if (pair_start) begin
-        pair_active_reg <= 1'b1;
-        pair_set_reg <= pair_next_set;
-        pair_slot_reg <= stepper_fill_slot;
-        pair_lane_reg <= {LANE_W{1'b0}};
-        pair_part_reg <= 1'b0;
-        pair_group_reg <= next_group_reg;
-        pair_row_end_reg <= next_group_last;
-        if (next_group_last) begin
-          next_set_reg   <= !next_set_reg;
-          next_group_reg <= 4'd0;
-        end else begin
-          next_group_reg <= next_group_reg + 4'd1;
-        end
-      end
-      if (pair_drop) begin
-        pair_active_reg <= 1'b0;
-      end
-      if (drop_here) begin
-        next_group_reg <= 4'd0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    issue_tag_reg  <= pair_tag_reg;
-    issue_set_reg  <= pair_set_reg;
-    issue_slot_reg <= pair_slot_reg;
-    issue_lane_reg <= pair_lane_reg;
-    issue_part_reg <= pair_part_reg;
-  end
-
-  // Items in the pair pipelines
+  wire fill_open;
+  wire [33:0] fill_context;
+  wire pair_active;
+  wire [1:0] pair_tag;
+  wire [ELEMENT_ADDR_W-1:0] element_addr;
+  wire pair_bank;
+  wire [25:0] pair_scale;
+  wire pair_accept_enable;
+  wire [14:0] pair_accept_cos;
+  wire [15:0] pair_accept_sin;
   wire pair_out_valid;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pipeline_count_reg <= 6'd0;
-    end else begin
-      pipeline_count_reg <= pipeline_count_reg + {5'd0, issue_valid_reg} - {5'd0, pair_out_valid};
-    end
-  end
+  wire issue_valid;
+  wire [1:0] issue_tag;
+  wire issue_last;
+  wire issue_set;
+  wire [SLOT_W-1:0] issue_slot;
+  wire [LANE_W-1:0] issue_lane;
+  wire issue_part;
 
-  // The next event may start once every block of this one has begun its pair walk
-  wire [1:0] walk_set = (pair_active_reg && pair_row_end_reg) ? (2'b01 << pair_set_reg) : 2'b00;
-  assign sets_taken = !beam_active_reg && ((set_busy_reg & ~walk_set) == 2'b00);
-  assign pair_busy  = pair_active_reg || issue_valid_reg || (pipeline_count_reg != 6'd0);
+  assign beam_rd_tag = tag_reg;
 
-  // Every busy set belongs to the current event, except the one whose pair
-  // walk still runs for the previous event
-  wire pair_keeps_set = pair_active_reg && (pair_tag_reg != tag_reg);
-  assign sets_dropped  = set_busy_reg & ~(pair_keeps_set ? (2'b01 << pair_set_reg) : 2'b00);
-  assign sets_released = (pair_set_release || pair_drop) ? (2'b01 << pair_set_reg) : 2'b00;
-
-  // Event fields of the pair side, taken with every block
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pair_tag_reg <= 2'd0;
-    end else if (pair_start) begin
-      pair_tag_reg <= next_context[1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pair_start) begin
-      pair_bank_reg <= bank_reg;
-      pair_scale_reg <= scale_reg;
-      pair_accept_enable_reg <= accept_enable_reg;
-      pair_accept_cos_reg <= accept_cos_reg;
-      pair_accept_sin_reg <= accept_sin_reg;
-    end
-  end
+  dwd_apod_walk #(
+      .LANES (LANES),
+      .UNITS (UNITS),
+      .SLOT_W(SLOT_W)
+  ) walks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .header(state_reg == STATE_HEADER),
+      .walk(state_reg == STATE_WALK),
+      .pair_enable((state_reg == STATE_WALK || state_reg == STATE_DRAIN) && (root_bit_reg == 5'd0)),
+      .tag(tag_reg),
+      .bank(bank_reg),
+      .beams(beams_reg),
+      .groups(groups_reg[3:0]),
+      .output_last(last_output_reg),
+      .output_start(start_reg),
+      .scale(scale_reg),
+      .accept_enable(accept_enable_reg),
+      .accept_cos(accept_cos_reg),
+      .accept_sin(accept_sin_reg),
+      .walk_done(walk_done),
+      .sets_taken(sets_taken),
+      .drop_valid(drop_valid),
+      .drop_tag(drop_tag),
+      .drop_here(drop_here),
+      .beam_rd_en(beam_rd_en),
+      .beam_rd_beam(beam_rd_beam),
+      .feed_valid(feed_valid),
+      .feed_item(feed_item),
+      .feed_radius(feed_radius),
+      .feed_present(feed_present),
+      .set_ready(set_ready),
+      .sets_clear(sets_clear),
+      .release_valid(release_valid),
+      .release_set(release_set),
+      .fill_ready(stepper_fill_ready),
+      .fill_slot(stepper_fill_slot),
+      .fill_open(fill_open),
+      .fill_context(fill_context),
+      .pair_active(pair_active),
+      .pair_tag(pair_tag),
+      .pair_busy(pair_busy),
+      .element_addr(element_addr),
+      .pair_bank(pair_bank),
+      .pair_scale(pair_scale),
+      .pair_accept_enable(pair_accept_enable),
+      .pair_accept_cos(pair_accept_cos),
+      .pair_accept_sin(pair_accept_sin),
+      .out_valid(pair_out_valid),
+      .issue_valid(issue_valid),
+      .issue_tag(issue_tag),
+      .issue_last(issue_last),
+      .issue_set(issue_set),
+      .issue_slot(issue_slot),
+      .issue_lane(issue_lane),
+      .issue_part(issue_part)
+  );
 
   // Beam terms of the block, two sets
   wire [WAYS*UNIT_W-1:0] read_units;
@@ -562,20 +366,20 @@ module dwd_apod #(
   ) beam_sets (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(drop_here ? sets_dropped : 2'b00),
+      .clear(sets_clear),
       .discard(discard_reg),
-      .feed_valid(feed_valid_reg),
-      .feed_item(feed_item_reg),
-      .feed_radius(feed_radius_reg),
-      .feed_present(feed_present_reg),
+      .feed_valid(feed_valid),
+      .feed_item(feed_item),
+      .feed_radius(feed_radius),
+      .feed_present(feed_present),
       .beam_rd_data(beam_rd_data),
       .scale(scale_reg),
       .min_half16(min_half16_reg),
       .slope(slope_reg),
       .set_ready(set_ready),
-      .release_valid(pair_set_release || pair_drop),
-      .release_set(pair_set_reg),
-      .read_set(issue_set_reg),
+      .release_valid(release_valid),
+      .release_set(release_set),
+      .read_set(issue_set),
       .read_units(read_units),
       .read_present(set_present),
       .read_centre16(set_centre16),
@@ -594,10 +398,6 @@ module dwd_apod #(
   );
 
   // Element and window tables
-  wire [ELEMENT_ADDR_W-1:0] pair_element_addr = {
-    pair_bank_reg, pair_group_reg[GROUP_W-1:0], pair_lane_reg
-  };
-
   wire [19:0] element_x_data;
   wire [19:0] element_z_data;
   wire [19:0] element_a_data;
@@ -621,13 +421,13 @@ module dwd_apod #(
       .tbl_wdata(tbl_wdata),
       .tbl_ready_apod(tbl_ready_apod),
       .tbl_rdata_apod(tbl_rdata_apod),
-      .element_rd_plan(pair_active_reg),
-      .element_rd_index(pair_element_addr),
+      .element_rd_plan(pair_active),
+      .element_rd_index(element_addr),
       .element_x(element_x_data),
       .element_z(element_z_data),
       .element_a(element_a_data),
       .element_normal(element_n_data),
-      .window_bank(pair_bank_reg),
+      .window_bank(pair_bank),
       .window_index(pipe_win_index),
       .window_low(pipe_win_low),
       .window_high(pipe_win_high)
@@ -662,16 +462,16 @@ module dwd_apod #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
       localparam integer FIRST_UNIT = way;
       localparam integer SECOND_UNIT = (way + WAYS) % UNITS;
-      wire [UNIT_W-1:0] unit = issue_part_reg ? SECOND_UNIT[UNIT_W-1:0] : FIRST_UNIT[UNIT_W-1:0];
-      wire [7:0] index = ({{(8 - LANE_W) {1'b0}}, issue_lane_reg} << UNIT_W) + {{(8 - UNIT_W) {1'b0}}, unit};
+      wire [UNIT_W-1:0] unit = issue_part ? SECOND_UNIT[UNIT_W-1:0] : FIRST_UNIT[UNIT_W-1:0];
+      wire [7:0] index = ({{(8 - LANE_W) {1'b0}}, issue_lane} << UNIT_W) + {{(8 - UNIT_W) {1'b0}}, unit};
 
       dwd_apod_pair #(
           .INDEX_W(TAG_W_P)
       ) pair_pipe (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(issue_valid_reg),
-          .in_index({issue_tag_reg, issue_last_reg, issue_slot_reg, index}),
+          .in_valid(issue_valid),
+          .in_index({issue_tag, issue_last, issue_slot, index}),
           .in_element_x(element_x_data),
           .in_element_z(element_z_data),
           .in_element_a(element_a_data),
@@ -689,10 +489,10 @@ module dwd_apod #(
           .in_point_z(set_point_z[way*20+:20]),
           .in_sin(set_sin[way*16+:16]),
           .in_cos(set_cos[way*16+:16]),
-          .scale(pair_scale_reg),
-          .accept_sin(pair_accept_sin_reg),
-          .accept_cos(pair_accept_cos_reg),
-          .accept_enable(pair_accept_enable_reg),
+          .scale(pair_scale),
+          .accept_sin(pair_accept_sin),
+          .accept_cos(pair_accept_cos),
+          .accept_enable(pair_accept_enable),
           .win_index(pipe_win_index[way*24+:24]),
           .win_low(pipe_win_low[way*48+:48]),
           .win_high(pipe_win_high[way*48+:48]),
@@ -715,8 +515,8 @@ module dwd_apod #(
       assign pipe_pair[way*INDEX_W_P+:INDEX_W_P] = pipe_index[way*TAG_W_P+:INDEX_W_P];
 
       // Beam terms go to the slot with the first lane of the block
-      assign beam_write_valid[way] = issue_valid_reg && (issue_lane_reg == {LANE_W{1'b0}})
-          && !discard_reg[issue_tag_reg];
+      assign beam_write_valid[way] = issue_valid && (issue_lane == {LANE_W{1'b0}})
+          && !discard_reg[issue_tag];
       assign beam_write_unit[way*UNIT_W+:UNIT_W] = unit;
       assign beam_write_present[way] = set_present[way];
       assign beam_write_low[way*27+:27] = set_low_first[way*27+:27];
@@ -747,7 +547,7 @@ module dwd_apod #(
       .fill_ready(stepper_fill_ready),
       .fill_slot(stepper_fill_slot),
       .fill_open(fill_open),
-      .fill_context(next_context),
+      .fill_context(fill_context),
       .fill_slope(slope_reg),
       .fill_accept_enable(accept_enable_reg),
       .fill_close(fill_close),
@@ -765,7 +565,7 @@ module dwd_apod #(
       .pair_aperture(pipe_aperture),
       .pair_active(pipe_active),
       .beam_valid(beam_write_valid),
-      .beam_slot({WAYS{issue_slot_reg}}),
+      .beam_slot({WAYS{issue_slot}}),
       .beam_unit(beam_write_unit),
       .beam_present(beam_write_present),
       .beam_low(beam_write_low),
@@ -797,8 +597,8 @@ module dwd_apod #(
       tag_busy_next[busy_tag] = stepper_busy[busy_tag] || discard[busy_tag]
           || (next_valid_reg && (next_tag_reg == busy_tag[1:0]))
           || ((state_reg != STATE_IDLE) && (tag_reg == busy_tag[1:0]))
-          || (pair_busy && (pair_tag_reg == busy_tag[1:0]))
-          || (issue_valid_reg && (issue_tag_reg == busy_tag[1:0]))
+          || (pair_busy && (pair_tag == busy_tag[1:0]))
+          || (issue_valid && (issue_tag == busy_tag[1:0]))
           || (event_taken && (evt_tag == busy_tag[1:0]));
     end
   end

@@ -59,7 +59,7 @@ MUTANTS_SEED_apod    := 1
 MUTANTS_TESTS_apod   := apod_large apod_small
 MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
   rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
-  rtl/dwd_apod_tables.v
+  rtl/dwd_apod_tables.v rtl/dwd_apod_walk.v
 
 MUTANTS_SHARE_focus   := 6
 MUTANTS_CONTROL_focus := 3

@@ -544,7 +544,7 @@ module tb_apod;
     case (action)
       ACTION_DROP, ACTION_REUSE, ACTION_REUSE_HEADER: begin
         wait_cycles_or_done(number, at);
-        if (dut.pair_busy && dut.pair_tag_reg !== tag)
+        if (dut.pair_busy && dut.pair_tag !== tag)
           $display("event %0d dropped while the pair side works on the previous event", number);
         if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
         $display("event %0d dropped after %0d of %0d blocks, %0d of %0d outputs", number,

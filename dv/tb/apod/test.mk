@@ -4,9 +4,9 @@
 RTL_DIR      ?= rtl
 APOD_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_ram_1r1w.v dwd_apod_conv.v dwd_apod_recip.v \
   dwd_apod_beam.v dwd_apod_beam_sets.v dwd_apod_pair.v dwd_apod_stepper.v dwd_apod_tables.v \
-  dwd_apod.v) dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
+  dwd_apod_walk.v dwd_apod.v) dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
 APOD_MODULES := dwd_apod_conv dwd_apod_recip dwd_apod_beam dwd_apod_beam_sets dwd_apod_pair \
-  dwd_apod_stepper dwd_apod_tables
+  dwd_apod_stepper dwd_apod_tables dwd_apod_walk
 APOD_CASE    := dv/tests/cases/apod_events.case
 
 UNIT_TESTS += apod_large apod_small apod_overlap_large apod_overlap_small apod_abandon_large \
