@@ -175,7 +175,8 @@ module                       unit             job
 ``dwd_near_store``           focus            extensions lent to a unit's near pairs
 ``dwd_add_select``           focus            carry-select adder of the steppers
 ``dwd_sqrt_unit``            focus            pipelined integer square root
-``dwd_apod``                 apod             event intake, block walk, planner control
+``dwd_apod``                 apod             event intake, header fields, planner control
+``dwd_apod_walk``            apod             row walk into the beam sets, pair walk per block
 ``dwd_apod_tables``          apod             element words, window table
 ``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
 ``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next row)
@@ -185,6 +186,7 @@ module                       unit             job
 ``dwd_apod_stepper``         apod             plan slots, ``ab_*`` headers, weight stepping
 ``dwd_window_bank``          window bank      header pairing, front stages, advance decision,
                                               overrun flag
+``dwd_window_header``        window bank      lane minima of a header, first window of each lane
 ``dwd_window_prep``          window bank      per lane: window base, step, tap offsets
 ``dwd_window_lane``          window bank      per lane: active and prefetch windows, refills
 ``dwd_coef_table``           beam units       FIR coefficients, two banks, shared by all lanes
@@ -197,7 +199,8 @@ module                       unit             job
 ``dwd_iq_fir_table``         IQ               IQ FIR coefficients, two banks, shared
 ``dwd_sine_table``           IQ               cosine and sine ROM (generated)
 ``dwd_iq_saturate``          IQ               saturation to 24 bits
-``dwd_dma``                  DMA              slot allocation, segments, ordering, completion
+``dwd_dma``                  DMA              slot allocation, segments, ordering
+``dwd_dma_events``           DMA              counts per event, completion, bus error flags
 ``dwd_dma_pack``             DMA              per-unit packing into 16-byte words
 ``dwd_dma_stage``            DMA              staging banks, residue registers, sender, compounding add
 ``dwd_dma_bank``             DMA              one staging bank, its queues and port arbitration

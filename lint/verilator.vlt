@@ -22,11 +22,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'PAIRS'*"
 lint_off -rule PINCONNECTEMPTY
 
 // Header and address ports carry whole words, and each reader uses some fields
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*'hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*'hdr'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*'line_addr'*"
 // The low quotient bits of the output count are fraction
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*count_product*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_dma.v" -match "*output_count_m1*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*count_product*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_dma_events.v" -match "*output_count_m1*"
 
 // The fire is watched by the checker only; container bits 15:14 and the
 // upper table address bits are unused by design
@@ -68,8 +68,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_tables.v" -match "*'tbl_addr'*"
 // Counts and indices are declared for the large build and the small build
 // reads fewer bits, and the converted minimum half-width is never negative
 lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'groups_reg'*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'last_beam'*"
-lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'pair_group_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_walk.v" -match "*'last_beam'*"
+lint_off -rule UNUSEDSIGNAL -file "*dwd_apod_walk.v" -match "*'pair_group_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_apod.v" -match "*'min_half12'*"
 // Products and sums are formed at full width and the fixed-point result is a
 // slice of them, as in the arithmetic of the apodization chapter

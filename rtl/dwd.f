@@ -39,9 +39,11 @@ dwd_apod_beam_sets.v
 dwd_apod_pair.v
 dwd_apod_stepper.v
 dwd_apod_tables.v
+dwd_apod_walk.v
 dwd_apod.v
 dwd_window_lane.v
 dwd_window_prep.v
+dwd_window_header.v
 dwd_window_bank.v
 dwd_coef_table.v
 dwd_lane.v
@@ -57,6 +59,7 @@ dwd_dma_bank.v
 dwd_dma_stage.v
 dwd_dma_pack.v
 dwd_dma_order.v
+dwd_dma_events.v
 dwd_dma.v
 dwd_axi_master.v
 dwd_event_fields.v

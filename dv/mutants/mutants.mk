@@ -37,7 +37,7 @@ MUTANTS_CONTROL_dma := 1
 MUTANTS_SEED_dma    := 1
 MUTANTS_TESTS_dma   := dma_large dma_small dma_large_slow
 MUTANTS_FILES_dma   := rtl/dwd_dma.v rtl/dwd_dma_stage.v rtl/dwd_dma_pack.v rtl/dwd_dma_order.v \
-  rtl/dwd_dma_bank.v rtl/dwd_dma_queue.v
+  rtl/dwd_dma_events.v rtl/dwd_dma_bank.v rtl/dwd_dma_queue.v
 
 MUTANTS_SHARE_ingest   := 2
 MUTANTS_CONTROL_ingest := 1
@@ -50,7 +50,7 @@ MUTANTS_CONTROL_window_bank := 2
 MUTANTS_SEED_window_bank    := 1
 # Redrawn once for one datapath row with seed 2 when the line of M014 went
 MUTANTS_TESTS_window_bank   := $(foreach s,random utilization overrun,$(foreach b,large small,window_$(s)_$(b)))
-MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_bank.v
+MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_header.v rtl/dwd_window_bank.v
 
 MUTANTS_SHARE_apod   := 6
 MUTANTS_CONTROL_apod := 3
@@ -59,7 +59,7 @@ MUTANTS_SEED_apod    := 1
 MUTANTS_TESTS_apod   := apod_large apod_small
 MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
   rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
-  rtl/dwd_apod_tables.v
+  rtl/dwd_apod_tables.v rtl/dwd_apod_walk.v
 
 MUTANTS_SHARE_focus   := 6
 MUTANTS_CONTROL_focus := 3
