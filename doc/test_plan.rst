@@ -35,6 +35,9 @@ Tests
        a short event from the skin right behind a long one and bounds the
        short event's first header and idle outputs. ``focus-purge-*`` drops
        events while every queue holds their work and takes the tags again.
+       ``focus-header-room-*`` runs lines whose last tile holds one-output
+       blocks under heavy back pressure, so headers run far ahead of their
+       beats.
        ``focus-drop-*`` offers
        the next event on a dropped tag 1 to 93 cycles after drops in the
        hold pass, the first tile's rounds, the second context and a

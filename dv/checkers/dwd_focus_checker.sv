@@ -73,12 +73,18 @@ module dwd_focus_checker #(
 
   // Block order: headers queue up ahead of their outputs. The headers of a
   // dropped tag are voided and skipped, and the other events go on.
-  reg [33:0] context_queue[0:15];
-  reg [DELAY_W-1:0] first_queue[0:15];
-  reg [15:0] void_queue;
-  reg [3:0] queue_write;
-  reg [3:0] queue_read;
-  reg [4:0] queue_count;
+  // Headers taken ahead of their beats. With one-output blocks every beat
+  // of the delay buffer can belong to its own block, so the queue is deeper
+  // than the buffer.
+  localparam integer QUEUE_W = 8;
+  localparam integer QUEUE_DEPTH = 1 << QUEUE_W;
+
+  reg [33:0] context_queue[0:QUEUE_DEPTH-1];
+  reg [DELAY_W-1:0] first_queue[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] void_queue;
+  reg [QUEUE_W-1:0] queue_write;
+  reg [QUEUE_W-1:0] queue_read;
+  reg [QUEUE_W:0] queue_count;
   reg [6:0] index;
   reg [DELAY_W-1:0] previous;
   reg [DELAY_W-1:0] last_by_place[0:63];
@@ -100,7 +106,7 @@ module dwd_focus_checker #(
   integer p;
 
   always @* begin
-    header_known  = (queue_count != 5'd0);
+    header_known  = (queue_count != {(QUEUE_W + 1) {1'b0}});
     first_matches = (index != 7'd0) || (fc_delay == first_queue[queue_read]);
     tag_matches   = (fc_tag == block_context[1:0]);
     last_ok       = (fc_last == (index == count - 7'd1));
@@ -124,6 +130,9 @@ module dwd_focus_checker #(
     end
   end
 
+  a_checker_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_take |-> queue_count < QUEUE_DEPTH[QUEUE_W:0]);
   a_header_first :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take |-> header_known);
   a_tag :
@@ -135,20 +144,20 @@ module dwd_focus_checker #(
   a_monotone :
   assert property (@(posedge clk) disable iff (!rst_n) fc_take && header_known |-> steps_ok);
 
-  reg [3:0] next_read;
-  reg [4:0] next_count;
-  reg [15:0] next_void;
+  reg [QUEUE_W-1:0] next_read;
+  reg [QUEUE_W:0] next_count;
+  reg [QUEUE_DEPTH-1:0] next_void;
   reg [6:0] next_index;
   reg pop;
-  reg [3:0] slot;
+  reg [QUEUE_W-1:0] slot;
   integer i;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_write <= 4'd0;
-      queue_read  <= 4'd0;
-      queue_count <= 5'd0;
-      void_queue  <= 16'd0;
+      queue_write <= {QUEUE_W{1'b0}};
+      queue_read  <= {QUEUE_W{1'b0}};
+      queue_count <= {(QUEUE_W + 1) {1'b0}};
+      void_queue  <= {QUEUE_DEPTH{1'b0}};
       index       <= 7'd0;
       place_valid <= 64'd0;
     end else begin
@@ -161,8 +170,8 @@ module dwd_focus_checker #(
         context_queue[queue_write] <= fb_context;
         first_queue[queue_write]   <= fb_first_delay;
         next_void[queue_write] = 1'b0;
-        next_count = next_count + 5'd1;
-        queue_write <= queue_write + 4'd1;
+        next_count = next_count + 1'b1;
+        queue_write <= queue_write + 1'b1;
       end
       if (fc_take && header_known) begin
         previous <= fc_delay;
@@ -182,9 +191,9 @@ module dwd_focus_checker #(
       // Drop: void every queued header of the tag, including one taken in
       // this cycle, and give up a block of the tag in progress
       if (drop_valid) begin
-        for (i = 0; i < 16; i = i + 1) begin
-          slot = queue_read + i[3:0];
-          if (i[4:0] < queue_count && context_queue[slot][1:0] == drop_tag) begin
+        for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+          slot = queue_read + i[QUEUE_W-1:0];
+          if (i[QUEUE_W:0] < queue_count && context_queue[slot][1:0] == drop_tag) begin
             next_void[slot] = 1'b1;
           end
         end
@@ -198,16 +207,16 @@ module dwd_focus_checker #(
         place_valid <= 64'd0;
       end
       if (pop) begin
-        next_read  = next_read + 4'd1;
-        next_count = next_count - 5'd1;
+        next_read  = next_read + 1'b1;
+        next_count = next_count - 1'b1;
       end
 
       // Skip voided headers, so that the next block's head is in place
-      for (i = 0; i < 16; i = i + 1) begin
-        if (next_count != 5'd0 && next_void[next_read]) begin
+      for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+        if (next_count != {(QUEUE_W + 1) {1'b0}} && next_void[next_read]) begin
           next_void[next_read] = 1'b0;
-          next_read = next_read + 4'd1;
-          next_count = next_count - 5'd1;
+          next_read = next_read + 1'b1;
+          next_count = next_count - 1'b1;
         end
       end
       queue_read  <= next_read;

@@ -7,7 +7,7 @@ UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behin
 # Drops with every queue full or the tag handed straight back, consumer
 # stalls and the densest near block, one case file each
 # (dv/tests/cases/focus_NAME.json with the dashes of NAME as underscores)
-FOCUS_CASES = purge drop-hold drop-rounds drop-behind drop-stalled drop-twice hold-stalled near-most
+FOCUS_CASES = purge header-room drop-hold drop-rounds drop-behind drop-stalled drop-twice hold-stalled near-most
 UNIT_TESTS += $(foreach c,$(FOCUS_CASES),focus-$(c)-small focus-$(c)-large)
 
 FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
