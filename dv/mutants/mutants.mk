@@ -35,6 +35,7 @@ MUTANTS_FILES_chmem   := rtl/dwd_chmem.v rtl/dwd_chmem_bank.v rtl/dwd_arrival_tr
 MUTANTS_SHARE_dma   := 2
 MUTANTS_CONTROL_dma := 1
 MUTANTS_SEED_dma    := 1
+# Redrawn once for one control row with seed 2 when the line of M008 went
 MUTANTS_TESTS_dma   := dma_large dma_small dma_large_slow
 MUTANTS_FILES_dma   := rtl/dwd_dma.v rtl/dwd_dma_stage.v rtl/dwd_dma_pack.v rtl/dwd_dma_order.v \
   rtl/dwd_dma_events.v rtl/dwd_dma_bank.v rtl/dwd_dma_queue.v
@@ -48,14 +49,16 @@ MUTANTS_FILES_ingest   := rtl/dwd_ingest.v rtl/dwd_ingest_trim.v rtl/dwd_ingest_
 MUTANTS_SHARE_window_bank   := 3
 MUTANTS_CONTROL_window_bank := 2
 MUTANTS_SEED_window_bank    := 1
-# Redrawn once for one datapath row with seed 2 when the line of M014 went
+# Redrawn once for one datapath row with seed 2 when the line of M014 went,
+# and with seed 3 when the line of M037 went
 MUTANTS_TESTS_window_bank   := $(foreach s,random utilization overrun,$(foreach b,large small,window_$(s)_$(b)))
 MUTANTS_FILES_window_bank   := rtl/dwd_window_prep.v rtl/dwd_window_lane.v rtl/dwd_window_header.v rtl/dwd_window_bank.v
 
 MUTANTS_SHARE_apod   := 6
 MUTANTS_CONTROL_apod := 3
 MUTANTS_SEED_apod    := 1
-# Redrawn once for one control row with seed 2 when the line of M016 went
+# Redrawn once for one control row with seed 2 when the line of M016 went,
+# and with seed 3 when the line of M015 went
 MUTANTS_TESTS_apod   := apod_large apod_small
 MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_sets.v \
   rtl/dwd_apod_conv.v rtl/dwd_apod_pair.v rtl/dwd_apod_recip.v rtl/dwd_apod_stepper.v \
@@ -64,11 +67,14 @@ MUTANTS_FILES_apod   := rtl/dwd_apod.v rtl/dwd_apod_beam.v rtl/dwd_apod_beam_set
 MUTANTS_SHARE_focus   := 6
 MUTANTS_CONTROL_focus := 3
 MUTANTS_SEED_focus    := 1
+# Redrawn once for two datapath rows with seed 2 when the lines of M026 and
+# M031 went
 MUTANTS_TESTS_focus   := focus-small focus-large
 MUTANTS_FILES_focus   := rtl/dwd_focus.v rtl/dwd_block_planner.v rtl/dwd_planner_issue.v \
   rtl/dwd_planner_rows.v rtl/dwd_sqrt_pool.v rtl/dwd_sqrt_unit.v rtl/dwd_delay_stepper.v \
   rtl/dwd_focus_eval.v rtl/dwd_focus_mult.v rtl/dwd_focus_delay.v rtl/dwd_focus_divider.v \
-  rtl/dwd_focus_convert.v
+  rtl/dwd_focus_convert.v rtl/dwd_tag_fifo.v rtl/dwd_span_scheduler.v rtl/dwd_span_queue.v \
+  rtl/dwd_near_store.v rtl/dwd_span_step.v rtl/dwd_add_select.v
 
 # Lane, beam unit and IQ demodulator are reached only through the top-level
 # cases. Their lines do not change with the build, so one build is run.
