@@ -338,20 +338,22 @@ module dwd_dma_stage #(
     end
   end
 
-  // Compounding add, 32-bit saturating per sample word
+  // Compounding add, 32-bit saturating per sample word. Both halves of the
+  // word are added and the half is picked after the adders, which keeps the
+  // select's fan-out off the carry chains.
+  wire [255:0] word_sum;
   wire [127:0] beat_new = word_lower_reg ? word_new_reg[127:0] : word_new_reg[255:128];
-  wire [127:0] beat_old = word_lower_reg ? word_old_reg[127:0] : word_old_reg[255:128];
-  wire [127:0] beat_data;
+  wire [127:0] beat_sum = word_lower_reg ? word_sum[127:0] : word_sum[255:128];
+  wire [127:0] beat_data = word_accumulate_reg ? beat_sum : beat_new;
   wire         beat_last = word_last_reg && emit_final;
 
   genvar lane;
   generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_add
-      wire [31:0] new_value = beat_new[32*lane+:32];
-      wire [31:0] old_value = beat_old[32*lane+:32];
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_add
+      wire [31:0] new_value = word_new_reg[32*lane+:32];
+      wire [31:0] old_value = word_old_reg[32*lane+:32];
       wire [32:0] sum = {new_value[31], new_value} + {old_value[31], old_value};
-      wire [31:0] saturated = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
-      assign beat_data[32*lane+:32] = word_accumulate_reg ? saturated : new_value;
+      assign word_sum[32*lane+:32] = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
     end
   endgenerate
 
