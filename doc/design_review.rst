@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. A review
-of the staging change added D1 to D4, a reading of the RTL added C1 to C6,
-and the rated-throughput measurements and the sign-off runs added T1 to T3
-and X1 to X4. Each row
+of the staging change added D1 to D4, a reading of the RTL added C1 to C7,
+the rated-throughput measurements and the sign-off runs added T1 to T3
+and X1 to X4, and a review of span conversion ahead of the steppers and of
+tag reuse after a drop added E1 to E4. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
 ``make test-rate``, outside CI because of their run time, and their results
@@ -291,6 +292,14 @@ are in ``known_issues.rst``.
        reference queue tied to the buffer states, and the tracker on a lane
        chosen freely at reset. An undecided proof fails.
      - ``make formal`` (``dv/formal/README.rst``).
+   * - C7
+     - A refill request of a dropped tag that the channel memory port had
+       not yet taken kept its register, and its answer could be written into
+       a new block of the same tag and slot.
+     - high
+     - Each lane marks its refill-queue entries of the dropped tag dead in the
+       drop cycle and throws their answers away.
+     - ``window_reuse_*``.
    * - T1
      - 128 x 8 at 60 MSPS with lines of 1,032 outputs. A last tile of 8
        outputs took the focusing generator a whole block of rounds and 64
@@ -308,17 +317,22 @@ are in ``known_issues.rst``.
        tile waited, and lanes were busy 87.5 % in events of 128 outputs.
      - medium
      - A second event context runs the next event's hold pass in pool cycles
-       the current event leaves idle. The span conversions of the near-skin
-       first tile remain, so the target is still missed there.
+       the current event leaves idle, and span conversion runs ahead of the
+       steppers (E4), so these events now meet the target.
      - ``top_rate_back_to_back``, ``top_rate_back_to_back_long``,
-       ``focus-behind-*``, ``top_rate_random_large`` (see the known issues).
+       ``top_rate_random_large``, ``focus-behind-*`` (still above its bound,
+       see the known issues).
    * - T3
      - Runs of more than eight short blocks, or single-tile lines back to
        back, outrun the apodization planner, which takes 32 cycles (large)
        per block.
      - medium
-     - None yet. The eight plan slots cover a short last tile behind full
-       tiles at every rated point.
+     - None. The activity mask needs every pair's anchors whatever the
+       block's length, so the planner's cost per block cannot shrink with
+       it, and more plan slots or pair pipelines would cost about 100,000
+       cells each in the large build without helping single-tile lines. The
+       eight plan slots cover a last tile of up to eight short blocks behind
+       full tiles.
      - ``apod_runs_*`` (fails, see the known issues).
    * - X1
      - The flat small top missed 480 MHz by 109.0 ps, because flat synthesis
@@ -346,5 +360,67 @@ are in ``known_issues.rst``.
      - The large top, synthesized flat, misses 480 MHz by 3.8 ps on a 60-bit
        add in a focusing converter, which meets alone by +3.8 ps.
      - medium
-     - None yet. The converter's sums are to be split over two stages.
-     - ``make synth SYN_BUILD=large`` (see the known issues).
+     - The converter keeps every sum in carry-save form and splits its final
+       add over two stages with the carry registered (alone +92.2 ps large).
+       The flat top then missed by 31.9 ps in the DMA's compounding add,
+       which now adds both halves of a word before the half select, and then
+       by 99.2 ps in a control cone of the focusing planner, which is still
+       open.
+     - ``make synth SYN_BUILD=large``, ``focus_convert`` (see the known
+       issues).
+   * - E1
+     - 128 x 8 at 60 MSPS. An event is dropped on an overrun while every
+       stepper queue holds its spans for the rest of the tile, with the next
+       event's first tile behind them. The steppers moved only on the
+       engine's advance, so nothing popped and the next event never started.
+       With a one-bit generation beside the tag, two aborts in a row let a
+       reissued tag match old queued spans. Before this change a hold or
+       near result still in the pool could also be counted as a row of a
+       new event that took the dropped tag within the pool latency.
+     - high
+     - A drop purges the event's entries from every queue of the focusing
+       and apodization generators and the window bank at once, fixed-latency
+       pipelines discard by tag, and a tag is taken again only when no queue
+       holds it and the pool's count of its evaluations in flight is zero.
+       There is no generation bit.
+     - ``focus-purge-*``, ``focus-drop-hold-*``, ``focus-drop-rounds-*``,
+       ``focus-drop-behind-*``, ``focus-drop-stalled-*``,
+       ``focus-drop-twice-*``, ``apod_reuse_*``, ``window_reuse_*``,
+       ``top_abort_hold_pass*``, ``top_overrun_hold_pass``.
+   * - E2
+     - 256 x 8 at 30 MSPS. The next event's hold needs the first anchor of
+       every pair in all 16 first-tile blocks. With full span queues the
+       pool stops delivering, the hold never completes, the engine waits on
+       the hold and the queues never drain.
+     - high
+     - Every pool result has its room before the evaluation is issued, and
+       the hold pass needs none, so it takes every pool cycle the current
+       event leaves.
+     - ``focus-hold-stalled-*``, ``top_rate_back_to_back_256x8_30``,
+       ``top_rate_256x8_30_back_to_back``, the planner checker's
+       ``a_hold_pass_issues``.
+   * - E3
+     - A 12-deep span queue per pair costs 154 to 246 kbit of flops in the
+       large build, and one RAM cannot serve 128 queues that each pop once
+       per cycle.
+     - medium
+     - A span queue of four entries per pair and a near-span store per beam
+       unit (four extensions of eight entries), in flops. The entries keep
+       every bit of the stepper's arithmetic (284 bits), so the delay
+       steppers grew from 0.52 M to 1.20 M cells in the large build.
+     - ``make synth SYN_TOP=dwd_delay_stepper`` in both builds (figures in
+       ``microarchitecture.rst``).
+   * - E4
+     - A near-skin block where many pairs need 12 spans asks for about 24
+       conversions per cycle against eight, so an in-order converter one
+       block ahead still leaves the steppers waiting.
+     - medium
+     - One converter per beam unit, earliest span start first, skipping full
+       queues, over a window of two blocks that runs across events. The
+       near-span store covers up to four near pairs per unit and block. The
+       focusing study's densest blocks have every lane near (16 pairs large,
+       8 small, up to 269 spans), which no converter per unit can turn in a
+       block, so those still wait (see the known issues).
+     - ``top_rate_back_to_back``, ``top_rate_random_large``,
+       ``top_rate_sector_*``, ``top_rate_apex_*``, ``focus-behind-*`` and
+       ``focus-near-most-*`` (both fail, see the known issues).

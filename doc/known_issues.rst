@@ -11,86 +11,87 @@ that shows it, where there is one.
 
    * - item
      - reason
-   * - Lane utilization below 98 % for short events after long ones (``make
+   * - Lane utilization below 98 % in two rated cases with short blocks (``make
        test-rate``)
-     - Every named rated point meets the target on the merged tree: 128 x 8, 64
-       x 16 and 256 x 8 (large) at 99.4 to 99.7 %, 64 x 4, 32 x 8 and 16
-       x 16 (small) at 98.6 to 99.8 % per event, lines of 1,032 outputs
-       at 98.3 % (large) and 99.1 % (small), and random line lengths on
-       the small build at 99.0 % or more. A short event from the skin
-       that starts right behind a longer one does not: 91.7 % in events
-       2 and 4 of ``top_rate_back_to_back`` (128 outputs after 256), and
-       94.3 to 96.9 % in three short events of
-       ``top_rate_random_large``. The next event's hold pass now runs in
-       the planner's second context, so the first tile's headers lead by
-       about 45 cycles, but each near-skin block of the first tile then
-       waits about 52 cycles for the stepper's span conversions, which
-       the steppers cannot win back while the engine takes one output
-       per cycle. ``focus-behind-small`` and ``focus-behind-large`` show
-       the same in the focus testbench (120 and 136 idle outputs against
-       a limit of 10). In ``top_rate_random_short_small`` one event of
-       194 outputs reaches 93.7 %, losing its cycles on delays and
-       prefetch in a last tile of 2-output blocks. No rated event lost a
-       sample. This was the third design attempt at the target, and
-       these are its best figures. 16 x 32 and 32 x 24 at 60 MSPS lie
-       below the cost limit and pass against their floors of 49 % and 74
-       %.
-   * - Short lines at three named rated points (``make test-rate-sweep``)
-     - With three events back to back from the skin, 64 x 16 at 60 MSPS (large)
-       stays below 98 % for lines under 256 outputs (92.5 % at 96), 256
-       x 8 at 30 MSPS (large) misses at 96 outputs (96.2 %), and 16 x 16
-       at 60 MSPS in RF (small) stays below 98 % for lines under 768
-       outputs (97.1 % at 512, 85.8 % at 64). Most of the loss is fixed
-       per event: 82 cycles in the near-skin blocks of the first tile at
-       16 x 16, and the waits of a 32-output last tile at 96 outputs.
-       128 x 8, 64 x 4 and 32 x 8 at 60 MSPS meet 98 % from 64 outputs.
-   * - Rated point 32 x 32 at 60 MSPS in RF below 98 % (``make test-rate``)
-     - ``top_rate_32x32_60`` and ``top_rate_32x32_60_accumulate`` (large, 2
-       KiB-aligned lines, latency 480) reach 97.9 %. Every line is bit-
-       exact and no sample is lost. Each event of 1,024 outputs waits
-       about 116 cycles on delays, most of them in the near-skin blocks
-       of its first tile, and about 58 on prefetch.
+     - Span conversion now runs ahead of the steppers, and every named rated
+       point, the tails, long and short events back to back, random
+       lengths on the large build, 32 x 32 at 60 MSPS and the new
+       phased-sector and virtual-apex scans meet the target. Two events do
+       not. In ``top_rate_random_short_small`` one event of 194 outputs, whose
+       last tile holds 2-output blocks, reaches 96.8 %, waiting 46 cycles
+       for prefetch and 6 for delays in that tile. Every block costs each
+       span converter one conversion per lane whatever its length (16 large,
+       8 small), and the window bank's two-ahead prefetch cannot hide the
+       windows of blocks that come faster than that. In
+       ``top_rate_back_to_back_256x8_30`` an event of 72 outputs right
+       behind another reaches 76.5 %. Its last tile holds sixteen 8-output
+       blocks, each of which still needs its anchor rounds (about 34 pool
+       cycles at 16 lanes) against 8 engine cycles, while the next event's
+       hold pass shares the pool. ``focus-behind-*`` idles 36 outputs
+       against a limit of 10, because a unit with five near pairs has about
+       66 spans to convert against 62 cycles of lead. No rated event lost a
+       sample. This was the last design attempt at the target for this
+       release, and these are its best figures.
    * - Long runs of short blocks can hold the engine on weights (``make run-
        apod_runs_large run-apod_runs_small``)
-     - The apodization generator plans a block in 32 cycles (large) or 8
-       (small) and holds up to eight planned blocks, so a last tile of
-       up to eight short blocks behind full tiles never waits
-       (``apod_short_*``). A last tile of sixteen 2-output blocks waits
-       241 (large) and 49 (small) cycles, and single-tile lines back to
-       back wait up to 217 and 49 cycles per event. No rated case shows
-       a weight wait.
-   * - Dense focusing blocks with many anchor centres
-     - A block whose near pairs have many different closest points (phased
-       lines from the array centre, a virtual apex) needs up to 23
-       anchor rounds, extra beam terms and up to 64 spans, and the
-       engine can wait on it. An event with one block per tile waits
-       about one evaluation latency per block for its anchor row. No
-       rated case measures either.
-   * - Large top misses 480 MHz by 3.8 ps (``make synth SYN_BUILD=large``)
+     - The apodization planner works out every pair of a block, four pairs per
+       cycle, because the activity mask needs the anchor weights, acceptance
+       sums and aperture bounds of every pair whatever the block's length.
+       So a block costs 32 cycles (large) or 8 (small), and up to eight
+       planned blocks are held. A last tile of up to eight short blocks
+       behind full tiles never waits (``apod_short_*``). A last tile of
+       sixteen 2-output blocks waits 241 (large) and 49 (small) cycles, and
+       single-tile lines back to back wait up to 217 and 49 cycles per
+       event. Making the cost scale with the block's outputs was not done:
+       sixteen plan slots or eight pair pipelines cost about 100,000 cells
+       each in the large build and still leave the single-tile lines
+       waiting. No rated case shows a weight wait.
+   * - Densest near blocks of the focusing study wait (``make
+       run-focus-near-most-large run-focus-near-most-small``)
+     - In the study's densest geometry (a phased array with a diverging
+       transmit at 10 MSPS, a line at -45 degrees) every lane of a beam
+       unit is near in two first-tile blocks, with up to 269 spans (147
+       small) in one unit and block. The near-span store holds the extra
+       spans of up to four near pairs per unit and block, which covers 63 %
+       of the study's near unit-blocks, and one converter per unit cannot
+       turn that many spans in a block anyway. The event idles 1,044
+       outputs (large) and 1,130 (small) against bounds of 20 and 81. Rated
+       scans with dense blocks (``top_rate_sector_*``,
+       ``top_rate_apex_crossing_*``) meet 98 %.
+   * - Large top misses 480 MHz (``make synth SYN_BUILD=large``)
      - The large top was synthesized flat on this tree, alone on the machine,
-       in 4 minutes: 3,979,593 cells, 798,967 registers and 423 macros.
-       The worst path after repair runs from ``p5_reg`` to ``a3_reg`` in
-       a focusing converter (``dwd_focus_convert``), a 60-bit add, at
-       -3.8 ps. The unit alone meets by +3.8 ps, so the flat build
-       places it worse. The converter's sums were not split further in
-       this round, and the large top was not laid out. The earlier
-       hierarchical run (-27.4 ps on unit port shares) is superseded.
-   * - Thin timing margins of units alone (``make synth SYN_TOP=dwd_focus``,
-       ``SYN_TOP=dwd_apod``)
-     - ``dwd_focus`` meets 480 MHz by +3.8 ps (large) and +2.8 ps (small), the
-       worst small path in the pool's multiplier. ``dwd_apod`` large
-       meets by +0.8 ps on the pair pipeline's acceptance product.
+       in 8.5 minutes and 14.4 GB: 4,595,769 cells, 945,876 registers and
+       423 macros. The worst path after repair misses by 99.2 ps, from
+       ``round_reg`` of the focusing planner to its issue stage's
+       ``issue_dx`` (a control cone of about 45 cells), which
+       ``dwd_block_planner`` alone meets by +17.2 ps. The run before it, on
+       the tree just before the last change, missed by 31.9 ps in the
+       DMA's compounding add (the half select fanned out ahead of the
+       carry chains), and that add now works on both halves before the
+       select. The converter path of the earlier -3.8 ps now meets alone by
+       +92.2 ps. The repair gives the same cones tens of picoseconds more
+       or less from run to run at this size, so the planner's cone is next
+       to be pipelined. The large top was not laid out.
+   * - Thin timing margins of units alone (``make synth SYN_TOP=dwd_focus``)
+     - On this tree ``dwd_focus`` meets 480 MHz alone by +2.8 ps (small) and
+       +8.1 ps (large), the worst path in both in the pool's multiplier. In
+       the small flat top the worst path (+13.1 ps) is in the apodization
+       beam pipeline.
    * - Layout not repeated on this tree (``make pnr-units PNR_BUILD=small``)
-     - Only ``dwd_dma`` was laid out on this tree: every net routed, no router
-       DRC violation, setup +174.0 ps and hold +74.2 ps at WC, setup
-       +871.0 ps and hold +26.1 ps at BC, and the routed netlist proved
-       equal. The other routed units come from earlier trees, before the
-       focusing, apodization, window bank and sequencer changes, and
-       were each proved equal to the sources they were built from.
-       ``dwd_apod_stepper`` and ``dwd_delay_stepper`` have no submodules
-       to split along and were not laid out, nor were the two new
-       planner modules. The glue logic of split units and the whole
-       large build are synthesized and timed only.
+     - No unit was laid out on this tree. ``dwd_dma`` was laid out on the tree
+       before the drop rule, the span conversion change and the module
+       splits (every net routed, no router DRC violation, setup +174.0 ps
+       and hold +74.2 ps at WC, setup +871.0 ps and hold +26.1 ps at BC,
+       routed netlist proved equal), and the other routed units come from
+       older trees, each proved equal to the sources it was built from.
+       Units laid out alone were built with their modules' default
+       parameters rather than their instances' (for example ``SLOT_W`` of
+       the planner and stepper), which ``SYN_OVERRIDE_<unit>`` in
+       ``synth.mk`` now fixes. The layout list gives the two steppers at a
+       reduced pair count, but the delay stepper's reduced size was chosen
+       before its span queues and near-span store were added and must be
+       checked against the 40,000-cell rule again. The glue logic of split
+       units and the whole large build are synthesized and timed only.
    * - Unit synthesis figures from several trees (``make synth-units``)
      - Each unit was synthesized from the tree of its own time during the last
        changes (``syn/README.rst`` says which).
@@ -140,12 +141,38 @@ that shows it, where there is one.
        and its front model is not itself proved against the beam unit
        (its effect on the accumulator input is checked by SVA at the top
        level). The tracker covers run on lane 5 only.
-   * - Stale near results after a drop in the hold pass
-     - If an event is dropped during its hold pass and its tag comes back
-       within the pool latency of about 94 cycles, stale near results
-       could be counted as rows of the new event. Found by reading. No
-       case reaches it.
-   * - Modules slightly over 600 lines of logic
-     - ``dwd_apod.v`` (656 lines of logic), ``dwd_dma.v`` (643) and
-       ``dwd_window_bank.v`` (620) are slightly over the guide of about 600.
-       They were left whole to keep mutant rows on their lines.
+   * - A dropped tag comes back a little later than the pool latency
+     - After a drop the tag is taken again 97 to 117 cycles later in the
+       focus testbench's drop cases (159 cycles, large, when the event ahead
+       is still in the planner's second context), against a pool latency of
+       94 cycles. The rounds left in the block being planned are closed at
+       one per cycle and blocks left in the block queue go to the steppers
+       at one per cycle. An event on another tag is not held. The
+       apodization generator takes a returning tag 26 cycles after its drop.
+   * - Drop timing of the hold-pass cases is not checked
+     - ``top_abort_hold_pass*`` and ``top_overrun_hold_pass`` time their drops
+       into the next event's hold pass from the case file, per build. Where
+       each drop lands was confirmed once with a probe outside the
+       repository, and a change in hold-pass timing could move it without a
+       test failing. No bound checker flags stale rows; only the line
+       comparison against the model caught them before the drop rule.
+   * - Descriptor-to-fire latency is not in the interface
+     - The interface says an event is fetched once every beat of its
+       descriptor has arrived, but the sequencer commits the entry after a
+       check cycle and a commit cycle. A fire two cycles after the last
+       beat completed the event MISSED where the model bound it. The
+       top-level cases keep fires at least four cycles after the last beat.
+   * - Split modules proved through their netlists
+     - ``dwd_window_header``, ``dwd_dma_events`` and ``dwd_apod_walk`` were
+       moved out of their units with no change in logic. The split window
+       bank was proved equal to the old RTL. For ``dwd_dma`` and
+       ``dwd_apod`` that proof ended undecided after 25 and 50 minutes, and
+       the netlists synthesized from the old and the new RTL were proved
+       equal to each other instead. Their unit and top-level tests give the
+       same results as before.
+   * - Retimed span converter compared, not fully proved
+     - The retimed ``dwd_focus_convert`` matched the previous one on 22 million
+       random cycles side by side (long carry and borrow runs included), and
+       ``focus_convert`` checks it against the study's forward differences.
+       A formal proof of the two converters proved three of the five
+       difference outputs and ran out of time on the other two.

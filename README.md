@@ -40,7 +40,12 @@ or summed coherently across events. It is written in Verilog-2005 for one
   that comes within 16 samples of its element over a tile gets dense anchors
   around its closest approach, for any element table. A second planner
   context runs the next event's hold pass while the current one is planned,
-  and a short last tile costs in proportion to its outputs.
+  a short last tile costs in proportion to its outputs, and span conversion
+  runs up to two blocks ahead of the steppers, across events, with a span
+  queue per pair and a near-span store per beam unit.
+- An aborted or overrun event is purged from every queue of the generators
+  and the window bank at once, and its tag is handed to a new event only when
+  no work of it is left anywhere.
 - Aperture growth at the programmed f-number, element acceptance angle and a
   256-entry programmable window, with zero flags that gate lanes, planned up
   to eight blocks ahead.
@@ -52,8 +57,9 @@ or summed coherently across events. It is written in Verilog-2005 for one
 - Output DMA with 2 KiB segments staged in eight word-interleaved banks of
   256-bit single-port RAM, residue registers so that only whole words are
   written, and compounding reads held behind overlapping writes.
-- APB4 register file with two banks per table. The register map for software
-  is `include/dwd_regs.h`.
+- APB4 register file with two banks per table. The ID register reports
+  version 1.0 (0x44570100). The register map for software is
+  `include/dwd_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 descriptors, errors), `arithmetic.rst`, `focusing.rst`, `apodization.rst`,
@@ -98,20 +104,20 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | --- | --- | --- |
 | lint, both builds | Verilator `-Wall` and slang clean, waivers with reasons in `lint/verilator.vlt` | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches | 55 runs (sequencer, channel memory, focusing, evaluation pipeline against the integer arithmetic, apodization, window bank, tile accumulator, DMA); 51 pass, `apod_runs_*` and `focus-behind-*` fail as known issues | `make test` |
-| top level against the reference model | 70 cases and three short rated cases, 138 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases, aborts timed against a descriptor fetch, compounding after a dropped event, AXI latency up to 480; every line word, status record, register and counter bit-exact | `make test` |
+| unit testbenches | 76 runs (sequencer, channel memory, focusing with drops, stalls and the study's densest near block, span converter, evaluation pipeline against the integer arithmetic, apodization, window bank, tile accumulator, DMA); 70 pass, `apod_runs_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
+| top level against the reference model | 77 cases and seven short rated cases, 156 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases, aborts timed against a descriptor fetch and into the next event's hold pass with the tag coming straight back, compounding after a dropped event, AXI latency up to 480; every line word, status record, register and counter bit-exact; one short rated case below 98 % (see known issues) | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
 | RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
 | RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
 | delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
 | proofs | 9 of 9 tasks: accumulator pass order, drain, drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, 46 covers reached | `make formal` |
-| mutants | 33 rows, 30 drawn across the units (two redrawn after their lines went) and 3 placed on the DMA fixes: 31 killed, 2 proved equivalent, none waived | `make mutants` |
-| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 99.4 to 99.7 % large (128 x 8 and 64 x 16 at 60 MSPS, 256 x 8 at 30 MSPS), 98.6 to 99.8 % small (16 x 16, 32 x 8, 64 x 4 at 60 MSPS); lines of 1,032 outputs 98.3 % large and 99.1 % small; random line lengths 99.0 to 100 % small; below target: short events right behind longer ones 91.7 to 96.9 % large and 93.7 % small, 32 x 32 at 60 MSPS 97.9 % (see known issues); no sample lost | `make test-rate` |
-| shortest line length at which each named rated point meets 98 % | 64 outputs for 128 x 8, 64 x 4 and 32 x 8 at 60 MSPS; 256 for 64 x 16 at 60 MSPS; 128 for 256 x 8 at 30 MSPS (64 also passes, 96 does not); 768 for 16 x 16 at 60 MSPS (see known issues) | `make test-rate-sweep` |
-| timing, units alone | met in both builds; on this tree `dwd_dma` +51.0 ps small and +44.2 ps large, `dwd_focus` +2.8 and +3.8 ps, `dwd_apod` +17.3 and +0.8 ps, `dwd_window_bank` +19.9 and +3.9 ps, `dwd_seq` +14.9 ps small; the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
-| timing, whole block | +35.3 ps small (flat, 1.60 M cells, this tree, worst path in an IQ demodulator's product); -3.8 ps large (flat, 3.98 M cells, this tree, a 60-bit add in the focusing converter, see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
-| layout | `dwd_dma` small on this tree (16 staging macros, 134,659 cells): every net routed, no DRC violation, setup +174.0 ps and hold +74.2 ps at WC, +871.0 and +26.1 ps at BC, routed netlist proved equal; 21 other units and submodules of the small build routed clean on earlier trees (see `syn/README.rst` and known issues) | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
-| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
-| line and branch coverage, target 90 % | large 99.7 % of lines and 99.3 % of branches, small 99.7 % and 99.1 %, both builds together 99.7 % and 99.3 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
+| mutants | 38 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went) and 8 placed on the DMA fixes, the drop rule and the span converter; 35 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
+| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.9 % at 64 x 4 small; 99.2 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.8 to 100 %; lines of 1,032 outputs 99.2 % large and 99.4 % small; short events back to back and random lengths 99.5 to 100 %; below target: one event with a last tile of 2-output blocks 96.8 % (small) and one 72-output event right behind another at 256 x 8 76.5 % (see known issues); no sample lost | `make test-rate` |
+| shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
+| timing, units alone | met in both builds; on this tree `dwd_focus` +2.8 ps small and +8.1 ps large, `dwd_apod` +11.8 ps small, `dwd_window_bank` +18.6 ps small, `dwd_dma` +51.0 ps small, the span converter +86.2 and +92.2 ps; `dwd_apod` +22.2 ps large, `dwd_window_bank` +10.0 ps large and the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
+| timing, whole block | +13.1 ps small (flat, 1.84 M cells, this tree, worst path in the apodization beam pipeline); -99.2 ps large (flat, 4.60 M cells, this tree, a control cone of the focusing planner, see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
+| layout | not run on this tree; `dwd_dma` small routed clean on the tree before the drop rule and the module splits, 21 other units and submodules of the small build on older trees (see `syn/README.rst` and known issues) | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
+| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570100, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
+| line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.7 % and 99.2 %, both builds together 99.8 % and 99.4 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
