@@ -96,9 +96,10 @@ that shows it, where there is one.
      - Each unit was synthesized from the tree of its own time during the last
        changes (``syn/README.rst`` says which).
    * - CI run time on a two-core machine
-     - With coverage in CI, ``.ci/run`` took 36 minutes on 8 loaded cores. From
-       the processor times of its parts it would take about 50 to 55
-       minutes on 2 cores, over the half-hour aim.
+     - ``.ci/run`` took 21.9 minutes on a clean clone on 8 cores, 15.6 of them
+       in ``make test``, and used 126 minutes of processor time. On 2 cores
+       it would take about 65 minutes, over the half-hour aim. The top-level
+       cases on the large coverage build are the longest part.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the few cycles between

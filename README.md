@@ -84,7 +84,7 @@ missed, or a run or its data is missing (`make coverage` runs that part alone,
 see `dv/README.rst`). `make formal` runs the proofs (see
 `dv/formal/README.rst`), and `make mutants` applies the deliberate test bugs of
 `dv/mutants/mutants.tsv` one by one and runs each against its test. On a
-clean clone with an empty home folder, CI took 17.5 minutes on 8 cores.
+clean clone with an empty home folder, CI took 21.9 minutes on 8 cores.
 
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` (phantom data through the testbench,
