@@ -89,8 +89,11 @@ that shows it, where there is one.
        the planner and stepper), which ``SYN_OVERRIDE_<unit>`` in
        ``synth.mk`` now fixes. The layout list gives the two steppers at a
        reduced pair count, but the delay stepper's reduced size was chosen
-       before its span queues and near-span store were added and must be
-       checked against the 40,000-cell rule again. The glue logic of split
+       before its span queues and near-span store were added. On this tree
+       it has 92,294 cells with one unit (8 pairs, small build) and 74,420
+       with four pairs, so it is to be laid out by its submodules
+       (``dwd_span_queue``, ``dwd_near_store``, ``dwd_span_scheduler``) and
+       a reduced remainder instead. The glue logic of split
        units and the whole large build are synthesized and timed only.
    * - Unit synthesis figures from several trees (``make synth-units``)
      - Each unit was synthesized from the tree of its own time during the last
