@@ -132,7 +132,7 @@ module dwd_dma_order #(
   reg                head_loaded_reg;
   reg  [BLOCK_W-1:0] head_address_reg;
   reg  [        6:0] head_first_reg;
-  reg  [        7:0] head_length_reg;
+  reg  [        6:0] head_length_reg;
   wire               head_done;
 
   assign queue_pop = queue_valid && (!head_valid_reg || head_done);
@@ -172,7 +172,7 @@ module dwd_dma_order #(
     if (head_loaded_reg) begin
       head_address_reg <= head_block_reg;
       head_first_reg   <= read_first;
-      head_length_reg  <= {1'b0, read_end - read_first};
+      head_length_reg  <= read_end - read_first;
     end
   end
 
@@ -248,7 +248,7 @@ module dwd_dma_order #(
   assign m_rq_valid = read_head_valid && !head_blocked_reg &&
       (!event_dropped[head_tag_reg] || request_held_reg) && (in_reads_level != 4'd8);
   assign m_rq_addr = {head_address_reg, head_first_reg, 4'd0};
-  assign m_rq_len = head_length_reg;
+  assign m_rq_len = {1'b0, head_length_reg};
   assign head_done = read_skip || (m_rq_valid && m_rq_ready);
 
   always @(posedge clk) begin
