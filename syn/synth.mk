@@ -148,14 +148,19 @@ PNR_UNITS ?= dwd_regs dwd_axi_master dwd_seq dwd_chmem dwd_coef_table dwd_iq_fir
              dwd_focus_eval dwd_delay_stepper
 
 .PHONY: pnr-units pnr-table
+# PNR_JOBS units run side by side, each on PNR_CORES cores
+PNR_JOBS ?= 1
 pnr-units:
-	@mkdir -p $(BUILD_DIR)
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_BUILD=$(PNR_BUILD) > $(BUILD_DIR)/pnr-$(PNR_BUILD)-$$unit.log 2>&1 \
-	    || failed="$$failed $$unit"; \
-	  tail -n 8 $(BUILD_DIR)/pnr-$(PNR_BUILD)-$$unit.log; \
-	done; \
-	if [ -n "$$failed" ]; then echo "pnr-units $(PNR_BUILD) failed:$$failed"; exit 1; fi
+	@mkdir -p $(BUILD_DIR)/pnr-units
+	@rm -f $(BUILD_DIR)/pnr-units/*.failed
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+	@failed=$$(cd $(BUILD_DIR)/pnr-units && ls *.failed 2>/dev/null | sed 's/\.failed$$//' | tr '\n' ' '); \
+	if [ -n "$$failed" ]; then echo "pnr-units $(PNR_BUILD) failed: $$failed"; exit 1; fi
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr PNR_TOP=$* PNR_BUILD=$(PNR_BUILD) > $(BUILD_DIR)/pnr-$(PNR_BUILD)-$*.log 2>&1 \
+	  || touch $(BUILD_DIR)/pnr-units/$*.failed
+	@echo "== $*"; tail -n 8 $(BUILD_DIR)/pnr-$(PNR_BUILD)-$*.log
 
 pnr-table:
 	@for unit in $(PNR_UNITS); do \
