@@ -379,8 +379,9 @@ module                    job
 ``dwd_focus_mult``        signed multiplier, carry-save tree over the bit
                           products, 6 cycles (squares fold the array)
 ``dwd_focus_convert``     anchor pair to forward differences
-``dwd_delay_stepper``     ``P`` steppers, rounding, step clamp, last-delay
-                          RAM
+``dwd_delay_stepper``     block control, last-delay RAM, ``P`` pair steppers
+``dwd_delay_pair``        stepper of one pair: span queue, stepping, rounding,
+                          step clamp
 ``dwd_span_scheduler``    window of two blocks, each pair's next span,
                           earliest-start pick per unit, round release
 ``dwd_span_queue``        span queue of one pair, four entries

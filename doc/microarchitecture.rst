@@ -167,8 +167,10 @@ module                       unit             job
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
 ``dwd_tag_fifo``             focus            header queue, whose entries a drop removes by tag
-``dwd_delay_stepper``        focus            ``P`` steppers, rounding, step clamp, last-delay
-                                              RAM
+``dwd_delay_stepper``        focus            block control, last-delay RAM, ``P`` pair
+                                              steppers
+``dwd_delay_pair``           focus            stepper of one pair: span queue, stepping,
+                                              rounding, step clamp
 ``dwd_span_scheduler``       focus            window of two blocks, next span of every pair,
                                               earliest-start pick per converter
 ``dwd_span_queue``           focus            span queue of one pair, head already stepped

@@ -22,6 +22,7 @@ dwd_block_planner.v
 dwd_add_select.v
 dwd_span_step.v
 dwd_span_queue.v
+dwd_delay_pair.v
 dwd_near_store.v
 dwd_span_scheduler.v
 dwd_delay_stepper.v

@@ -152,7 +152,6 @@ module dwd_delay_stepper #(
   reg same_place_reg;
 
   wire [PAIRS-1:0] pair_ready;
-  wire [PAIRS-1:0] pair_start;
   wire block_dropped = dropped_reg[block_context_reg[1:0]];
   wire run_purge = run_reg && block_dropped;
   wire emit_index = (index_reg < block_context_reg[22:16]);
@@ -381,140 +380,46 @@ module dwd_delay_stepper #(
       localparam integer UNIT = p % UNITS;
       localparam integer LANE = p / UNITS;
 
-      reg [D0_W-1:0] d0_reg;
-      reg [DN_W-1:0] d1_reg;
-      reg [DN_W-1:0] d2_reg;
-      reg [DN_W-1:0] d3_reg;
-      reg [DN_W-1:0] d4_reg;
-      reg [DN_W-1:0] d5_reg;
-      reg [19:0] rounded_reg;
-      reg [19:0] delay_reg;
-
-      // Span queue and the start of the pair's next span in the block
-      wire queue_valid;
-      wire queue_dead;
-      wire [6:0] queue_end;
-      wire [DIFF_W-1:0] queue_step;
-      wire [21:0] queue_whole;
-      reg [6:0] next_start_reg;
-      reg start_reg;
-
-      assign pair_start[p] = start_reg;
-      assign pair_ready[p] = !start_reg || (queue_valid && !queue_dead);
-
-      wire load = issue && pair_start[p];
-
-      assign queue_pop[p] = load || (queue_valid && queue_dead);
-
-      localparam [3:0] LANE_ID = LANE[3:0];
-      wire refill_here = refill_valid[UNIT] && (refill_lane[4*UNIT+:4] == LANE_ID);
-      wire result_here = result_local[UNIT] && (push_lane[4*UNIT+:4] == LANE_ID);
-
-      dwd_span_queue #(
-          .DEPTH(DEPTH),
-          .D0_W (D0_W),
-          .DN_W (DN_W)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .dropped(dropped_reg),
-          .push(refill_here || result_here),
-          .push_diffs(refill_here ? refill_diffs[DIFF_W*UNIT+:DIFF_W] :
-                      conv_out_diffs[DIFF_W*UNIT+:DIFF_W]),
-          .push_end(refill_here ? refill_end[7*UNIT+:7] : push_end[7*UNIT+:7]),
-          .push_tag(refill_here ? refill_tag[2*UNIT+:2] : push_tag[2*UNIT+:2]),
-          .push_dead(refill_here ? refill_dead[UNIT] : push_dead[UNIT]),
-          .pop(queue_pop[p]),
-          .head_valid(queue_valid),
-          .head_dead(queue_dead),
-          .head_end(queue_end),
-          .head_step(queue_step),
-          .head_whole(queue_whole),
-          .full(queue_full[p]),
-          .count(queue_count[3*p+:3]),
-          .busy(queue_busy[4*p+:4])
+      dwd_delay_pair #(
+          .LANE  (LANE),
+          .DEPTH (DEPTH),
+          .D0_W  (D0_W),
+          .DN_W  (DN_W),
+          .DIFF_W(DIFF_W)
+      ) u_pair (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .dropped     (dropped_reg),
+          .issue       (issue),
+          .block_start (block_start),
+          .index_next  (index_next),
+          .emit_next   (emit_next),
+          .round_valid (round_valid_reg),
+          .round_first (round_first_reg),
+          .round_same  (round_same_reg),
+          .round_tile0 (round_tile0_reg),
+          .mask        (out_mask[UNIT]),
+          .ready       (pair_ready[p]),
+          .refill_valid(refill_valid[UNIT]),
+          .refill_lane (refill_lane[4*UNIT+:4]),
+          .refill_diffs(refill_diffs[DIFF_W*UNIT+:DIFF_W]),
+          .refill_end  (refill_end[7*UNIT+:7]),
+          .refill_tag  (refill_tag[2*UNIT+:2]),
+          .refill_dead (refill_dead[UNIT]),
+          .result_local(result_local[UNIT]),
+          .result_lane (push_lane[4*UNIT+:4]),
+          .result_diffs(conv_out_diffs[DIFF_W*UNIT+:DIFF_W]),
+          .result_end  (push_end[7*UNIT+:7]),
+          .result_tag  (push_tag[2*UNIT+:2]),
+          .result_dead (push_dead[UNIT]),
+          .queue_pop   (queue_pop[p]),
+          .queue_full  (queue_full[p]),
+          .queue_count (queue_count[3*p+:3]),
+          .queue_busy  (queue_busy[4*p+:4]),
+          .last_delay  (last_delay[20*p+:20]),
+          .delay_state (delay_state[20*p+:20]),
+          .out_delay   (out_delay[20*p+:20])
       );
-
-      // Whether the pair's next span starts at the next output issued. Every
-      // pair has a span at index 0.
-      wire start_at_loaded = (queue_end == index_next) && emit_next;
-      wire start_at_kept = (next_start_reg == index_next) && emit_next;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          start_reg <= 1'b0;
-        end else if (block_start) begin
-          start_reg <= 1'b1;
-        end else if (issue) begin
-          start_reg <= start_reg ? start_at_loaded : start_at_kept;
-        end
-        if (load) begin
-          next_start_reg <= queue_end;
-        end
-      end
-
-      // At a span start the pair takes the head of its queue, which holds the
-      // span already stepped once and rounded, so no adder sits behind the
-      // start's wide fan-out
-      wire [DIFF_W-1:0] kept;
-      wire [21:0] kept_whole;
-
-      dwd_span_step #(
-          .D0_W(D0_W),
-          .DN_W(DN_W)
-      ) u_step (
-          .diffs  ({d0_reg, d1_reg, d2_reg, d3_reg, d4_reg, d5_reg}),
-          .stepped(kept),
-          .whole  (kept_whole)
-      );
-
-      wire [21:0] whole = pair_start[p] ? queue_whole : kept_whole;
-
-      always @(posedge clk) begin
-        if (issue) begin
-          {d0_reg, d1_reg, d2_reg, d3_reg, d4_reg, d5_reg} <= pair_start[p] ? queue_step : kept;
-        end
-      end
-
-      // Round half up to 1/16 and clamp to 20 bits
-      always @(posedge clk) begin
-        if (issue) begin
-          if (whole[21]) begin
-            rounded_reg <= 20'd0;
-          end else if (whole[20]) begin
-            rounded_reg <= 20'hFFFFF;
-          end else begin
-            rounded_reg <= whole[19:0];
-          end
-        end
-      end
-
-      // Step clamp against the previous output
-      wire [19:0] previous = !round_first_reg ? delay_reg :
-          round_same_reg ? delay_reg : last_delay[20*p+:20];
-      wire [20:0] ceiling = {1'b0, previous} + 21'd16;
-      reg [19:0] clamped;
-
-      always @* begin
-        if (round_first_reg && round_tile0_reg) begin
-          clamped = rounded_reg;
-        end else if (rounded_reg < previous) begin
-          clamped = previous;
-        end else if ({1'b0, rounded_reg} > ceiling) begin
-          clamped = ceiling[19:0];
-        end else begin
-          clamped = rounded_reg;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (round_valid_reg) begin
-          delay_reg <= clamped;
-        end
-      end
-
-      assign delay_state[20*p+:20] = delay_reg;
-      assign out_delay[20*p+:20]   = out_mask[UNIT] ? delay_reg : 20'd0;
     end
   endgenerate
 

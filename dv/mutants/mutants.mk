@@ -74,7 +74,7 @@ MUTANTS_FILES_focus   := rtl/dwd_focus.v rtl/dwd_block_planner.v rtl/dwd_planner
   rtl/dwd_planner_rows.v rtl/dwd_sqrt_pool.v rtl/dwd_sqrt_unit.v rtl/dwd_delay_stepper.v \
   rtl/dwd_focus_eval.v rtl/dwd_focus_mult.v rtl/dwd_focus_delay.v rtl/dwd_focus_divider.v \
   rtl/dwd_focus_convert.v rtl/dwd_tag_fifo.v rtl/dwd_span_scheduler.v rtl/dwd_span_queue.v \
-  rtl/dwd_near_store.v rtl/dwd_span_step.v rtl/dwd_add_select.v
+  rtl/dwd_near_store.v rtl/dwd_span_step.v rtl/dwd_add_select.v rtl/dwd_delay_pair.v
 
 # Lane, beam unit and IQ demodulator are reached only through the top-level
 # cases. Their lines do not change with the build, so one build is run.
