@@ -1016,8 +1016,10 @@ module                    large cells  slack    small cells  slack
 ``dwd_add_select``        208          +7.3     208          +7.3
 ========================  ===========  =======  ===========  =======
 
-The steppers now have submodules, so a layout could take them one by one. We
-have not laid them out.
+The per-pair logic (span queue, stepping, rounding and step clamp) sits in
+its own module, ``dwd_delay_pair``, so the layout takes the stepper as its
+span scheduler, near-span stores and pair steppers, one by one
+(``syn/README.rst``). We have not laid them out yet.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -19,10 +19,11 @@ SYN_OVERRIDE_dwd_focus_eval    ?= INFO_W=15
 SYN_OVERRIDE_dwd_focus_convert ?= INFO_W=6
 SYN_OVERRIDE_dwd_apod_beam     ?= TAG_W=$(if $(filter large,$(SYN_BUILD)),6,5)
 SYN_OVERRIDE_dwd_apod_pair     ?= INDEX_W=12
-# The two steppers repeat the same logic for every lane, unit and pair, and
-# are built with fewer pairs to keep their layout under the 40,000 cells of
-# the split rule (syn/README.rst).
-SYN_OVERRIDE_dwd_delay_stepper ?= SLOT_W=5 UNITS=1
+SYN_OVERRIDE_dwd_delay_stepper ?= SLOT_W=5
+SYN_OVERRIDE_dwd_span_scheduler ?= SLOT_W=5
+# The apodization stepper repeats the same logic for every lane, unit and
+# pair, and is built with fewer pairs to keep its layout under the 40,000
+# cells of the split rule (syn/README.rst).
 SYN_OVERRIDE_dwd_apod_stepper  ?= SLOTS=8 SLOT_W=3 LANES=4 UNITS=1
 SYN_OVERRIDDEN = $(foreach word,$(SYN_OVERRIDE_$(SYN_TOP)),$(firstword $(subst =, ,$(word)))=%)
 SYN_PARAMS ?= $(strip $(filter-out $(SYN_OVERRIDDEN),$(SYN_BUILD_PARAMS)) $(SYN_OVERRIDE_$(SYN_TOP)))
@@ -140,12 +141,13 @@ equiv:
 
 # Every unit of one build through layout and proof, keeping on past a
 # failure, then the figures of each. Units past 40,000 cells are taken as
-# their submodules (syn/README.rst).
-PNR_UNITS ?= dwd_regs dwd_axi_master dwd_seq dwd_chmem dwd_coef_table dwd_iq_fir_table \
-             dwd_iq_demod dwd_dma dwd_ingest_trim dwd_ingest_pack dwd_lane dwd_lane_sum \
-             dwd_tile_acc dwd_window_lane dwd_window_prep dwd_apod_beam dwd_apod_beam_sets \
-             dwd_apod_pair dwd_apod_tables dwd_apod_stepper dwd_block_planner dwd_focus_convert \
-             dwd_focus_eval dwd_delay_stepper
+# their submodules (syn/README.rst). The largest come first, so that a
+# parallel run starts the long layouts early.
+PNR_UNITS ?= dwd_dma dwd_apod_tables dwd_focus_eval dwd_iq_demod dwd_seq dwd_chmem \
+             dwd_near_store dwd_apod_stepper dwd_ingest_trim dwd_apod_beam_sets dwd_apod_pair \
+             dwd_coef_table dwd_tile_acc dwd_ingest_pack dwd_span_scheduler dwd_focus_convert \
+             dwd_lane dwd_apod_beam dwd_window_lane dwd_block_planner dwd_delay_pair dwd_regs \
+             dwd_iq_fir_table dwd_axi_master dwd_window_prep dwd_lane_sum
 
 .PHONY: pnr-units pnr-table
 pnr-units:
