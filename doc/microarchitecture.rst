@@ -167,8 +167,10 @@ module                       unit             job
 ``dwd_focus_convert``        focus            anchors to forward differences
 ``dwd_focus_delay``          focus            side-data delay line
 ``dwd_tag_fifo``             focus            header queue, whose entries a drop removes by tag
-``dwd_delay_stepper``        focus            ``P`` steppers, rounding, step clamp, last-delay
-                                              RAM
+``dwd_delay_stepper``        focus            block control, last-delay RAM, ``P`` pair
+                                              steppers
+``dwd_delay_pair``           focus            stepper of one pair: span queue, stepping,
+                                              rounding, step clamp
 ``dwd_span_scheduler``       focus            window of two blocks, next span of every pair,
                                               earliest-start pick per converter
 ``dwd_span_queue``           focus            span queue of one pair, head already stepped
@@ -1014,8 +1016,10 @@ module                    large cells  slack    small cells  slack
 ``dwd_add_select``        208          +7.3     208          +7.3
 ========================  ===========  =======  ===========  =======
 
-The steppers now have submodules, so a layout could take them one by one. We
-have not laid them out.
+The per-pair logic (span queue, stepping, rounding and step clamp) sits in
+its own module, ``dwd_delay_pair``, so the layout takes the stepper as its
+span scheduler, near-span stores and pair steppers, one by one
+(``syn/README.rst``). We have not laid them out yet.
 
 Measured lane utilization
 ~~~~~~~~~~~~~~~~~~~~~~~~~
