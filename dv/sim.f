@@ -4,6 +4,7 @@ checkers/dwd_regs_checker.sv
 checkers/dwd_ingest_checker.sv
 checkers/dwd_chmem_checker.sv
 checkers/dwd_focus_checker.sv
+checkers/dwd_drop_monitor.sv
 checkers/dwd_stepper_checker.sv
 checkers/dwd_apod_checker.sv
 checkers/dwd_window_bank_checker.sv

@@ -75,7 +75,7 @@ $(foreach s,$(COV_MODEL_SOURCES),$(eval $(patsubst %.cpp,$(COV_DIR)/model/%.o,$(
 COV_OPT    ?= -O1
 COV_CHECKS  = $(DV_TOP_CHECKS) dv/checkers/dwd_cover.sv
 COV_FLAGS   = $(filter-out --build,$(subst -O2,,$(call DV_TOP_FLAGS,$(1),bare))) $(COV_CHECKS) \
-  --coverage-line --coverage-user -fno-inline
+  -CFLAGS "$(call DV_DROP_DEFINE,$(COV_CHECKS))" --coverage-line --coverage-user -fno-inline
 
 $(COV_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) dv/sim.f \
     $(wildcard dv/checkers/*.sv) $(COV_DIR)/model/reference.a

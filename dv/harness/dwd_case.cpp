@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cmath>
 #include <fstream>
+#include <iterator>
 #include <sstream>
 
 namespace dwd {
@@ -508,6 +509,38 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.watchdog = file.integer("watchdog", 2000000);
     sc.dump = file.integer("dump", 0) != 0;
     sc.min_utilization = int(file.integer("min_utilization", 0));
+    {
+        // Landings in the drop monitor's bit order, one byte per landing that a
+        // drop must meet, landings separated by commas
+        static const char *const landings[] = {"pool",    "rows",       "own_hold", "other_hold",
+                                               "current", "downstream", "idle"};
+        std::istringstream wants(file.text("drop_landing", ""));
+        std::string want;
+        int shift = 0;
+        while (std::getline(wants, want, ',')) {
+            if (shift == 32) {
+                *error = "drop_landing: at most four landings";
+                return false;
+            }
+            std::istringstream names(want);
+            std::string name;
+            int mask = 0;
+            while (names >> name) {
+                const auto *found = std::find(std::begin(landings), std::end(landings), name);
+                if (found == std::end(landings)) {
+                    *error = "drop_landing: unknown landing " + name;
+                    return false;
+                }
+                mask |= 1 << (found - std::begin(landings));
+            }
+            if (mask == 0) {
+                *error = "drop_landing: empty landing";
+                return false;
+            }
+            sc.drop_landing |= uint32_t(mask) << shift;
+            shift += 8;
+        }
+    }
     sc.min_held_reads = int(file.integer("min_held_reads", 0));
     sc.min_active = int(file.integer("min_active", 0));
     sc.max_active = int(file.integer("max_active", 100));

@@ -156,6 +156,7 @@ struct Scenario {
     long long watchdog = 2000000;
     bool dump = false;
     int min_utilization = 0;
+    uint32_t drop_landing = 0;      // landings that drops must meet, a byte of drop monitor bits each
     int min_held_reads = 0;
     int write_hold_event = -1, write_hold_cycles = 0;
     int overrun_release = -1;       // cycles from the next fire to the end of an overrun's write hold

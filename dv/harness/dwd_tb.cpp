@@ -72,11 +72,15 @@ public:
           coverage_path_(coverage_path) {
         stream_ = scenario.phantom ? static_cast<const StreamSource *>(scenario.phantom.get()) : &synthetic_;
         context_ = std::make_unique<VerilatedContext>();
-        // The engine utilization monitor takes its limit as a plusarg
+        // The engine utilization monitor takes its limit as a plusarg, and
+        // the drop monitor the landing it must see
         std::vector<const char *> args(argv, argv + argc);
         const std::string utilization = "+min_utilization=" + std::to_string(scenario.min_utilization);
         if (scenario.min_utilization > 0)
             args.push_back(utilization.c_str());
+        const std::string landing = "+drop_landing=" + std::to_string(scenario.drop_landing);
+        if (scenario.drop_landing != 0)
+            args.push_back(landing.c_str());
         context_->commandArgs(int(args.size()), args.data());
         context_->randReset(2);
         context_->randSeed(int((state_seed >= 0 ? uint64_t(state_seed) : scenario.seed) & 0x7FFFFFFF));
@@ -1637,6 +1641,12 @@ int main(int argc, char **argv) {
         std::fprintf(stderr, "%s: unknown key %s\n", case_path.c_str(), key.c_str());
         return 2;
     }
+#ifndef DWD_DROP_MONITOR
+    if (scenario.drop_landing != 0) {
+        std::fprintf(stderr, "%s: drop_landing needs a build with the drop monitor bound\n", case_path.c_str());
+        return 2;
+    }
+#endif
 
     Bench bench(scenario, coverage, state_seed, argc, argv);
     return bench.run();

@@ -21,14 +21,20 @@ DV_TOP_TESTS := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(
 # Bound checkers make the simulator fall back to a far slower program (about
 # 25 times on the large build), so the large build runs most cases without
 # them and the small build runs every case with them. The large build's rated
-# cases bind the utilization monitor alone.
+# cases bind the utilization monitor alone, and its cases with a drop_landing
+# key the drop monitor alone. The testbench refuses a drop_landing case on a
+# build without that monitor.
+DV_DROP_MONITOR   := dv/checkers/dwd_drop_monitor.sv
 DV_TOP_BOUND_     = $(DV_TOP_CHECKS)
 DV_TOP_BOUND_bare =
 DV_TOP_BOUND_rate = $(DV_RATE_CHECKS)
+DV_TOP_BOUND_drop = $(DV_DROP_MONITOR)
+DV_DROP_DEFINE    = $(if $(filter $(DV_DROP_MONITOR),$(1)),-DDWD_DROP_MONITOR)
 DV_TOP_FLAGS = --cc --exe --build -j 0 --top-module $(TOP) -I$(RTL_DIR)/include -F $(DV_TOP_LIST) \
   $(DV_TOP_BOUND_$(2)) \
   -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness) -DDWD_LANES=$(LANES_$(1)) -DDWD_UNITS=$(UNITS_$(1))"
+  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness) -DDWD_LANES=$(LANES_$(1)) -DDWD_UNITS=$(UNITS_$(1)) \
+  $(call DV_DROP_DEFINE,$(DV_TOP_BOUND_$(2)))"
 
 TOP_TESTS += $(DV_TOP_TESTS) model_selftest
 
@@ -43,6 +49,10 @@ $(DV_TOP_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV
 $(DV_TOP_DIR)/%-bare/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST)
 	@mkdir -p $(DV_TOP_DIR)/$*-bare
 	$(SIM_VERILATE) $(call DV_TOP_FLAGS,$*,bare) --Mdir $(DV_TOP_DIR)/$*-bare -o Vdwd_top $(DV_TOP_SOURCES)
+
+$(DV_TOP_DIR)/%-drop/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) $(DV_DROP_MONITOR)
+	@mkdir -p $(DV_TOP_DIR)/$*-drop
+	$(SIM_VERILATE) $(call DV_TOP_FLAGS,$*,drop) --Mdir $(DV_TOP_DIR)/$*-drop -o Vdwd_top $(DV_TOP_SOURCES)
 
 $(DV_TOP_DIR)/%-rate/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) dv/sim_rate.f $(DV_RATE_CHECKS)
 	@mkdir -p $(DV_TOP_DIR)/$*-rate
@@ -62,7 +72,11 @@ DV_RATE_small := $(shell grep -L '^builds *= *large' $(DV_RATE_CASES) /dev/null 
 # Large-build cases that also run with every checker bound
 DV_TOP_CHECKED_large := top_plane_rf top_abort top_reset_mid top_overrun
 DV_TOP_CHECKED_small  = $(patsubst dv/tests/cases/%.case,%,$(DV_TOP_small) $(DV_RATE_small))
-DV_TOP_BINARY = $(DV_TOP_DIR)/$(2)$(if $(filter $(1),$(DV_TOP_CHECKED_$(2))),,-bare)
+
+# Large-build cases that state where their drops land
+DV_TOP_DROP_large := $(patsubst dv/tests/cases/%.case,%,$(shell grep -l '^\(large\.\)\?drop_landing *=' \
+                       $(DV_TOP_large) /dev/null 2>/dev/null))
+DV_TOP_BINARY = $(DV_TOP_DIR)/$(2)$(if $(filter $(1),$(DV_TOP_CHECKED_$(2))),,$(if $(filter $(1),$(DV_TOP_DROP_$(2))),-drop,-bare))
 
 define DV_TOP_RUN
 run-$(1)_$(2): $(call DV_TOP_BINARY,$(1),$(2))/Vdwd_top
