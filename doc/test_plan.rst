@@ -369,6 +369,12 @@ unless the row names one.
        the cut tag
      - ``top_abort_hold_pass_engine``, ``top_abort_hold_pass_invalid``,
        ``top_abort_hold_pass_missed``
+   * - drop of a tag in its own hold pass with its evaluations in the pool,
+       and with anchor rows, and a drop during another event's hold pass of
+       the planner's current event and of an event with work past the planner
+     - ``top_abort_hold_pass`` (rows), ``top_abort_hold_pass_mid``,
+       ``top_abort_hold_pass_engine`` (work past the planner),
+       ``top_overrun_hold_pass`` (current event)
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
    * - overrun and a clean next event
