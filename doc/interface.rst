@@ -308,6 +308,18 @@ A counted fire binds to the oldest fetched event that has not fired yet. If
 there is none, the fire is owed to the next descriptor (see fire debt below).
 Either way, a counted fire ends any capture that is still running.
 
+The block checks a descriptor and enters it in its event table in the two
+cycles after its last beat, so an event can take a fire from the third cycle
+after that beat. The last beat is the read data beat (``m_axi_rvalid`` and
+``m_axi_rready`` high) that completes the descriptor, which is the last beam
+entry, or the last header beat when the beam entries are not read. A fire that
+comes earlier finds no event waiting and goes into debt, which this
+descriptor then pays. Its event completes MISSED with that fire's number and
+captures nothing, and the next fire binds to the descriptor after it. For
+example, if the last beat of a descriptor is taken in cycle 200, a fire in
+cycle 203 or later binds to its event, while a fire in cycle 202 leaves the
+event MISSED.
+
 Sample time ``k`` after a fire is the ``k``-th group-0 beat that arrives in a
 cycle strictly after the fire cycle, counting from ``k = 0``, together with the
 beats of the other groups that follow it. An event with capture offset ``O``
