@@ -688,8 +688,10 @@ void Bench::tick() {
             const size_t slot = size_t((address - sc_.ring_base) / 2048);
             ++desc_beats_[slot];
             desc_done_cycle_[slot] = cycle_;
-            if (slot_event_[slot] >= 0 && desc_beats_[slot] == descriptor_beats(slot_event_[slot]))
+            if (slot_event_[slot] >= 0 && desc_beats_[slot] == descriptor_beats(slot_event_[slot])) {
                 last_descriptor_beat_ = cycle_ - 1;
+                log(Op::FetchDone, sc_.ring_base + 2048ull * slot).cycle = last_descriptor_beat_;
+            }
         }
         ++burst.sent;
         if (burst.sent == burst.beats)

@@ -192,6 +192,7 @@ void Model::reset_state() {
     capturing_ = -1;
     next_unseen_ = 0;
     early_starts_.clear();
+    early_done_.clear();
 }
 
 void Model::count(Counter counter, uint64_t amount) {
@@ -282,6 +283,7 @@ Results Model::run(const std::vector<Txn> &log) {
                 events_[capturing_].status_error = true;
             break;
         case Op::FetchStart:
+        case Op::FetchDone:
             fetch_seen(txn);
             break;
         }
@@ -348,18 +350,16 @@ void Model::fetch() {
             event.started = true;
             early_starts_.erase(early);
         }
+        for (auto done = early_done_.begin(); done != early_done_.end(); ++done)
+            if (done->first == fetch_ptr_) {
+                event.last_beat = done->second;
+                early_done_.erase(done);
+                break;
+            }
         fetch_ptr_ = (fetch_ptr_ + 1) % ring_size_;
 
         if (debt_ > 0) {
-            --debt_;
-            event.missed = true;
-            event.bound = true;
-            event.flags |= kMissed;
-            if (!owed_seq_.empty()) {
-                event.fire_seq = owed_seq_.front();
-                event.fire_seq_known = true;
-                owed_seq_.pop_front();
-            }
+            pay_debt(event);
             events_.push_back(event);
         } else {
             events_.push_back(event);
@@ -368,19 +368,46 @@ void Model::fetch() {
     }
 }
 
-// The design's fetch of a slot as the bus showed it, by its header request
+// A descriptor fetched while fires are owed takes the oldest of them and completes MISSED
+void Model::pay_debt(Event &event) {
+    --debt_;
+    event.missed = true;
+    event.bound = true;
+    event.flags |= kMissed;
+    if (!owed_seq_.empty()) {
+        event.fire_seq = owed_seq_.front();
+        event.fire_seq_known = true;
+        owed_seq_.pop_front();
+    }
+}
+
+// The design's fetch of a slot as the bus showed it, by its header request or its last beat
 void Model::fetch_seen(const Txn &txn) {
     if (ring_size_ == 0 || txn.address < ring_base_)
         return;
     const uint32_t index = uint32_t((txn.address - ring_base_) / 2048);
+    const bool done = txn.op == Op::FetchDone;
     for (size_t i = next_unseen_; i < events_.size(); ++i) {
         Event &event = events_[i];
-        if (event.ring_index == int(index) && !event.started) {
+        if (event.ring_index != int(index))
+            continue;
+        if (done && event.last_beat == UINT64_MAX) {
+            event.last_beat = txn.cycle;
+            return;
+        }
+        if (!done && !event.started) {
             event.started = true;
             return;
         }
     }
-    early_starts_.push_back(index);
+    if (done)
+        early_done_.push_back({index, txn.cycle});
+    else
+        early_starts_.push_back(index);
+}
+
+bool Model::can_bind(const Event &event, uint64_t cycle) const {
+    return event.last_beat != UINT64_MAX && cycle >= event.last_beat + kFireAfterDescriptor;
 }
 
 // The model fetches as soon as a table entry is free. A fetch the design had not started
@@ -396,10 +423,12 @@ void Model::drop_unstarted() {
         events_.pop_back();
     }
     early_starts_.clear();
+    early_done_.clear();
 }
 
 void Model::fire(const Txn &txn) {
-    if (!enable_ || (halted_ && pending_.empty())) {
+    const bool waiting = !pending_.empty() && can_bind(events_[pending_.front()], txn.cycle);
+    if (!enable_ || (halted_ && !waiting)) {
         count(kIgnoredFires);
         return;
     }
@@ -408,11 +437,17 @@ void Model::fire(const Txn &txn) {
     end_capture(txn.samples_before, true, txn.group);
     fetch();
 
-    if (pending_.empty()) {
+    if (!waiting) {
         debt_ = std::min<uint32_t>(debt_ + 1, 65535);
         owed_seq_.push_back(seq);
         count(kMissedFires);
         irq_status_ |= kIrqMissedFire;
+
+        // A descriptor still on its way is the next one fetched, so it pays this debt
+        if (!pending_.empty()) {
+            pay_debt(events_[pending_.front()]);
+            pending_.pop_front();
+        }
         return;
     }
 
@@ -466,6 +501,7 @@ void Model::stop() {
         pending_.pop_back();
     }
     early_starts_.clear();
+    early_done_.clear();
     enable_ = false;
     halted_ = false;
 }
@@ -909,6 +945,7 @@ void Model::apb_write(const Txn &txn, size_t index) {
             enable_ = true;
             fetch_ptr_ = ring_head_;
             early_starts_.clear();
+            early_done_.clear();
             debt_ = 0;
             owed_seq_.clear();
             fire_seq_ = 0;

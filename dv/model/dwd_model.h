@@ -152,6 +152,9 @@ void apod_weights(const Descriptor &desc, int beam, const TableBank &tables, con
 // Millimetres in Q7.12 to samples in Q.12
 int64_t to_samples(int64_t mm_q12, uint32_t scale);
 
+// A fire binds to an event only from this many cycles after the last beat of its descriptor
+constexpr uint64_t kFireAfterDescriptor = 3;
+
 // Transactions as the harness applied or saw them, in order
 enum class Op {
     ApbWrite,
@@ -171,6 +174,7 @@ enum class Op {
     LineError,
     StatusError,
     FetchStart,
+    FetchDone,
 };
 
 struct Txn {
@@ -273,6 +277,7 @@ private:
         std::vector<uint64_t> error_lines;
         bool bound = false;
         bool started = false;  // its header read was presented at the bus
+        uint64_t last_beat = UINT64_MAX;  // cycle of the last beat of its descriptor
         uint64_t fire_cycle = 0;
         bool seen = false;
         bool processed = false;
@@ -301,6 +306,8 @@ private:
     void settle(uint64_t sample_time);
     void fetch();
     void fetch_seen(const Txn &txn);
+    void pay_debt(Event &event);
+    bool can_bind(const Event &event, uint64_t cycle) const;
     void drop_unstarted();
     void fire(const Txn &txn);
     void end_capture(uint64_t sample_time, bool by_fire, int cut_groups = -1);
@@ -350,6 +357,8 @@ private:
 
     // Fetch starts seen at the bus before the model fetched that slot
     std::vector<uint32_t> early_starts_;
+    // Descriptors whose last beat the bus showed before the model fetched that slot
+    std::vector<std::pair<uint32_t, uint64_t>> early_done_;
 
     std::vector<Event> events_;        // every fetched event since reset, ring order
     std::deque<size_t> pending_;       // fetched, not yet fired
