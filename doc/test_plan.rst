@@ -342,6 +342,9 @@ unless the row names one.
      - ``top_early_fire``
    * - missed fire and fire debt
      - ``top_fire_no_event``, ``top_missed_extra``
+   * - fire two, three and four cycles after the last beat of a descriptor,
+       and three after the last header beat of one without beam entries
+     - ``top_fire_after_descriptor_*``, ``top_fire_after_header_3``
    * - fires ignored before enable and while stopped
      - ``top_fires_stopped``
    * - ring stop and restart

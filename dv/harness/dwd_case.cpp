@@ -799,6 +799,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.overrun = i == overrun_event;
             plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
+            plan.fire_after_descriptor = int(file.event_integer(i, "fire_after_descriptor", -1));
             plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
             {
                 std::stringstream names(file.event_text(i, "expect", ""));

@@ -95,6 +95,7 @@ struct EventPlan {
     bool overrun_expected = false;  // from the channel memory lag, no write stall
     uint32_t expect = 0;            // status flags the model must report for this event
     int fire_delay = 0;             // cycles between the event being ready and its fire
+    int fire_after_descriptor = -1;  // fire exactly this many cycles after its descriptor's last beat
     int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
     Rating rating;
 };

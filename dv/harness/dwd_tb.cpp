@@ -122,7 +122,7 @@ private:
     }
     bool fetched(int event) const;
     uint32_t apb_read(uint32_t address) { return apb(false, address, 0); }
-    void fire();
+    void fire(bool at_slot = true);
     void write_descriptor(int event, uint32_t slot);
     void load_tables();
     void apb_error_checks();
@@ -879,10 +879,11 @@ void Bench::report_abort() {
                 abort->cycle - 1, last_fetch_request_, last_status_cycle_ - 1);
 }
 
-void Bench::fire() {
+void Bench::fire(bool at_slot) {
     // Fire in the first idle cycle after the beats of a sample time, or with the last beat at full rate
     const int slot = std::min(sc_.afe_groups + 1, sc_.cycles - 1);
-    wait_until("fire slot", [&] { return period_phase_ == slot; });
+    if (at_slot)
+        wait_until("fire slot", [&] { return period_phase_ == slot; });
     fire_now_ = true;
     Txn txn;
     txn.op = Op::Fire;
@@ -1128,15 +1129,27 @@ void Bench::program(bool with_reset_fault) {
         }
 
         // Entry free and descriptor fetched, and the previous capture over
+        const bool after_descriptor = plan.fire_after_descriptor >= 0;
         wait_until("descriptor " + std::to_string(event) + " fetch room", [&] {
             if (written <= event)
                 refill(fill_limit);
             const int needed = sc_.serial ? event : event - 3;
-            return written > event && int(statuses_seen_) >= needed && fetched(event);
+            const size_t slot = size_t(event) % sc_.ring_size;
+            const bool arrived = after_descriptor ? desc_beats_[slot] >= descriptor_beats(event) : fetched(event);
+            return written > event && int(statuses_seen_) >= needed && arrived;
         });
+
+        // A fire a set distance from the descriptor's last beat, in whatever phase of the sample period that falls
+        if (after_descriptor) {
+            const uint64_t target = desc_done_cycle_[size_t(event) % sc_.ring_size] - 1 + uint64_t(plan.fire_after_descriptor);
+            if (cycle_ > target || g0_beats_ < next_earliest)
+                error("fire " + std::to_string(plan.fire_after_descriptor) + " cycles after descriptor " +
+                      std::to_string(event) + " cannot be placed");
+            wait_until("fire after descriptor " + std::to_string(event), [&] { return cycle_ >= target; });
+        }
         wait_until("sample time for event " + std::to_string(event),
                    [&] { return sc_.phantom || g0_beats_ >= next_earliest; });
-        wait_cycles(uint64_t(plan.fire_delay));
+        wait_cycles(after_descriptor ? 0 : uint64_t(plan.fire_delay));
 
         // A phantom event fires so that its sample time 0 is the phantom's own fire time
         if (sc_.phantom) {
@@ -1151,7 +1164,16 @@ void Bench::program(bool with_reset_fault) {
         if (plan.overrun) {
             w_stall_ = true;
         }
-        fire();
+        fire(!after_descriptor);
+        if (after_descriptor) {
+            // The fire was driven in the cycle before the one fire() returns in
+            const uint64_t fired_in = cycle_ - 1;
+            const uint64_t distance = fired_in - (desc_done_cycle_[size_t(event) % sc_.ring_size] - 1);
+            std::printf("fire in cycle %" PRIu64 ", %" PRIu64 " cycles after the last beat of descriptor %d\n",
+                        fired_in, distance, event);
+            if (distance != uint64_t(plan.fire_after_descriptor))
+                error("fire of event " + std::to_string(event) + " missed its distance from the descriptor");
+        }
         const uint64_t fired = last_fire_sample_;
         const uint64_t fire_cycle = cycle_;
 
