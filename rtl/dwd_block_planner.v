@@ -175,28 +175,44 @@ module dwd_block_planner #(
 
   // Rounds 0 to 2 evaluate every lane at 0, 32 and 64. Round r after them
   // evaluates the lanes with a near pair of r - 1 anchors or more, each at
-  // its anchor of rank r - 2.
-  wire dense_round = (round_reg > NORMAL_LAST);
-  reg [LANES-1:0] round_lanes;
+  // its anchor of rank r - 2. The lanes of the next round are registered
+  // while this one runs, and a round takes them as it starts.
+  wire following_dense = (round_reg >= NORMAL_LAST);
+  reg [LANES-1:0] following_lanes;
+  reg [LANES-1:0] following_lanes_reg;
+  reg [7*UNITS-1:0] following_codes_reg;
+  reg [LANES-1:0] round_lanes_reg;
   integer k;
+
+  function [LANE_W-1:0] first_lane;
+    input [LANES-1:0] lanes;
+    integer index;
+    begin
+      first_lane = {LANE_W{1'b0}};
+      for (index = LANES - 1; index >= 0; index = index - 1) begin
+        if (lanes[index]) begin
+          first_lane = index[LANE_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   always @* begin
     for (k = 0; k < LANES; k = k + 1) begin
-      round_lanes[k] = !dense_round || (lane_last_reg[5*k+:5] >= round_reg);
+      following_lanes[k] = !following_dense || (lane_last_reg[5*k+:5] > round_reg);
     end
   end
-  wire [LANES-1:0] lane_pick = (step_reg == 5'd0) ? round_lanes : lanes_left_reg;
+  wire [LANES-1:0] lane_pick = (step_reg == 5'd0) ? round_lanes_reg : lanes_left_reg;
   wire [LANES-1:0] lane_rest = lane_pick & (lane_pick - 1'b1);
+  wire [LANE_W-1:0] rest_first = first_lane(lane_rest);
+  wire [LANE_W-1:0] following_first = first_lane(following_lanes);
   reg [3:0] lane_first;
 
   always @* begin
     lane_first = 4'd0;
-    for (k = LANES - 1; k >= 0; k = k - 1) begin
-      if (lane_pick[k]) begin
-        lane_first = k[3:0];
-      end
-    end
+    lane_first[LANE_W-1:0] = first_lane(lane_pick);
   end
+
   wire [6:0] count = last_tile ? ({1'b0, count_m1_reg[5:0]} + 7'd1) : 7'd64;
 
   // A normal block of 32 outputs or fewer, always a line's last tile, needs
@@ -218,26 +234,61 @@ module dwd_block_planner #(
     end
   end
 
-  // Positions of the round. A unit whose pair takes no part in a dense round
-  // keeps the position of its beam term, so it never asks for a new one.
-  wire [LANE_W-1:0] target_lane = (step_reg == 5'd0) ? lane_first[LANE_W-1:0] : lane_reg[LANE_W-1:0];
-  wire [6:0] normal_position = {round_reg[1:0], 5'd0};
-  reg [6:0] beam_position_reg[0:UNITS-1];
-  reg [6:0] position[0:UNITS-1];
-  reg [UNITS-1:0] position_moved;
+  // Positions of the round, one cycle ahead. A unit whose pair takes no part
+  // in a dense round keeps the position of its beam term, so it never asks
+  // for a new one. The target lane moves on only with a pair evaluation, to
+  // the lane after it in the round or to the first lane of the next round.
+  // Both are looked up from registers and the pair picks one, so the issue
+  // takes registered positions. The terms of the rounds are registered from
+  // round_reg, which has held for at least a cycle whenever a pair issues,
+  // except in the rounds closed after a drop, whose positions are unused.
+  reg [7*UNITS-1:0] after_codes_reg;
+  reg no_lane_after_reg;
+  reg dense_reg;
+  reg [4:0] rank_reg;
+  reg following_dense_reg;
+  reg [4:0] following_rank_reg;
+  reg [6:0] following_normal_reg;
+  reg [7*UNITS-1:0] positions_reg;
+  reg [UNITS-1:0] position_moved_reg;
+  reg [7*UNITS-1:0] beam_positions_reg;
+  reg [6:0] within_position;
+  reg [6:0] across_position;
+  reg [7*UNITS-1:0] ahead_positions;
+  reg [UNITS-1:0] ahead_moved;
+
+  // Anchor of a rank, or the beam term's position past a pair's last anchor
+  // and for a far pair
+  function [6:0] rank_position;
+    input [6:0] code;
+    input [4:0] rank;
+    input [6:0] beam_position;
+    begin
+      rank_position = beam_position;
+      if (code <= TILE_INDEX && anchor_count(code) > rank) begin
+        rank_position = anchor_position(code, rank);
+      end
+    end
+  endfunction
 
   always @* begin
     for (u = 0; u < UNITS; u = u + 1) begin
-      position[u] = normal_position;
-      position_moved[u] = 1'b0;
-      if (dense_round) begin
-        position[u] = beam_position_reg[u];
-        if (codes_reg[7*(UNITS*target_lane+u)+:7] <= TILE_INDEX && anchor_count(
-                codes_reg[7*(UNITS*target_lane+u)+:7]
-            ) + 5'd1 >= round_reg) begin
-          position[u] = anchor_position(codes_reg[7*(UNITS*target_lane+u)+:7], round_reg - 5'd2);
-          position_moved[u] = (position[u] != beam_position_reg[u]);
-        end
+      within_position = {round_reg[1:0], 5'd0};
+      if (dense_reg) begin
+        within_position =
+            rank_position(after_codes_reg[7*u+:7], rank_reg, beam_positions_reg[7*u+:7]);
+      end
+      across_position = following_normal_reg;
+      if (following_dense_reg) begin
+        across_position = rank_position(following_codes_reg[7*u+:7], following_rank_reg,
+                                        beam_positions_reg[7*u+:7]);
+      end
+      if (no_lane_after_reg) begin
+        ahead_positions[7*u+:7] = across_position;
+        ahead_moved[u] = following_dense_reg && (across_position != beam_positions_reg[7*u+:7]);
+      end else begin
+        ahead_positions[7*u+:7] = within_position;
+        ahead_moved[u] = dense_reg && (within_position != beam_positions_reg[7*u+:7]);
       end
     end
   end
@@ -255,7 +306,7 @@ module dwd_block_planner #(
   // remaining round of the block is closed by one pair evaluation marked
   // last. Its results are discarded, but the steppers count the round.
   wire beam_issue = round_issue && !abandon_reg &&
-      ((step_reg == 5'd0) || (position_moved != {UNITS{1'b0}}));
+      ((step_reg == 5'd0) || (position_moved_reg != {UNITS{1'b0}}));
   wire pair_issue = round_issue && !beam_issue;
   wire lane_step_last = pair_issue && (abandon_reg || (lanes_left_reg == {LANES{1'b0}}));
   wire need_beams = !beams_loaded_reg || (loaded_pass_reg != pass_reg);
@@ -411,12 +462,16 @@ module dwd_block_planner #(
               state_reg <= ((last_group && last_pass && last_tile) || stop) ? S_IDLE : S_BLOCK;
             end
           end else if (step_reg == 5'd0 && round_issue) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
-            step_reg       <= 5'd1;
+            lane_reg          <= lane_first;
+            lanes_left_reg    <= lane_rest;
+            after_codes_reg   <= codes_reg[7*UNITS*rest_first+:7*UNITS];
+            no_lane_after_reg <= (lane_rest == {LANES{1'b0}});
+            step_reg          <= 5'd1;
           end else if (pair_issue) begin
-            lane_reg       <= lane_first;
-            lanes_left_reg <= lane_rest;
+            lane_reg          <= lane_first;
+            lanes_left_reg    <= lane_rest;
+            after_codes_reg   <= codes_reg[7*UNITS*rest_first+:7*UNITS];
+            no_lane_after_reg <= (lane_rest == {LANES{1'b0}});
           end
         end
         S_RESET_DRAIN: begin
@@ -577,14 +632,6 @@ module dwd_block_planner #(
   end
 
   // Pool issue, beam terms and element positions of both contexts
-  reg [7*UNITS-1:0] positions;
-
-  always @* begin
-    for (u = 0; u < UNITS; u = u + 1) begin
-      positions[7*u+:7] = position[u];
-    end
-  end
-
   dwd_planner_issue #(
       .LANES (LANES),
       .UNITS (UNITS),
@@ -614,7 +661,7 @@ module dwd_block_planner #(
       .tag_reg               (tag_reg),
       .present               (present[UNITS-1:0]),
       .block_m               (block_m),
-      .positions             (positions),
+      .positions             (positions_reg),
       .next_issue            (next_issue),
       .next_source_issue     (next_source_issue),
       .next_beam_issue       (next_beam_issue),
@@ -651,12 +698,45 @@ module dwd_block_planner #(
       .hold_values           (hold_values)
   );
 
-  // Position of the beam term each pool unit holds for the current event
+  // Lanes and positions of the round, and the position of the beam term each
+  // pool unit holds for the current event. Every round starts with a beam
+  // term, and outside the rounds the walk goes back to round 0 of a block.
   always @(posedge clk) begin
-    if (beam_issue) begin
-      for (u = 0; u < UNITS; u = u + 1) begin
-        beam_position_reg[u] <= position[u];
+    if (!rst_n) begin
+      following_lanes_reg  <= {LANES{1'b1}};
+      following_codes_reg  <= {(7 * UNITS) {1'b0}};
+      dense_reg            <= 1'b0;
+      rank_reg             <= 5'd0;
+      following_dense_reg  <= 1'b0;
+      following_rank_reg   <= 5'd0;
+      following_normal_reg <= 7'd0;
+      round_lanes_reg      <= {LANES{1'b1}};
+      positions_reg        <= {(7 * UNITS) {1'b0}};
+      position_moved_reg   <= {UNITS{1'b0}};
+    end else begin
+      following_lanes_reg  <= following_lanes;
+      following_codes_reg  <= codes_reg[7*UNITS*following_first+:7*UNITS];
+      dense_reg            <= (round_reg > NORMAL_LAST);
+      rank_reg             <= round_reg - 5'd2;
+      following_dense_reg  <= following_dense;
+      following_rank_reg   <= round_reg - 5'd1;
+      following_normal_reg <= {round_reg[1:0] + 2'd1, 5'd0};
+      if (state_reg != S_ROUND) begin
+        round_lanes_reg    <= {LANES{1'b1}};
+        positions_reg      <= {(7 * UNITS) {1'b0}};
+        position_moved_reg <= {UNITS{1'b0}};
+      end else if (pair_issue) begin
+        positions_reg      <= ahead_positions;
+        position_moved_reg <= ahead_moved;
+        if (lane_step_last) begin
+          round_lanes_reg <= following_lanes_reg;
+        end
+      end else if (beam_issue) begin
+        position_moved_reg <= {UNITS{1'b0}};
       end
+    end
+    if (beam_issue) begin
+      beam_positions_reg <= positions_reg;
     end
   end
 

@@ -309,6 +309,95 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
         !hold_wait_reg)
 );
 
+// The planner's positions are registered one cycle ahead of the pair they
+// serve. Here they are taken again from the walk, as the anchor rule states
+// them, in every round that is not being closed after a drop.
+module dwd_planner_position_checker #(
+    parameter integer LANES = 16,
+    parameter integer UNITS = 8
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     round_state,
+    input wire                     abandon,
+    input wire [              4:0] round,
+    input wire [              4:0] step,
+    input wire [              3:0] lane,
+    input wire [      5*LANES-1:0] lane_last,
+    input wire [7*LANES*UNITS-1:0] codes,
+    input wire [        LANES-1:0] round_lanes,
+    input wire [      7*UNITS-1:0] positions,
+    input wire [        UNITS-1:0] moved,
+    input wire [      7*UNITS-1:0] beam_positions
+);
+
+  `include "dwd_build.vh"
+  `include "dwd_focus_anchors.vh"
+
+  localparam [4:0] NORMAL_LAST = 5'd2;
+
+  logic dense;
+  logic [LANES-1:0] lanes;
+  logic [LANE_W-1:0] target;
+  logic [6:0] code;
+  logic [7*UNITS-1:0] expected;
+  logic [UNITS-1:0] expected_moved;
+
+  always_comb begin
+    dense = (round > NORMAL_LAST);
+    target = lane[LANE_W-1:0];
+    for (int k = 0; k < LANES; k++) begin
+      lanes[k] = !dense || (lane_last[5*k+:5] >= round);
+    end
+    if (step == 5'd0) begin
+      for (int k = LANES - 1; k >= 0; k--) begin
+        if (lanes[k]) target = k[LANE_W-1:0];
+      end
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      code = codes[7*(UNITS*target+u)+:7];
+      expected[7*u+:7] = {round[1:0], 5'd0};
+      if (dense) begin
+        expected[7*u+:7] = beam_positions[7*u+:7];
+        if (code <= 7'd64 && anchor_count(code) + 5'd1 >= round) begin
+          expected[7*u+:7] = anchor_position(code, round - 5'd2);
+        end
+      end
+      expected_moved[u] = dense && (expected[7*u+:7] != beam_positions[7*u+:7]);
+    end
+  end
+
+  a_round_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_state && !abandon && (step == 5'd0) |-> round_lanes == lanes);
+  a_positions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_state && !abandon |-> positions == expected);
+  a_positions_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_state && !abandon |-> moved == expected_moved);
+
+endmodule
+
+bind dwd_block_planner dwd_planner_position_checker #(
+    .LANES(LANES),
+    .UNITS(UNITS)
+) u_planner_position_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .round_state   (state_reg == S_ROUND),
+    .abandon       (abandon_reg),
+    .round         (round_reg),
+    .step          (step_reg),
+    .lane          (lane_reg),
+    .lane_last     (lane_last_reg),
+    .codes         (codes_reg),
+    .round_lanes   (round_lanes_reg),
+    .positions     (positions_reg),
+    .moved         (position_moved_reg),
+    .beam_positions(beam_positions_reg)
+);
+
 // Assertions on the planner's anchor rows
 module dwd_planner_rows_checker #(
     parameter integer NEAR_DEPTH  = 32,

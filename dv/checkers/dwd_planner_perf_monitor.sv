@@ -203,7 +203,7 @@ bind dwd_block_planner dwd_planner_perf_monitor #(
         (!elems_loaded_reg || loaded_group_reg != group_reg))),
     .round_state  (state_reg == S_ROUND),
     .round_issue  (round_issue),
-    .round_full   (!dense_round),
+    .round_full   (round_reg <= NORMAL_LAST),
     .block_done   (round_issue && lane_step_last && (round_reg == rounds_m1)),
     .tag          (tag_reg),
     .tile         (tile_reg),
