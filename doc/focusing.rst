@@ -417,6 +417,17 @@ position of its beam term. When a unit's position moves from one lane to the
 next, the planner issues a new beam term before that lane, which costs one
 cycle. Near pairs of one beam with the same centre never need it.
 
+The planner works out the positions of a lane one cycle before the lane
+issues, so the issue register takes them, and the decision for a new beam
+term, from registers. A lane is followed either by the next lane of its round
+or by the first lane of the next round. The planner keeps the codes of both
+lanes in registers, with the rank and lanes of the next round, and the pair
+that issues picks one of the two lookups. A round lasts at least two cycles
+(its beam term and a pair), so the round's registered terms are always up to
+date when a pair issues. The exception is a block closed after a drop, whose
+rounds take one cycle each, and the positions of those evaluations are never
+used. The lookahead adds no cycle to the issue.
+
 The anchor codes of a tile come from the pair evaluations at its first
 output. The hold pass evaluates every pair at ``m = n0`` and so gives the
 codes of tile 0, and the round at 64 of a block gives those of the same
