@@ -4,10 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. A review
-of the staging change added D1 to D4, a reading of the RTL added C1 to C7,
-the rated-throughput measurements and the sign-off runs added T1 to T3
-and X1 to X4, and a review of span conversion ahead of the steppers and of
-tag reuse after a drop added E1 to E4. Each row
+of the staging change added D1 to D4, a reading of the RTL and of the
+interface added C1 to C8, the rated-throughput measurements and the sign-off
+runs added T1 to T3 and X1 to X4, and a review of span conversion ahead of
+the steppers and of tag reuse after a drop added E1 to E4. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
 ``make test-rate``, outside CI because of their run time, and their results
@@ -300,7 +300,16 @@ are in ``known_issues.rst``.
      - Each lane marks its refill-queue entries of the dropped tag dead in the
        drop cycle and throws their answers away.
      - ``window_reuse_*``.
-   * - T1
+   * - C8
+     - A fire two cycles after the last beat of an event's descriptor
+       completed the event MISSED, where the model bound it. The interface
+       gave no latency from the descriptor to its fire.
+     - low
+     - The interface gives the latency (a fire binds from the third cycle
+       after the last beat, an earlier one goes into debt) and the model
+       follows it.
+     - ``top_fire_after_descriptor_2``, ``_3``, ``_4``,
+       ``top_fire_after_header_3``.
      - 128 x 8 at 60 MSPS with lines of 1,032 outputs. A last tile of 8
        outputs took the focusing generator a whole block of rounds and 64
        stepper cycles per (pass, group), and lanes were busy 95.4 %.
@@ -386,7 +395,9 @@ are in ``known_issues.rst``.
      - ``focus-purge-*``, ``focus-drop-hold-*``, ``focus-drop-rounds-*``,
        ``focus-drop-behind-*``, ``focus-drop-stalled-*``,
        ``focus-drop-twice-*``, ``apod_reuse_*``, ``window_reuse_*``,
-       ``top_abort_hold_pass*``, ``top_overrun_hold_pass``.
+       ``top_abort_hold_pass*``, ``top_overrun_hold_pass``. Where each drop
+       of the top-level cases lands is checked by the drop monitor
+       (``drop_landing``, cover row ``hold_pass_drop``).
    * - E2
      - 256 x 8 at 30 MSPS. The next event's hold needs the first anchor of
        every pair in all 16 first-tile blocks. With full span queues the

@@ -54,8 +54,8 @@ that shows it, where there is one.
        small) in one unit and block. The near-span store holds the extra
        spans of up to four near pairs per unit and block, which covers 63 %
        of the study's near unit-blocks, and one converter per unit cannot
-       turn that many spans in a block anyway. The event idles 1,044
-       outputs (large) and 1,130 (small) against bounds of 20 and 81. Rated
+       turn that many spans in a block anyway. The event idles 1,028
+       outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
    * - Large top misses 480 MHz (``make synth SYN_BUILD=large``)
@@ -153,19 +153,23 @@ that shows it, where there is one.
        one per cycle and blocks left in the block queue go to the steppers
        at one per cycle. An event on another tag is not held. The
        apodization generator takes a returning tag 26 cycles after its drop.
-   * - Drop timing of the hold-pass cases is not checked
-     - ``top_abort_hold_pass*`` and ``top_overrun_hold_pass`` time their drops
-       into the next event's hold pass from the case file, per build. Where
-       each drop lands was confirmed once with a probe outside the
-       repository, and a change in hold-pass timing could move it without a
-       test failing. No bound checker flags stale rows; only the line
-       comparison against the model caught them before the drop rule.
-   * - Descriptor-to-fire latency is not in the interface
-     - The interface says an event is fetched once every beat of its
-       descriptor has arrived, but the sequencer commits the entry after a
-       check cycle and a commit cycle. A fire two cycles after the last
-       beat completed the event MISSED where the model bound it. The
-       top-level cases keep fires at least four cycles after the last beat.
+   * - Drop landings of the hold-pass cases are checked by class
+     - ``top_abort_hold_pass*`` and ``top_overrun_hold_pass`` state with
+       ``drop_landing`` where their drops must land, and the drop monitor
+       fails them otherwise. It checks classes (evaluations in the pool,
+       rows in a planner context, the tag's own or another tag's hold pass,
+       the current event, work downstream), not the cycle within a pass.
+       The overrun drop lands with no evaluation of its tag in the pool, and
+       on the large build after the hold pass has issued its last
+       evaluation. A drop whose own pool results are in flight during
+       another event's hold pass is reached on the small build only.
+   * - Descriptor-to-fire distance tested after a ring start only
+     - A fire binds to an event from the third cycle after the last beat of
+       its descriptor (``interface.rst``), and an earlier fire goes into
+       debt. ``top_fire_after_descriptor_*`` test the distance for the first
+       descriptor after a ring start. A descriptor fetched late behind a full
+       event table, and a stop or halt between such a fire and the end of
+       the fetch, are not tested.
    * - Split modules proved through their netlists
      - ``dwd_window_header``, ``dwd_dma_events`` and ``dwd_apod_walk`` were
        moved out of their units with no change in logic. The split window
