@@ -48,7 +48,9 @@ Tests
    * - ``focus_convert``
      - The span converter alone, bit-exact against the study's forward
        differences on random, extreme and nearly equal anchor pairs, with
-       its latency of nine cycles.
+       its latency of nine cycles. ``formal`` compares it stage by stage with
+       the converter before retiming, which holds only if five carry-save
+       sums that the proof leaves undecided are right (``dv/formal/README.rst``).
    * - ``apod_*``
      - Weights, zero flags and activity masks bit-exact against the
        apodization study's integer model. ``apod_overlap_*`` and
