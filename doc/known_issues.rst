@@ -178,9 +178,12 @@ that shows it, where there is one.
        the netlists synthesized from the old and the new RTL were proved
        equal to each other instead. Their unit and top-level tests give the
        same results as before.
-   * - Retimed span converter compared, not fully proved
-     - The retimed ``dwd_focus_convert`` matched the previous one on 22 million
-       random cycles side by side (long carry and borrow runs included), and
-       ``focus_convert`` checks it against the study's forward differences.
-       A formal proof of the two converters proved three of the five
-       difference outputs and ran out of time on the other two.
+   * - Retimed span converter proved stage by stage except five carry-save
+       sums (``make formal``)
+     - ``make formal`` proves the retimed ``dwd_focus_convert`` equal to the
+       previous converter stage by stage, assuming the carry-save sums of
+       ``a3``, ``a4`` and ``a5`` (stage 2) and of ``x2`` and ``x3`` (stage
+       7). Those five gave no answer within 2.5 to 22 minutes and are left
+       out of the task list, and every difference output depends on at least
+       one of them. They are checked only by the 22 million random cycles run
+       side by side with the previous converter and by ``focus_convert``.
