@@ -140,6 +140,17 @@ that shows it, where there is one.
        and the channel-memory testbench drives a refill in the cycle of the
        fire. The ports do not show whether the first refill of the top-level
        cases came before the new capture began.
+   * - Range edges not reached at the top level
+     - The ``top_edge_*`` cases cover one-output lines, IQ lines across
+       2 KiB boundaries, a single unmuted channel, a set of 12 compounding
+       events, a two-slot ring, single-sample captures, the cost rule at
+       its limit, heavy write back pressure, the delay adjust and start hold
+       at their ends and the scale and gain extremes. Not reached: saturation
+       of a 32-bit accumulated sum (about 256 accumulations near full scale,
+       while a set always starts by replacing memory), tables rewritten
+       between frames (the testbench loads them once), ring addresses near
+       the top of the 40-bit space, and IQ lines of 16,384 outputs, which are
+       too long for CI.
    * - Proof harness limits (``make formal``)
      - The accumulator harness models 2 of the beam unit's 8 pipeline stages,
        and its front model is not itself proved against the beam unit
