@@ -373,10 +373,12 @@ are in ``known_issues.rst``.
        add over two stages with the carry registered (alone +92.2 ps large).
        The flat top then missed by 31.9 ps in the DMA's compounding add,
        which now adds both halves of a word before the half select, and then
-       by 99.2 ps in a control cone of the focusing planner, which is still
-       open.
-     - ``make synth SYN_BUILD=large``, ``focus_convert`` (see the known
-       issues).
+       by 99.2 ps in a control cone of the focusing planner, which now looks
+       up the next lane's positions a cycle ahead. On the release tree it
+       misses by 57.7 ps in the DMA's add again, because flat synthesis
+       shares the adders between the two halves. That miss is open.
+     - ``make synth SYN_BUILD=large``, ``focus_convert``, the converter
+       tasks of ``make formal`` (see the known issues).
    * - E1
      - 128 x 8 at 60 MSPS. An event is dropped on an overrun while every
        stepper queue holds its spans for the rest of the tile, with the next

@@ -58,20 +58,24 @@ that shows it, where there is one.
        outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
-   * - Large top misses 480 MHz (``make synth SYN_BUILD=large``)
-     - The large top was synthesized flat on this tree, alone on the machine,
-       in 8.5 minutes and 14.4 GB: 4,595,769 cells, 945,876 registers and
-       423 macros. The worst path after repair misses by 99.2 ps, from
-       ``round_reg`` of the focusing planner to its issue stage's
-       ``issue_dx`` (a control cone of about 45 cells), which
-       ``dwd_block_planner`` alone meets by +17.2 ps. The run before it, on
-       the tree just before the last change, missed by 31.9 ps in the
-       DMA's compounding add (the half select fanned out ahead of the
-       carry chains), and that add now works on both halves before the
-       select. The converter path of the earlier -3.8 ps now meets alone by
-       +92.2 ps. The repair gives the same cones tens of picoseconds more
-       or less from run to run at this size, so the planner's cone is next
-       to be pipelined. The large top was not laid out.
+   * - Large top misses 480 MHz by 57.7 ps (``make synth SYN_BUILD=large``)
+     - The large top was synthesized flat three times, alone on the machine
+       (the last run took 4.4 minutes on eight threads). The first run missed by 31.9 ps in the
+       DMA's compounding add, where the half select fanned out ahead of the
+       carry chains, and the add was changed to work on both halves before
+       the select. The second missed by 99.2 ps on a control cone of the
+       focusing planner (``round_reg`` to the issue stage's ``issue_dx``),
+       and the planner now looks up the next lane's positions a cycle ahead.
+       The third, on the release tree (4,651,248 cells, 953,800 registers,
+       423 macros), misses by 57.7 ps, from the DMA stage's
+       ``word_lower_reg`` through a 32-bit add into the beat FIFO's storage.
+       Flat synthesis shares the eight adders of a word between its two
+       halves again and puts the half select in front of them, which it did
+       not do with the DMA alone (+44.2 ps). Registering the beat ahead of
+       the FIFO, or the sums of the word, would take the FIFO's write
+       decoding (about 190 ps) off the path. This is the best figure after
+       the attempts allowed for this release. The large top was not laid
+       out.
    * - Thin timing margins of units alone (``make synth SYN_TOP=dwd_focus``)
      - On this tree ``dwd_focus`` meets 480 MHz alone by +2.8 ps (small) and
        +8.1 ps (large), the worst path in both in the pool's multiplier. In
