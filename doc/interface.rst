@@ -419,13 +419,25 @@ their status. Fetched events that have not fired are dropped without a
 status, and the head stops at the first of them, so they are fetched again at
 the next start.
 
-Writing 1 to ``CTRL.ABORT`` aborts every live event and clears
-``CTRL.ENABLE``. A running capture ends at once. The remaining work of each
-live event is dropped, the line writes already issued complete, and each
-event then writes its status with ABORTED set, in ring order. A write that sets
-ENABLE and ABORT together aborts and leaves ENABLE clear. Events that had
-not fired report fire number 0 and 0 captured samples. After the abort the
-head points past every aborted event.
+Writing 1 to ``CTRL.ABORT`` aborts every live event whose status write has
+not been issued, and clears ``CTRL.ENABLE``. A running capture ends at once.
+The remaining work of each aborted event is dropped, the line writes already
+issued complete, and each event then writes its status with ABORTED set, in
+ring order. A write that sets ENABLE and ABORT together aborts and leaves
+ENABLE clear. Events that had not fired report fire number 0 and 0 captured
+samples. After the abort the head points past every aborted event.
+
+A status write is issued from the first cycle in which ``m_axi_awvalid``
+presents it. The abort write takes effect at the end of the cycle in which it
+completes (``s_apb_penable`` and ``s_apb_pready`` high), so a status write
+first presented in the next cycle or earlier was issued before the abort. Its event is already complete as far as the abort
+goes. It keeps the status it is writing, without ABORTED and with no second
+status write, and its head advance, counters and interrupt status bits are
+those of a normal completion. It still counts in ``STATUS.LIVE`` until the
+write has its response. For example, with the abort write completing in cycle
+100, an event whose status write first shows ``m_axi_awvalid`` in cycle 101
+completes without ABORTED, and one whose status write would first have shown
+it in cycle 102 is aborted.
 
 An event whose descriptor is still being fetched when the abort takes effect
 is live, so it is aborted as well. Its fetch runs to the end, and the event
@@ -1138,7 +1150,8 @@ Errors
    * - failed APB access
      - PSLVERR, no effect.
    * - software abort
-     - Every live event completes with ABORTED and the ring stops.
+     - Every live event without an issued status write completes with
+       ABORTED, and the ring stops.
 
 Requests that meet
 ------------------
