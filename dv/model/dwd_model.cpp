@@ -191,6 +191,8 @@ void Model::reset_state() {
     pending_.clear();
     capturing_ = -1;
     next_unseen_ = 0;
+    next_unissued_ = 0;
+    issued_ahead_.clear();
     early_starts_.clear();
     early_done_.clear();
 }
@@ -213,9 +215,11 @@ int Model::live() const {
 Results Model::run(const std::vector<Txn> &log) {
     results_ = Results();
     reset_state();
+    log_ = &log;
 
     for (size_t i = 0; i < log.size(); ++i) {
         const Txn &txn = log[i];
+        position_ = i;
         if (txn.op != Op::MemWrite && txn.op != Op::MemClear)
             settle(txn.sample_time);
 
@@ -258,6 +262,10 @@ Results Model::run(const std::vector<Txn> &log) {
             if (capturing_ >= 0)
                 events_[capturing_].drop_beats.push_back({txn.sample_time, txn.group});
             break;
+        case Op::StatusIssued:
+            if (!issued_ahead_.erase(i))
+                status_issued(txn);
+            break;
         case Op::StatusSeen:
             status_seen(txn);
             break;
@@ -293,6 +301,7 @@ Results Model::run(const std::vector<Txn> &log) {
         if (!event.processed && event.bound)
             complete(event);
 
+    log_ = nullptr;
     results_.memory = memory_;
     results_.irq_status = irq_status_;
     results_.irq_enable = irq_enable_;
@@ -471,9 +480,10 @@ void Model::fire(const Txn &txn) {
 void Model::abort(const Txn &txn) {
     end_capture(txn.sample_time, false);
     drop_unstarted();
+    issue_ahead(txn.cycle);
     for (size_t i = next_unseen_; i < events_.size(); ++i) {
         Event &event = events_[i];
-        if (event.seen)
+        if (event.seen || event.issued)
             continue;
         event.aborted = true;
         if (!event.bound) {
@@ -492,6 +502,36 @@ void Model::abort(const Txn &txn) {
     pending_.clear();
     enable_ = false;
     halted_ = false;
+}
+
+// An abort write is logged after the cycle in which it completes, and it takes effect from
+// the next cycle, the one in its log entry. A status write whose first AWVALID comes in that
+// cycle is logged after the abort but was issued before the abort could act on it.
+void Model::issue_ahead(uint64_t cycle) {
+    if (!log_)
+        return;
+    for (size_t j = position_ + 1; j < log_->size(); ++j) {
+        const Txn &next = (*log_)[j];
+        if (next.op == Op::FetchDone)
+            continue;
+        if (next.cycle > cycle)
+            break;
+        if (next.op == Op::StatusIssued && !issued_ahead_.count(j)) {
+            status_issued(next);
+            issued_ahead_.insert(j);
+        }
+    }
+}
+
+// Status writes go out in ring order, so each belongs to the oldest event without one
+void Model::status_issued(const Txn &txn) {
+    next_unissued_ = std::max(next_unissued_, next_unseen_);
+    if (next_unissued_ >= events_.size()) {
+        results_.notes.push_back("status write issued with no event expected at cycle " + std::to_string(txn.cycle));
+        return;
+    }
+    events_[next_unissued_].issued = true;
+    ++next_unissued_;
 }
 
 // Fetched events that have not fired are dropped and fetched again at the next start
@@ -516,6 +556,7 @@ void Model::status_seen(const Txn &txn) {
         complete(event);
     event.seen = true;
     ++next_unseen_;
+    next_unissued_ = std::max(next_unissued_, next_unseen_);
     fetch();
 }
 

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -175,6 +176,7 @@ enum class Op {
     StatusError,
     FetchStart,
     FetchDone,
+    StatusIssued,
 };
 
 struct Txn {
@@ -279,6 +281,7 @@ private:
         bool started = false;  // its header read was presented at the bus
         uint64_t last_beat = UINT64_MAX;  // cycle of the last beat of its descriptor
         uint64_t fire_cycle = 0;
+        bool issued = false;  // its status write is on the bus
         bool seen = false;
         bool processed = false;
         bool capture_done = true;
@@ -313,6 +316,8 @@ private:
     void end_capture(uint64_t sample_time, bool by_fire, int cut_groups = -1);
     void stop();
     void abort(const Txn &txn);
+    void issue_ahead(uint64_t cycle);
+    void status_issued(const Txn &txn);
     void status_seen(const Txn &txn);
     void complete(Event &event);
     void count(Counter counter, uint64_t amount = 1);
@@ -364,6 +369,12 @@ private:
     std::deque<size_t> pending_;       // fetched, not yet fired
     long capturing_ = -1;
     size_t next_unseen_ = 0;
+    size_t next_unissued_ = 0;
+
+    // The log being walked, for an abort that looks ahead at status writes issued in its cycle
+    const std::vector<Txn> *log_ = nullptr;
+    size_t position_ = 0;
+    std::set<size_t> issued_ahead_;
 
     Results results_;
 };

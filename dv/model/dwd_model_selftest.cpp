@@ -603,6 +603,67 @@ static void study_delays(const std::string &path) {
     std::printf("study delays: %ld geometries, %ld delays compared\n", geometries, compared);
 }
 
+// An abort leaves alone an event whose status write first showed AWVALID by the cycle in
+// which the abort takes effect. The event is an invalid descriptor, so it has no lines.
+static void abort_status_issue() {
+    struct Silent : StreamSource {
+        int adc(int, uint64_t) const override { return 0; }
+    } silent;
+    const uint64_t ring = 0x100000000ull;
+    auto txn = [](Op op, uint64_t cycle, uint64_t address = 0, uint32_t data = 0) {
+        Txn t;
+        t.op = op;
+        t.cycle = cycle;
+        t.address = address;
+        t.data = data;
+        return t;
+    };
+    // AWVALID cycle against the abort's log entry (the cycle after the write completes)
+    const struct {
+        const char *what;
+        int awvalid;
+        bool aborted;
+    } steps[] = {
+        {"status write issued before the abort", -2, false},
+        {"status write issued as the abort takes effect", 0, false},
+        {"status write issued after the abort", 1, true},
+    };
+    for (const auto &step : steps) {
+        const uint64_t abort_at = 100;
+        const uint64_t awvalid = uint64_t(int64_t(abort_at) + step.awvalid);
+        std::vector<Txn> log;
+        log.push_back(txn(Op::Reset, 0));
+        log.push_back(txn(Op::ApbWrite, 2, reg::kRingBaseLo, uint32_t(ring)));
+        log.push_back(txn(Op::ApbWrite, 4, reg::kRingBaseHi, uint32_t(ring >> 32)));
+        log.push_back(txn(Op::ApbWrite, 6, reg::kRingSize, 4));
+        log.push_back(txn(Op::ApbWrite, 8, reg::kRingTail, 1));
+        log.push_back(txn(Op::ApbWrite, 10, reg::kCtrl, 1));
+        log.push_back(txn(Op::FetchStart, 12, ring));
+        log.push_back(txn(Op::FetchDone, 30, ring));
+        log.push_back(txn(Op::Fire, 40));
+        if (awvalid < abort_at)
+            log.push_back(txn(Op::StatusIssued, awvalid, ring + 0x70));
+        log.push_back(txn(Op::ApbWrite, abort_at, reg::kCtrl, 2));
+        if (awvalid >= abort_at)
+            log.push_back(txn(Op::StatusIssued, awvalid, ring + 0x70));
+        log.push_back(txn(Op::StatusSeen, abort_at + 30, ring + 0x70));
+        Model model(Build(), silent);
+        const Results results = model.run(log);
+        if (results.statuses.size() != 1) {
+            expect(step.what, (long long)results.statuses.size(), 1);
+            continue;
+        }
+        const uint32_t flags = results.statuses[0].word[0];
+        expect(step.what, (flags & kAborted) != 0, step.aborted);
+        expect(step.what, flags & (kDone | kInvalid), kDone | kInvalid);
+        for (const std::string &note : results.notes)
+            if (note.rfind("reset at", 0) != 0) {
+                std::printf("FAIL %s: %s\n", step.what, note.c_str());
+                ++failures;
+            }
+    }
+}
+
 int main(int argc, char **argv) {
     std::string study = std::string(__FILE__).substr(0, std::string(__FILE__).rfind('/') + 1) +
                         "../tests/cases/focus_study_delays.txt";
@@ -621,6 +682,7 @@ int main(int argc, char **argv) {
     apodization_example();
     arithmetic_examples();
     nco_example();
+    abort_status_issue();
     std::printf("%s\n", failures ? "model self-test failed" : "model self-test passed");
     return failures ? 1 : 0;
 }
