@@ -3,6 +3,7 @@
 #include "dwd_case.h"
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <fstream>
 #include <iterator>
@@ -834,6 +835,11 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
             plan.fire_after_descriptor = int(file.event_integer(i, "fire_after_descriptor", -1));
             plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
+            {
+                const long long before = file.event_integer(i, "abort_to_status", LLONG_MIN);
+                plan.abort_to_status_set = before != LLONG_MIN;
+                plan.abort_to_status = plan.abort_to_status_set ? int(before) : 0;
+            }
             {
                 std::stringstream names(file.event_text(i, "expect", ""));
                 std::string item;

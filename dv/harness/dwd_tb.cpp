@@ -32,6 +32,9 @@ using namespace dwd;
 
 namespace {
 
+// A held last line response comes this late, so that it alone holds back the status write
+constexpr uint64_t kResponseHold = 200;
+
 struct Hung {
     std::string what;
 };
@@ -46,6 +49,9 @@ struct WriteBurst {
     bool complete = false;
     bool error = false;
     uint64_t respond_at = 0;
+    bool hold_response = false;  // no response until released or until hold_until
+    uint64_t hold_until = UINT64_MAX;
+    bool was_held = false;
 };
 
 struct ReadBurst {
@@ -70,6 +76,8 @@ public:
     Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed, int argc, char **argv)
         : sc_(scenario), synthetic_(scenario.seed, scenario.amplitude, scenario.tone_period), rng_(scenario.seed),
           coverage_path_(coverage_path) {
+        for (const EventPlan &plan : scenario.events)
+            status_timed_ |= plan.abort_to_status_set;
         stream_ = scenario.phantom ? static_cast<const StreamSource *>(scenario.phantom.get()) : &synthetic_;
         context_ = std::make_unique<VerilatedContext>();
         // The engine utilization monitor takes its limit as a plusarg, and
@@ -140,10 +148,16 @@ private:
 
     // Aborts timed against a descriptor fetch
     void abort_at_fetch();
-    void timed_abort(int after);
+    uint64_t timed_abort(int after, bool &release);
+    void abort_after_beat(int after);
+    void abort_at_status(int event, int before);
     void after_abort(uint64_t abort_cycle);
     void report_abort();
     int descriptor_beats(int event) const;
+    bool status_address(uint64_t address) const;
+    uint64_t line_bytes(int event, const WriteBurst &burst) const;
+    static uint64_t line_length(const EventPlan &plan);
+    void status_ports(uint64_t address, int port, uint64_t cycle);
 
     // Results
     void write_lines();
@@ -212,6 +226,21 @@ private:
     uint64_t apb_done_at_ = 0;                // cycle in which the last APB access completed
     int ctrl_waits_ = 0;                      // wait states of the last CTRL write
     uint64_t last_fetch_request_ = 0;         // cycle of the last descriptor header request
+    bool status_timed_ = false;               // an abort of the case is timed against a status write
+    long long status_lead_ = -1;              // cycles from a write response to the next status AWVALID
+    // Line bytes still to be written by the event whose last line write gets its response held
+    int hold_lines_event_ = -1;
+    uint64_t hold_lines_left_ = 0;
+    bool hold_lines_timed_ = false;           // released by a timed abort, else kResponseHold cycles late
+    bool release_response_ = false;           // give the held write response in this cycle
+    uint64_t held_response_at_ = 0;           // cycle in which the held response was taken
+    // Port cycles of status writes without a response yet: AWVALID, address taken, WVALID, data taken
+    struct StatusPorts {
+        uint64_t address = 0;
+        uint64_t cycle[4] = {0, 0, 0, 0};
+    };
+    std::deque<StatusPorts> status_ports_;
+    std::unordered_map<uint64_t, uint64_t> status_awvalid_;  // last first-AWVALID cycle per status address
     // Data and cycle of the last line read of each word
     std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> last_read_;
     std::vector<Observed> statuses_;
@@ -258,10 +287,7 @@ Txn &Bench::log(Op op, uint64_t address, uint32_t data) {
 // Allowed write bytes: every line of the scenario and the status words of every slot
 void Bench::allowed_regions() {
     for (const EventPlan &plan : sc_.events) {
-        const bool iq = (plan.header[0] >> 13) & 1;
-        const int count = int(plan.header[2] & 0x3FFF) + 1;
-        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
-        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        const uint64_t bytes = line_length(plan);
         for (const auto &beam : plan.beams) {
             const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
             regions_.push_back({line, line + bytes});
@@ -384,8 +410,13 @@ void Bench::drive() {
     t.m_axi_arready = ar_ready_;
 
     // Write response in order, held until taken
-    if (!b_valid_ && !rst_ && !writes_.empty() && writes_.front().complete && writes_.front().respond_at <= cycle_)
-        b_valid_ = true;
+    if (!b_valid_ && !rst_ && !writes_.empty() && writes_.front().complete && writes_.front().respond_at <= cycle_) {
+        WriteBurst &front = writes_.front();
+        if (!front.hold_response || release_response_ || cycle_ >= front.hold_until) {
+            front.hold_response = false;
+            b_valid_ = true;
+        }
+    }
     t.m_axi_bvalid = b_valid_;
     t.m_axi_bresp = (b_valid_ && writes_.front().error) ? 2 : (rng_() % 4 == 0 ? 1 : 0);
     t.m_axi_bid = 0;
@@ -536,6 +567,29 @@ void Bench::tick() {
         last_fetch_request_ = cycle_;
     }
 
+    // A status write is issued with its first AWVALID
+    if (!rst_ && out_.awvalid && !(prev_.awvalid && !prev_aw_taken_) && status_address(out_.awaddr)) {
+        log(Op::StatusIssued, out_.awaddr);
+        if (held_response_at_)
+            status_lead_ = (long long)(cycle_ - held_response_at_);
+        status_awvalid_[out_.awaddr] = cycle_;
+        StatusPorts ports;
+        ports.address = out_.awaddr;
+        ports.cycle[0] = cycle_;
+        status_ports_.push_back(ports);
+    }
+    if (!rst_ && out_.wvalid && !(prev_.wvalid && !prev_w_taken_)) {
+        const WriteBurst *next = nullptr;
+        for (const WriteBurst &burst : writes_)
+            if (!burst.complete) {
+                next = &burst;
+                break;
+            }
+        const uint64_t address = next ? next->address : out_.awaddr;
+        if ((next || out_.awvalid) && status_address(address))
+            status_ports(address, 2, cycle_);
+    }
+
     const bool aw_taken = !rst_ && out_.awvalid && aw_ready_;
     const bool w_taken = !rst_ && out_.wvalid && w_ready_;
     const bool ar_taken = !rst_ && out_.arvalid && ar_ready_;
@@ -573,6 +627,8 @@ void Bench::tick() {
 
     // Write address and data, matched in order
     if (aw_taken) {
+        if (status_address(out_.awaddr))
+            status_ports(out_.awaddr, 1, cycle_ - 1);
         WriteBurst burst;
         burst.address = out_.awaddr;
         burst.beats = out_.awlen + 1;
@@ -607,11 +663,26 @@ void Bench::tick() {
                 burst.complete = true;
                 burst.respond_at = cycle_ + latency();
                 check_write(burst);
+                if (status_address(burst.address))
+                    status_ports(burst.address, 3, cycle_ - 1);
+                if (hold_lines_event_ >= 0) {
+                    const uint64_t bytes = line_bytes(hold_lines_event_, burst);
+                    hold_lines_left_ -= std::min(hold_lines_left_, bytes);
+                    if (bytes && !hold_lines_left_) {
+                        burst.hold_response = true;
+                        burst.was_held = true;
+                        if (!hold_lines_timed_)
+                            burst.hold_until = burst.respond_at + kResponseHold;
+                        hold_lines_event_ = -1;
+                    }
+                }
             }
         }
     }
     if (b_taken) {
         const WriteBurst &burst = writes_.front();
+        if (burst.was_held)
+            held_response_at_ = cycle_ - 1;
         commit_write(burst);
         const uint64_t offset = burst.address - sc_.ring_base;
         if (burst.address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70) {
@@ -624,6 +695,17 @@ void Bench::tick() {
                 error("status write is not one full beat");
             statuses_.push_back(status);
             ++statuses_seen_;
+            if (!status_ports_.empty() && status_ports_.front().address == burst.address) {
+                const StatusPorts &ports = status_ports_.front();
+                if (!sc_.abort_events.empty() || sc_.abort_fetch >= 0)
+                    std::printf("status write of slot %" PRIu64 ": AWVALID in cycle %" PRIu64 ", address taken in %" PRIu64
+                                ", WVALID in %" PRIu64 ", data taken in %" PRIu64 ", response in %" PRIu64 "\n",
+                                offset / 2048, ports.cycle[0], ports.cycle[1], ports.cycle[2], ports.cycle[3],
+                                cycle_ - 1);
+                status_ports_.pop_front();
+            } else {
+                error("status write response with no status AWVALID seen before it");
+            }
             last_status_cycle_ = cycle_;
             log(Op::StatusSeen, burst.address);
         }
@@ -772,7 +854,7 @@ void Bench::abort_at_fetch() {
                    reads_.front().ready_at <= cycle_;
         });
         wait_cycles(200);
-        timed_abort(sc_.abort_fetch_after);
+        abort_after_beat(sc_.abort_fetch_after);
         report_abort();
         after_abort(cycle_);
         return;
@@ -799,25 +881,22 @@ void Bench::abort_at_fetch() {
     after_abort(at);
 }
 
-// Abort write that completes exactly `after` cycles after the held last descriptor beat is
-// taken. The wait states of the previous CTRL write tell when the access will complete.
-void Bench::timed_abort(int after) {
+// Abort write that completes exactly `after` cycles after the cycle in which `release` is
+// set, which may come after the write. The wait states of the previous CTRL write tell
+// when the access will complete. Returns the release cycle.
+uint64_t Bench::timed_abort(int after, bool &release) {
     const int waits = ctrl_waits_;
     const uint64_t setup = cycle_ + 1 + uint64_t(std::max(0, after - 1 - waits));
     const uint64_t beat = setup + 1 + uint64_t(waits) - uint64_t(after);
-    Txn txn;
-    txn.op = Op::ApbWrite;
-    txn.address = reg::kCtrl;
-    txn.data = 2;
-    txn.strb = 0xF;
     apb_done_ = false;
-    while (!apb_done_) {
-        if (cycle_ > setup + 32) {
+    bool done = false;
+    while (!done || cycle_ <= beat) {
+        if (!done && cycle_ > setup + 32) {
             error("abort write took more than 32 cycles");
             break;
         }
-        release_beat_ = cycle_ == beat;
-        if (cycle_ >= setup) {
+        release = cycle_ == beat;
+        if (!done && cycle_ >= setup) {
             apb_psel_ = true;
             apb_penable_ = cycle_ > setup;
             apb_pwrite_ = true;
@@ -826,18 +905,23 @@ void Bench::timed_abort(int after) {
             apb_pstrb_ = 0xF;
         }
         tick();
+        if (apb_done_ && !done) {
+            done = true;
+            apb_psel_ = false;
+            apb_penable_ = false;
+            apb_paddr_ = uint32_t(rng_()) & 0x3FFFF;
+            Txn &txn = log(Op::ApbWrite, reg::kCtrl, 2);
+            txn.seen_rdata = apb_rdata_;
+            txn.seen_error = apb_err_;
+        }
     }
-    release_beat_ = false;
-    apb_psel_ = false;
-    apb_penable_ = false;
-    apb_paddr_ = uint32_t(rng_()) & 0x3FFFF;
-    txn.cycle = cycle_;
-    txn.seen_rdata = apb_rdata_;
-    txn.seen_error = apb_err_;
-    txn.sample_time = g0_beats_;
-    txn.samples_before = g0_beats_;
-    log_.push_back(txn);
+    release = false;
+    return beat;
+}
 
+// Abort write that completes exactly `after` cycles after the held last descriptor beat
+void Bench::abort_after_beat(int after) {
+    timed_abort(after, release_beat_);
     if (apb_done_at_ != last_descriptor_beat_ + uint64_t(after)) {
         char text[200];
         std::snprintf(text, sizeof text,
@@ -849,6 +933,96 @@ void Bench::timed_abort(int after) {
         std::printf("abort completed in cycle %" PRIu64 ", %d cycles after the last beat of descriptor %d\n",
                     apb_done_at_, after, sc_.abort_fetch);
     }
+}
+
+// Abort write that completes `before` cycles ahead of the first AWVALID of the event's
+// status write. The response to the event's last line write is held, and the status
+// write is taken to follow that response by as many cycles as the previous one did.
+void Bench::abort_at_status(int event, int before) {
+    wait_until("held last line response of event " + std::to_string(event), [&] {
+        return !writes_.empty() && writes_.front().hold_response && writes_.front().hold_until == UINT64_MAX &&
+               writes_.front().complete && writes_.front().respond_at <= cycle_ && !b_valid_;
+    });
+    wait_cycles(kResponseHold);
+    if (status_lead_ < 0) {
+        error("no earlier status write gives the cycles from a line response to the status write");
+        for (WriteBurst &burst : writes_)
+            burst.hold_response = false;
+        apb_write(reg::kCtrl, 2);
+        return;
+    }
+    const long long lead = status_lead_;
+    held_response_at_ = 0;
+    timed_abort(int(lead) - before, release_response_);
+    wait_until("held line response taken", [&] { return held_response_at_ != 0; });
+    const uint64_t due = held_response_at_ + uint64_t(lead);
+    const uint64_t status = sc_.ring_base + 2048ull * (uint32_t(event) % sc_.ring_size) + 0x70;
+    wait_until("status write of event " + std::to_string(event), [&] {
+        auto seen = status_awvalid_.find(status);
+        return seen != status_awvalid_.end() && seen->second > held_response_at_;
+    });
+    char text[240];
+    // An abort can delay the status write, but nothing brings it forward
+    if (status_awvalid_[status] < due) {
+        std::snprintf(text, sizeof text,
+                      "status write of event %d showed AWVALID in cycle %" PRIu64 ", before it was due in cycle %" PRIu64,
+                      event, status_awvalid_[status], due);
+        error(text);
+    }
+    if (apb_done_at_ + uint64_t(before) != due) {
+        std::snprintf(text, sizeof text,
+                      "abort completed in cycle %" PRIu64 " with the status write of event %d due in cycle %" PRIu64
+                      ", the case asks for %d cycles between them",
+                      apb_done_at_, event, due, before);
+        error(text);
+    } else {
+        std::printf("abort completed in cycle %" PRIu64 ", %d cycles before the status write of event %d is due "
+                    "(line response in cycle %" PRIu64 ", %lld cycles ahead of it)\n",
+                    apb_done_at_, before, event, held_response_at_, lead);
+    }
+}
+
+bool Bench::status_address(uint64_t address) const {
+    const uint64_t offset = address - sc_.ring_base;
+    return address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70;
+}
+
+// Port cycle of the oldest status write at this address that has not yet reached that port
+void Bench::status_ports(uint64_t address, int port, uint64_t cycle) {
+    for (StatusPorts &ports : status_ports_)
+        if (ports.address == address && ports.cycle[port] == 0) {
+            ports.cycle[port] = cycle;
+            return;
+        }
+}
+
+// Bytes of each line of an event
+uint64_t Bench::line_length(const EventPlan &plan) {
+    const bool iq = (plan.header[0] >> 13) & 1;
+    const int count = int(plan.header[2] & 0x3FFF) + 1;
+    const int decimation = int((plan.header[0] >> 16) & 7) + 1;
+    return iq ? 8ull * uint64_t((count + decimation - 1) / decimation) : 4ull * uint64_t(count);
+}
+
+// Strobed bytes of a write burst inside the lines of an event
+uint64_t Bench::line_bytes(int event, const WriteBurst &burst) const {
+    const EventPlan &plan = sc_.events[size_t(event)];
+    const uint64_t bytes = line_length(plan);
+    uint64_t inside = 0;
+    for (int beat = 0; beat < burst.beats; ++beat)
+        for (int byte = 0; byte < 16; ++byte) {
+            if (!(burst.strobes[beat] & (1u << byte)))
+                continue;
+            const uint64_t address = burst.address + 16ull * beat + byte;
+            for (const auto &beam : plan.beams) {
+                const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+                if (address >= line && address < line + bytes) {
+                    ++inside;
+                    break;
+                }
+            }
+        }
+    return inside;
 }
 
 // Statuses of the aborted events, then the head, the state and the interrupt
@@ -938,6 +1112,9 @@ void Bench::do_reset(int cycles) {
     ar_stall_ = w_stall_ = false;
     overrun_hold_ = false;
     write_hold_until_ = 0;
+    hold_lines_event_ = -1;
+    status_ports_.clear();
+    status_awvalid_.clear();
     for (int i = 0; i < cycles; ++i)
         tick();
     rst_ = false;
@@ -1189,6 +1366,13 @@ void Bench::program(bool with_reset_fault) {
         }
         if (sc_.write_hold_event == event)
             write_hold_until_ = cycle_ + uint64_t(sc_.write_hold_cycles);
+        // With an abort timed against a status write, every event has its last line response
+        // held, so the earlier events show how soon the status write follows that response
+        if (status_timed_) {
+            hold_lines_event_ = event;
+            hold_lines_left_ = uint64_t(plan.beams.size()) * line_length(plan);
+            hold_lines_timed_ = sc_.abort_events.count(event) && plan.abort_to_status_set;
+        }
         if (plan.overrun || plan.overrun_expected)
             log(Op::ExpectOverrun);
         if (sc_.line_error_event == event && sc_.line_error_beam < int(plan.beams.size())) {
@@ -1252,12 +1436,16 @@ void Bench::program(bool with_reset_fault) {
         }
 
         if (sc_.abort_events.count(event)) {
-            if (plan.abort_after_fire >= 0)
-                wait_until("abort point", [&] { return cycle_ >= fire_cycle + uint64_t(plan.abort_after_fire); });
-            else
-                wait_until("abort point",
-                           [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
-            apb_write(reg::kCtrl, 2);
+            if (plan.abort_to_status_set) {
+                abort_at_status(event, plan.abort_to_status);
+            } else {
+                if (plan.abort_after_fire >= 0)
+                    wait_until("abort point", [&] { return cycle_ >= fire_cycle + uint64_t(plan.abort_after_fire); });
+                else
+                    wait_until("abort point",
+                               [&] { return g0_beats_ >= fired + plan.capture_offset + plan.capture_length / 2; });
+                apb_write(reg::kCtrl, 2);
+            }
             report_abort();
 
             // Start again as soon as no event is live, so the next event follows at once
@@ -1488,10 +1676,7 @@ void Bench::compare(const Results &results, bool complete) {
         const EventPlan &plan = sc_.events[i];
         if (plan.invalid || plan.beams.empty())
             continue;
-        const bool iq = (plan.header[0] >> 13) & 1;
-        const int count = int(plan.header[2] & 0x3FFF) + 1;
-        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
-        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        const uint64_t bytes = line_length(plan);
         uint64_t words = 0, nonzero = 0;
         bool defined = true;
         for (const auto &beam : plan.beams) {
@@ -1528,10 +1713,7 @@ void Bench::write_lines() {
         return;
     }
     for (const EventPlan &plan : sc_.events) {
-        const bool iq = (plan.header[0] >> 13) & 1;
-        const int count = int(plan.header[2] & 0x3FFF) + 1;
-        const int decimation = int((plan.header[0] >> 16) & 7) + 1;
-        const uint64_t bytes = iq ? 8ull * ((count + decimation - 1) / decimation) : 4ull * count;
+        const uint64_t bytes = line_length(plan);
         for (const auto &beam : plan.beams) {
             const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
             for (uint64_t k = 0; k < bytes; k += 4)
