@@ -364,6 +364,11 @@ unless the row names one.
      - ``top_abort_fetch_held``, ``top_abort_fetch_beams``,
        ``top_abort_fetch_same_cycle``, ``top_abort_fetch_next_cycle``,
        ``top_abort_fetch_tail``
+   * - abort next to the status write of an event that has written every
+       line, taking effect one cycle before its first AWVALID, in that cycle,
+       and after it
+     - ``top_edge_abort_status_ahead``, ``top_edge_abort_status_issue``,
+       ``top_edge_abort_status_write``
    * - abort in the first-tile hold pass of an event, with its tag taken
        again by the first event after a fast restart, about 100 cycles after
        the drop, and two such aborts in a row on one tag
