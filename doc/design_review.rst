@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. A review
 of the staging change added D1 to D4, a reading of the RTL and of the
-interface added C1 to C8, the rated-throughput measurements and the sign-off
+interface added C1 to C9, the rated-throughput measurements and the sign-off
 runs added T1 to T3 and X1 to X4, and a review of span conversion ahead of
 the steppers and of tag reuse after a drop added E1 to E4. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
@@ -310,6 +310,16 @@ are in ``known_issues.rst``.
        follows it.
      - ``top_fire_after_descriptor_2``, ``_3``, ``_4``,
        ``top_fire_after_header_3``.
+   * - C9
+     - An abort while an event's status write was on the bus left the event
+       DONE, where the interface, which kept the event live until the write's
+       response, asked for ABORTED and so for a second status write.
+     - low
+     - The interface changes: an issued status write (from its first AWVALID)
+       completes the event as far as the abort goes, and the event stays in
+       ``STATUS.LIVE`` until the response. The block fixes the record two
+       cycles before AWVALID, which is still open (see the known issues).
+     - ``top_edge_abort_status_write``, ``_issue``, ``_ahead`` (fails).
      - 128 x 8 at 60 MSPS with lines of 1,032 outputs. A last tile of 8
        outputs took the focusing generator a whole block of rounds and 64
        stepper cycles per (pass, group), and lanes were busy 95.4 %.

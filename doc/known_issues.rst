@@ -107,6 +107,18 @@ that shows it, where there is one.
        in ``make test``, and used 126 minutes of processor time. On 2 cores
        it would take about 65 minutes, over the half-hour aim. The top-level
        cases on the large coverage build are the longest part.
+   * - Abort just before a status write (``top_edge_abort_status_ahead``)
+     - An abort leaves alone an event whose status write has been issued,
+       from the first cycle its AWVALID shows (``interface.rst``). The
+       sequencer fixes the status record two cycles before that, so an abort
+       that takes effect one or two cycles before the first AWVALID leaves
+       the event DONE without ABORTED, where the interface asks for ABORTED.
+       The event's lines are complete and its record is consistent, so only
+       the flag differs. An abort three or more cycles earlier, and one in
+       the AWVALID cycle or later, follow the interface (``_write``,
+       ``_issue``). With other writes queued on the bus the window may be
+       longer, which was not probed. ``top_edge_abort_status_ahead`` fails on
+       both builds.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the few cycles between
