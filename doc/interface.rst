@@ -430,14 +430,14 @@ samples. After the abort the head points past every aborted event.
 A status write is issued from the first cycle in which ``m_axi_awvalid``
 presents it. The abort write takes effect at the end of the cycle in which it
 completes (``s_apb_penable`` and ``s_apb_pready`` high), so a status write
-first presented in the next cycle or earlier was issued before the abort. Its event is already complete as far as the abort
-goes. It keeps the status it is writing, without ABORTED and with no second
-status write, and its head advance, counters and interrupt status bits are
-those of a normal completion. It still counts in ``STATUS.LIVE`` until the
-write has its response. For example, with the abort write completing in cycle
-100, an event whose status write first shows ``m_axi_awvalid`` in cycle 101
-completes without ABORTED, and one whose status write would first have shown
-it in cycle 102 is aborted.
+first presented in the next cycle or earlier was issued before the abort. Its
+event is already complete as far as the abort goes. It keeps the status it is
+writing, without ABORTED and with no second status write, and its head advance,
+counters and interrupt status bits are those of a normal completion. It still
+counts in ``STATUS.LIVE`` until the write has its response. For example, with
+the abort write completing in cycle 100, an event whose status write first
+shows ``m_axi_awvalid`` in cycle 101 completes without ABORTED, and one whose
+status write would first have shown it in cycle 102 is aborted.
 
 An event whose descriptor is still being fetched when the abort takes effect
 is live, so it is aborted as well. Its fetch runs to the end, and the event
