@@ -159,8 +159,9 @@ pnr-units:
 	@failed=$$(cd $(BUILD_DIR)/pnr-units && ls *.failed 2>/dev/null | sed 's/\.failed$$//' | tr '\n' ' '); \
 	if [ -n "$$failed" ]; then echo "pnr-units $(PNR_BUILD) failed: $$failed"; exit 1; fi
 
+# The layout flow's own make is neither parallel-safe nor meant to keep going
 pnr-unit-%:
-	@$(MAKE) --no-print-directory pnr PNR_TOP=$* PNR_BUILD=$(PNR_BUILD) > $(BUILD_DIR)/pnr-$(PNR_BUILD)-$*.log 2>&1 \
+	@$(MAKE) --no-print-directory -j1 --no-keep-going pnr PNR_TOP=$* PNR_BUILD=$(PNR_BUILD) > $(BUILD_DIR)/pnr-$(PNR_BUILD)-$*.log 2>&1 \
 	  || touch $(BUILD_DIR)/pnr-units/$*.failed
 	@echo "== $*"; tail -n 8 $(BUILD_DIR)/pnr-$(PNR_BUILD)-$*.log
 
