@@ -76,32 +76,25 @@ that shows it, where there is one.
        decoding (about 190 ps) off the path. This is the best figure after
        the attempts allowed for this release. The large top was not laid
        out.
-   * - Thin timing margins of units alone (``make synth SYN_TOP=dwd_focus``)
-     - On this tree ``dwd_focus`` meets 480 MHz alone by +2.8 ps (small) and
-       +8.1 ps (large), the worst path in both in the pool's multiplier. In
-       the small flat top the worst path (+13.1 ps) is in the apodization
-       beam pipeline.
-   * - Layout not repeated on this tree (``make pnr-units PNR_BUILD=small``)
-     - No unit was laid out on this tree. ``dwd_dma`` was laid out on the tree
-       before the drop rule, the span conversion change and the module
-       splits (every net routed, no router DRC violation, setup +174.0 ps
-       and hold +74.2 ps at WC, setup +871.0 ps and hold +26.1 ps at BC,
-       routed netlist proved equal), and the other routed units come from
-       older trees, each proved equal to the sources it was built from.
-       Units laid out alone were built with their modules' default
-       parameters rather than their instances' (for example ``SLOT_W`` of
-       the planner and stepper), which ``SYN_OVERRIDE_<unit>`` in
-       ``synth.mk`` now fixes. The layout list gives the two steppers at a
-       reduced pair count, but the delay stepper's reduced size was chosen
-       before its span queues and near-span store were added. On this tree
-       it has 92,294 cells with one unit (8 pairs, small build) and 74,420
-       with four pairs, so it is to be laid out by its submodules
-       (``dwd_span_queue``, ``dwd_near_store``, ``dwd_span_scheduler``) and
-       a reduced remainder instead. The glue logic of split
-       units and the whole large build are synthesized and timed only.
-   * - Unit synthesis figures from several trees (``make synth-units``)
-     - Each unit was synthesized from the tree of its own time during the last
-       changes (``syn/README.rst`` says which).
+   * - Thin timing margins of units alone (``make synth-units``)
+     - On the release tree ``dwd_focus`` meets 480 MHz alone by +0.5 ps
+       (large) and +2.3 ps (small), and ``dwd_beam_unit`` and ``dwd_ingest``
+       by +1.6 and +1.8 ps (large) and +4.2 and +0.4 ps (small). The flat
+       small top meets by +21.0 ps.
+   * - Channel memory misses setup after layout by 47.8 ps (``make pnr-units
+       PNR_BUILD=small``)
+     - Every unit of the small build was laid out on the release tree in one
+       run. All nets are routed with no router DRC violation, all 26 routed
+       netlists are proved equal to their RTL, and 25 units meet setup and
+       hold at both corners. ``dwd_chmem`` misses setup at WC by 47.8 ps on a
+       path from its input port ``rq_group`` (30 % input delay) to the
+       tracker, on which the router put about 300 ps of hold buffers because
+       the clock tree's latency exceeds the port's 5 % minimum delay. In the
+       block the port is driven by a register of the window bank on the same
+       clock tree. Two earlier layouts of the unit (40 % and 60 %
+       utilization) gave -129.9 ps and +40.1 ps, and this is the figure of
+       the release tree. The glue logic of split units and the whole large
+       build are synthesized and timed only.
    * - CI run time on a two-core machine
      - ``.ci/run`` took 21.9 minutes on a clean clone on 8 cores, 15.6 of them
        in ``make test``, and used 126 minutes of processor time. On 2 cores
