@@ -6,7 +6,7 @@ They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added S1 to S5. A review
 of the staging change added D1 to D4, a reading of the RTL and of the
 interface added C1 to C9, the rated-throughput measurements and the sign-off
-runs added T1 to T3 and X1 to X4, and a review of span conversion ahead of
+runs added T1 to T3 and X1 to X5, and a review of span conversion ahead of
 the steppers and of tag reuse after a drop added E1 to E4. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
@@ -389,6 +389,16 @@ are in ``known_issues.rst``.
        shares the adders between the two halves. That miss is open.
      - ``make synth SYN_BUILD=large``, ``focus_convert``, the converter
        tasks of ``make formal`` (see the known issues).
+   * - X5
+     - The delay stepper laid out at one unit had 92,294 cells (small build),
+       past the 40,000 of the split rule, and its pair arithmetic sat in its
+       own body, so a split along its submodules would have left that
+       unlaid.
+     - medium
+     - The pair logic moved into ``dwd_delay_pair`` with no change in logic,
+       and the stepper is laid out as its span scheduler, one near-span
+       store and one pair stepper.
+     - ``make pnr-units PNR_BUILD=small`` (all three clean).
    * - E1
      - 128 x 8 at 60 MSPS. An event is dropped on an overrun while every
        stepper queue holds its spans for the rest of the tile, with the next

@@ -114,10 +114,10 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | mutants | 38 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went) and 8 placed on the DMA fixes, the drop rule and the span converter; 35 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.9 % at 64 x 4 small; 99.2 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.8 to 100 %; lines of 1,032 outputs 99.2 % large and 99.4 % small; short events back to back and random lengths 99.5 to 100 %; below target: one event with a last tile of 2-output blocks 96.8 % (small) and one 72-output event right behind another at 256 x 8 76.5 % (see known issues); no sample lost | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
-| timing, units alone | met in both builds; on this tree `dwd_focus` +2.8 ps small and +8.1 ps large, `dwd_apod` +11.8 ps small, `dwd_window_bank` +18.6 ps small, `dwd_dma` +41.5 ps small and +44.2 ps large, the span converter +86.2 and +92.2 ps; `dwd_apod` +22.2 ps large, `dwd_window_bank` +10.0 ps large and the other units from earlier trees (`syn/README.rst`) | `make synth SYN_TOP=<unit>`, `make synth-units` |
-| timing, whole block | +13.1 ps small (flat, 1.84 M cells, this tree, worst path in the apodization beam pipeline); -99.2 ps large (flat, 4.60 M cells, this tree, a control cone of the focusing planner, see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
-| layout | not run on this tree; `dwd_dma` small routed clean on the tree before the drop rule and the module splits, 21 other units and submodules of the small build on older trees (see `syn/README.rst` and known issues) | `make pnr PNR_TOP=dwd_dma PNR_BUILD=small`, `make pnr-units PNR_BUILD=small` |
-| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570100, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
+| timing, units alone | met in both builds on the release tree; thinnest `dwd_focus` +0.5 ps large and +2.3 ps small, `dwd_ingest` +0.4 ps small, `dwd_beam_unit` +1.6 ps large (`syn/README.rst`) | `make synth-units` |
+| timing, whole block | +21.0 ps small (flat, 1.83 M cells, release tree, worst path in the IQ demodulator); -57.7 ps large (flat, 4.65 M cells, release tree, the DMA's compounding add into its beat FIFO, see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
+| layout, small build | every unit on the release tree in one run, 26 units and submodules (the apodization stepper at four pairs): every net routed, no router DRC violation, every routed netlist proved equal to its RTL; 25 meet setup and hold at WC and BC, `dwd_chmem` misses setup at WC by 47.8 ps on an input-port path (see known issues) | `make pnr-units PNR_BUILD=small` |
+| gate level, small flat netlist | on the release tree's netlist: leaves reset from X with every control output known, ID reads 0x44570100, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
 | line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.7 % and 99.2 %, both builds together 99.8 % and 99.4 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
