@@ -96,10 +96,12 @@ that shows it, where there is one.
        the release tree. The glue logic of split units and the whole large
        build are synthesized and timed only.
    * - CI run time on a two-core machine
-     - ``.ci/run`` took 21.9 minutes on a clean clone on 8 cores, 15.6 of them
-       in ``make test``, and used 126 minutes of processor time. On 2 cores
-       it would take about 65 minutes, over the half-hour aim. The top-level
-       cases on the large coverage build are the longest part.
+     - ``.ci/run`` took 27.8 minutes on a clean clone on 8 cores, 19.0 of them
+       in ``make test``. The tree before the release used 126 minutes of
+       processor time for 21.9 minutes on 8 cores, about 65 minutes on 2
+       cores, and the release tree's run is about a quarter longer, so a
+       two-core machine would take well over the half-hour aim. The
+       top-level cases on the large coverage build are the longest part.
    * - Abort just before a status write (``top_edge_abort_status_ahead``)
      - An abort leaves alone an event whose status write has been issued,
        from the first cycle its AWVALID shows (``interface.rst``). The
