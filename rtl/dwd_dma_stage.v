@@ -285,7 +285,7 @@ module dwd_dma_stage #(
   endgenerate
 
   // ------------------------------------------------------------------
-  // Word take and beat split
+  // Word take
   // ------------------------------------------------------------------
   reg word_valid_reg;
   reg [255:0] word_new_reg;
@@ -296,10 +296,9 @@ module dwd_dma_stage #(
   reg word_accumulate_reg;
   reg [15:0] word_strb_reg;
 
-  wire beat_room;
-  wire emit = word_valid_reg && beat_room;
-  wire emit_final = !word_lower_reg || !word_upper_reg;
-  wire word_free = !word_valid_reg || (emit && emit_final);
+  wire split_free;
+  wire word_advance = word_valid_reg && split_free;
+  wire word_free = !word_valid_reg || split_free;
   wire         ticket_ready = bank_return_valid[ticket_bank] &&
       (!ticket_accumulate || bank_return_valid[ticket_old_bank]);
 
@@ -310,21 +309,10 @@ module dwd_dma_stage #(
   always @(posedge clk) begin
     if (!rst_n) begin
       word_valid_reg <= 1'b0;
-      word_lower_reg <= 1'b0;
-      word_upper_reg <= 1'b0;
     end else if (take) begin
       word_valid_reg <= 1'b1;
-      word_lower_reg <= ticket_lower;
-      word_upper_reg <= ticket_upper;
-    end else if (emit) begin
-      if (emit_final) begin
-        word_valid_reg <= 1'b0;
-      end
-      if (word_lower_reg) begin
-        word_lower_reg <= 1'b0;
-      end else begin
-        word_upper_reg <= 1'b0;
-      end
+    end else if (word_advance) begin
+      word_valid_reg <= 1'b0;
     end
   end
 
@@ -332,20 +320,16 @@ module dwd_dma_stage #(
     if (take) begin
       word_new_reg        <= bank_return_data[256*ticket_bank+:256];
       word_old_reg        <= bank_return_data[256*ticket_old_bank+:256];
+      word_lower_reg      <= ticket_lower;
+      word_upper_reg      <= ticket_upper;
       word_last_reg       <= ticket_last;
       word_accumulate_reg <= ticket_accumulate;
       word_strb_reg       <= ticket_strb;
     end
   end
 
-  // Compounding add, 32-bit saturating per sample word. Both halves of the
-  // word are added and the half is picked after the adders, which keeps the
-  // select's fan-out off the carry chains.
+  // Compounding add, 32-bit saturating per sample word
   wire [255:0] word_sum;
-  wire [127:0] beat_new = word_lower_reg ? word_new_reg[127:0] : word_new_reg[255:128];
-  wire [127:0] beat_sum = word_lower_reg ? word_sum[127:0] : word_sum[255:128];
-  wire [127:0] beat_data = word_accumulate_reg ? beat_sum : beat_new;
-  wire         beat_last = word_last_reg && emit_final;
 
   genvar lane;
   generate
@@ -356,6 +340,58 @@ module dwd_dma_stage #(
       assign word_sum[32*lane+:32] = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
     end
   endgenerate
+
+  // ------------------------------------------------------------------
+  // Beat split
+  // ------------------------------------------------------------------
+  // The whole summed word is registered before its halves are picked. With
+  // the half select in front of the adders, flat synthesis shared the adders
+  // between the halves and ran the select, the add and the beat FIFO's write
+  // into one path.
+  reg split_valid_reg;
+  reg [255:0] split_data_reg;
+  reg split_lower_reg;
+  reg split_upper_reg;
+  reg split_last_reg;
+  reg [15:0] split_strb_reg;
+
+  wire beat_room;
+  wire emit = split_valid_reg && beat_room;
+  wire emit_final = !split_lower_reg || !split_upper_reg;
+
+  assign split_free = !split_valid_reg || (emit && emit_final);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_valid_reg <= 1'b0;
+      split_lower_reg <= 1'b0;
+      split_upper_reg <= 1'b0;
+    end else if (word_advance) begin
+      split_valid_reg <= 1'b1;
+      split_lower_reg <= word_lower_reg;
+      split_upper_reg <= word_upper_reg;
+    end else if (emit) begin
+      if (emit_final) begin
+        split_valid_reg <= 1'b0;
+      end
+      if (split_lower_reg) begin
+        split_lower_reg <= 1'b0;
+      end else begin
+        split_upper_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_advance) begin
+      split_data_reg <= word_accumulate_reg ? word_sum : word_new_reg;
+      split_last_reg <= word_last_reg;
+      split_strb_reg <= word_strb_reg;
+    end
+  end
+
+  wire [     127:0] beat_data = split_lower_reg ? split_data_reg[127:0] : split_data_reg[255:128];
+  wire              beat_last = split_last_reg && emit_final;
 
   wire [BEAT_W-1:0] beat_out;
 
@@ -368,7 +404,7 @@ module dwd_dma_stage #(
       .rst_n  (rst_n),
       .s_valid(emit),
       .s_ready(beat_room),
-      .s_data ({beat_last, beat_last ? word_strb_reg : 16'hffff, beat_data}),
+      .s_data ({beat_last, beat_last ? split_strb_reg : 16'hffff, beat_data}),
       .m_valid(m_wd_valid),
       .m_ready(m_wd_ready),
       .m_data (beat_out),

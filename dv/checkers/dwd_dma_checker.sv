@@ -39,7 +39,25 @@ module dwd_dma_checker #(
     input logic [                         7:0] bank_new_refused,
     input logic [                         7:0] bank_old_refused,
     input logic [                         7:0] bank_read_refused,
-    input logic [                         7:0] bank_return_refused
+    input logic [                         7:0] bank_return_refused,
+    input logic                                take,
+    input logic                                take_lower,
+    input logic                                take_upper,
+    input logic                                word_valid,
+    input logic                                word_lower,
+    input logic                                word_upper,
+    input logic                                word_accumulate,
+    input logic [                       255:0] word_new,
+    input logic [                       255:0] word_old,
+    input logic                                word_advance,
+    input logic                                split_valid,
+    input logic                                split_lower,
+    input logic                                split_upper,
+    input logic                                split_last,
+    input logic [                        15:0] split_strb,
+    input logic [                       255:0] split_data,
+    input logic                                beat_push,
+    input logic                                beat_room
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -133,6 +151,73 @@ module dwd_dma_checker #(
       ({1'b0, m_rq_addr[11:4]} + {1'b0, m_rq_len} < 9'd256) &&
       ({1'b0, m_rq_addr[10:4]} + {1'b0, m_rq_len} < 9'd128))
   else $error("read burst at %h, length %0d, crosses a boundary", m_rq_addr, m_rq_len);
+
+  // sender word and split registers
+  function automatic logic [255:0] saturated_sum(input logic [255:0] a, input logic [255:0] b);
+    longint sum;
+    for (int lane = 0; lane < 8; lane++) begin
+      sum = longint'(signed'(a[32*lane+:32])) + longint'(signed'(b[32*lane+:32]));
+      if (sum > 64'sd2147483647) sum = 64'sd2147483647;
+      if (sum < -64'sd2147483648) sum = -64'sd2147483648;
+      saturated_sum[32*lane+:32] = sum[31:0];
+    end
+  endfunction
+
+  // Lanes with unknown inputs hold bytes outside the burst, such as the
+  // residue below a segment that starts in an upper half, and are not compared
+  function automatic logic [255:0] known_lanes(input logic [255:0] a, input logic [255:0] b,
+                                               input logic accumulate);
+    for (int lane = 0; lane < 8; lane++) begin
+      known_lanes[32*lane+:32] = {
+          32{!$isunknown(a[32*lane+:32]) && !(accumulate && $isunknown(b[32*lane+:32]))}};
+    end
+  endfunction
+
+  logic [255:0] split_expected;
+  logic [255:0] split_known;
+  int beats_owed;
+  int beats_held;
+
+  always @(posedge clk) begin
+    if (word_advance) begin
+      split_expected <= word_accumulate ? saturated_sum(word_new, word_old) : word_new;
+      split_known    <= known_lanes(word_new, word_old, word_accumulate);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_owed <= 0;
+    end else begin
+      beats_owed <= beats_owed + (take ? int'(take_lower) + int'(take_upper) : 0) - int'(beat_push);
+    end
+  end
+
+  assign beats_held = (word_valid ? int'(word_lower) + int'(word_upper) : 0) +
+      (split_valid ? int'(split_lower) + int'(split_upper) : 0);
+
+  word_held_while_split_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_valid && split_valid && !beat_room |=> word_valid && $stable(
+      {word_new, word_old, word_lower, word_upper, word_accumulate}
+  ))
+  else $error("sender word changed while the beat split was stalled");
+
+  split_held_while_beats_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_valid && !beat_room |=> split_valid && $stable(
+      {split_data, split_lower, split_upper, split_last, split_strb}
+  ))
+  else $error("beat split changed while the beat FIFO was full");
+
+  split_holds_word_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_valid |-> ((split_data ^ split_expected) & split_known) == '0)
+  else $error("split word %h, expected %h", $sampled(split_data), $sampled(split_expected));
+
+  no_beat_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed == beats_held)
+  else $error("%0d beats owed by taken words, %0d held", beats_owed, beats_held);
 
   // accepted bursts, their data beats and responses
   int writes_outstanding;
@@ -272,5 +357,23 @@ bind dwd_dma dwd_dma_checker #(
       u_stage.g_bank[2].u_bank.u_return_queue.s_valid && !u_stage.g_bank[2].u_bank.u_return_queue.s_ready,
       u_stage.g_bank[1].u_bank.u_return_queue.s_valid && !u_stage.g_bank[1].u_bank.u_return_queue.s_ready,
       u_stage.g_bank[0].u_bank.u_return_queue.s_valid && !u_stage.g_bank[0].u_bank.u_return_queue.s_ready
-    })
+    }),
+    .take(u_stage.take),
+    .take_lower(u_stage.ticket_lower),
+    .take_upper(u_stage.ticket_upper),
+    .word_valid(u_stage.word_valid_reg),
+    .word_lower(u_stage.word_lower_reg),
+    .word_upper(u_stage.word_upper_reg),
+    .word_accumulate(u_stage.word_accumulate_reg),
+    .word_new(u_stage.word_new_reg),
+    .word_old(u_stage.word_old_reg),
+    .word_advance(u_stage.word_advance),
+    .split_valid(u_stage.split_valid_reg),
+    .split_lower(u_stage.split_lower_reg),
+    .split_upper(u_stage.split_upper_reg),
+    .split_last(u_stage.split_last_reg),
+    .split_strb(u_stage.split_strb_reg),
+    .split_data(u_stage.split_data_reg),
+    .beat_push(u_stage.u_beats.s_valid && u_stage.u_beats.s_ready),
+    .beat_room(u_stage.u_beats.s_ready)
 );
