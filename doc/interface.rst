@@ -437,7 +437,14 @@ counters and interrupt status bits are those of a normal completion. It still
 counts in ``STATUS.LIVE`` until the write has its response. For example, with
 the abort write completing in cycle 100, an event whose status write first
 shows ``m_axi_awvalid`` in cycle 101 completes without ABORTED, and one whose
-status write would first have shown it in cycle 102 is aborted.
+status write would first have shown it in cycle 102 is aborted. The abort
+never holds back the write of cycle 101, which still shows ``m_axi_awvalid``
+in that cycle. The record it carries is the one of that cycle, however
+long the write was queued behind line writes before.
+
+An aborted event whose line writes all had their responses before the abort
+took effect writes the record that it would have written without the abort,
+with ABORTED set, and its lines are complete.
 
 An event whose descriptor is still being fetched when the abort takes effect
 is live, so it is aborted as well. Its fetch runs to the end, and the event

@@ -1,8 +1,9 @@
 // Status writer of the sequencer. Once the head entry of the event table is
-// complete, its 16-byte record is assembled from the entry and written to the
-// slot as one single-beat burst. The write response advances the ring head and
-// updates the compounding state, which later records of the set read back as
-// COMPOUND_BROKEN.
+// complete, the write of its 16-byte record is handed to the AXI master as one
+// single-beat burst. The record is taken from the live entry in the cycle the
+// write first shows AWVALID, so an abort stays open until then. The write
+// response advances the ring head and updates the compounding state, which
+// later records of the set read back as COMPOUND_BROKEN.
 
 `include "dwd_defs.vh"
 
@@ -52,12 +53,14 @@ module dwd_seq_status (
   localparam [FLAGS_W-1:0] FAIL_FLAGS = (1 << `DWD_ST_INVALID) | (1 << `DWD_ST_MISSED) |
       (1 << `DWD_ST_OVERRUN) | (1 << `DWD_ST_BUS_ERROR) | (1 << `DWD_ST_ABORTED);
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_ADDR = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_RESP = 2'd3;
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_ADDR = 3'd1;
+  localparam [STATE_W-1:0] ST_ISSUE = 3'd2;
+  localparam [STATE_W-1:0] ST_DATA = 3'd3;
+  localparam [STATE_W-1:0] ST_RESP = 3'd4;
 
-  reg [1:0] state_reg;
+  reg [STATE_W-1:0] state_reg;
   reg compound_reg;
   reg broken_reg;
 
@@ -88,38 +91,24 @@ module dwd_seq_status (
       stat_wq_valid <= 1'b0;
       stat_wq_addr <= {`DWD_AXI_ADDR_W{1'b0}};
       stat_wd_valid <= 1'b0;
-      stat_wd_data <= {`DWD_AXI_DATA_W{1'b0}};
-      stat_flags <= {FLAGS_W{1'b0}};
-      stat_invalid <= 1'b0;
-      compound_reg <= 1'b0;
     end else begin
       case (state_reg)
         ST_IDLE: begin
           if (head_ready) begin
             stat_wq_valid <= 1'b1;
             stat_wq_addr <= {head_slot, 11'd0} | `DWD_STATUS_OFFSET;
-            stat_wd_data <= {
-              head_fire_seq,
-              16'd0,
-              head_samples,
-              head_spread,
-              4'd0,
-              head_index,
-              {(16 - FLAGS_W) {1'b0}},
-              head_flags
-            };
-            stat_flags <= head_flags;
-            stat_invalid <= head_invalid;
-            compound_reg <= head_compound ? (broken_reg || head_failed) : head_failed;
             state_reg <= ST_ADDR;
           end
         end
         ST_ADDR: begin
           if (stat_wq_ready) begin
             stat_wq_valid <= 1'b0;
-            stat_wd_valid <= 1'b1;
-            state_reg <= ST_DATA;
+            state_reg <= ST_ISSUE;
           end
+        end
+        ST_ISSUE: begin
+          stat_wd_valid <= 1'b1;
+          state_reg <= ST_DATA;
         end
         ST_DATA: begin
           if (stat_wd_ready) begin
@@ -133,6 +122,34 @@ module dwd_seq_status (
           end
         end
       endcase
+    end
+  end
+
+  // The master raises AWVALID in the cycle after its grant, which is ST_ISSUE.
+  // We take the record there, so an abort seen before that cycle marks it
+  // ABORTED, and W data could not leave any earlier anyway.
+  wire record_take = state_reg == ST_ISSUE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_wd_data <= {`DWD_AXI_DATA_W{1'b0}};
+      stat_flags   <= {FLAGS_W{1'b0}};
+      stat_invalid <= 1'b0;
+      compound_reg <= 1'b0;
+    end else if (record_take) begin
+      stat_wd_data <= {
+        head_fire_seq,
+        16'd0,
+        head_samples,
+        head_spread,
+        4'd0,
+        head_index,
+        {(16 - FLAGS_W) {1'b0}},
+        head_flags
+      };
+      stat_flags <= head_flags;
+      stat_invalid <= head_invalid;
+      compound_reg <= head_compound ? (broken_reg || head_failed) : head_failed;
     end
   end
 

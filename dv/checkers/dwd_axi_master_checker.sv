@@ -9,6 +9,7 @@ module dwd_axi_master_checker (
     input logic [  1:0] rd_valid,
     input logic [  1:0] wq_valid,
     input logic [  1:0] wq_ready,
+    input logic [ 79:0] wq_addr,
     input logic [  1:0] wd_valid,
     input logic [  1:0] wd_ready,
     input logic [  1:0] wb_valid,
@@ -104,6 +105,14 @@ module dwd_axi_master_checker (
       wq_ready & wq_valid
   ));
 
+  // A status write's first AWVALID is the cycle after its grant, which the
+  // status writer relies on
+  status_grant_on_aw_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_valid[1] && wq_ready[1] |=> m_axi_awvalid && (m_axi_awaddr == $past(
+      wq_addr[79:40]
+  )));
+
   // outstanding bursts and write data order
   int reads_outstanding;
   int writes_outstanding;
@@ -157,6 +166,7 @@ bind dwd_axi_master dwd_axi_master_checker u_axi_master_checker (
     .rd_valid     (rd_valid),
     .wq_valid     (wq_valid),
     .wq_ready     (wq_ready),
+    .wq_addr      (wq_addr),
     .wd_valid     (wd_valid),
     .wd_ready     (wd_ready),
     .wb_valid     (wb_valid),

@@ -72,7 +72,13 @@ module dwd_cover #(
     input logic                   ab_ready,
     input logic [LANES*UNITS-1:0] ab_active,
     input logic                   dma_read_waits,
-    input logic                   dma_read_blocked
+    input logic                   dma_read_blocked,
+
+    // write address port
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic [`DWD_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [                7:0] m_axi_awlen
 );
 
   localparam integer GROUPS_LIMIT = (LANES == 16) ? 16 : 8;
@@ -399,6 +405,45 @@ module dwd_cover #(
   back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) evt_accept && (engine_open & ~(4'd1 << evt_tag)) != 4'd0);
 
+  // Aborts against a status write queued on AW behind a line write that waits
+  // there. A status write is the single beat at slot offset 0x070.
+  localparam logic [7:0] LONG_WAIT = 8'd100;
+
+  logic       abort_done;
+  logic       abort_done_last;
+  logic       aw_waiting;
+  logic       aw_waiting_last;
+  logic [7:0] aw_wait;
+  logic [4:0] since_long_wait;
+  logic       status_aw_first;
+
+  assign abort_done = apb_write_done && s_apb_paddr == 18'h00008 && s_apb_pstrb[0] && s_apb_pwdata[1];
+  assign aw_waiting = m_axi_awvalid && !m_axi_awready;
+  assign status_aw_first = m_axi_awvalid && !aw_waiting_last && m_axi_awaddr[10:0] == 11'h070 &&
+      m_axi_awlen == 8'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_done_last <= 1'b0;
+      aw_waiting_last <= 1'b0;
+      aw_wait         <= 8'd0;
+      since_long_wait <= 5'd31;
+    end else begin
+      abort_done_last <= abort_done;
+      aw_waiting_last <= aw_waiting;
+      if (!aw_waiting) aw_wait <= 8'd0;
+      else if (aw_wait != 8'hFF) aw_wait <= aw_wait + 8'd1;
+      if (m_axi_awvalid && m_axi_awready && aw_wait >= LONG_WAIT) since_long_wait <= 5'd0;
+      else if (since_long_wait != 5'd31) since_long_wait <= since_long_wait + 5'd1;
+    end
+  end
+
+  abort_aw_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_done && aw_waiting && aw_wait >= LONG_WAIT);
+  abort_status_issue_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_done_last && status_aw_first && since_long_wait < 5'd16);
+
 endmodule
 
 bind dwd_top dwd_cover #(
@@ -461,5 +506,9 @@ bind dwd_top dwd_cover #(
     .ab_ready         (u_apod.ab_ready),
     .ab_active        (u_apod.ab_active),
     .dma_read_waits   (u_dma.u_order.read_head_valid),
-    .dma_read_blocked (u_dma.u_order.read_blocked)
+    .dma_read_blocked (u_dma.u_order.read_blocked),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen)
 );

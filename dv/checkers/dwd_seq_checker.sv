@@ -47,6 +47,13 @@ module dwd_seq_checker (
     input logic         stat_wd_ready,
     input logic [127:0] stat_wd_data,
     input logic         stat_wd_last,
+    input logic         head_ready,
+    input logic         head_aborted,
+    input logic [ 10:0] head_unit_flags,
+    input logic [ 11:0] head_index,
+    input logic [ 31:0] head_spread,
+    input logic [ 15:0] head_samples,
+    input logic [ 31:0] head_fire_seq,
     input logic         drop_valid,
     input logic [  1:0] drop_tag
 );
@@ -163,6 +170,50 @@ module dwd_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       stat_wd_valid |-> stat_wd_last && stat_wd_data[`DWD_ST_DONE] &&
       (stat_wd_data[31:16] == {4'd0, ring_head}));
+
+  // The master shows a grant on AW in the next cycle, the status write's first
+  // AWVALID. The record written is the head entry as it stands in that cycle,
+  // and an abort from the hand-off through the grant is never lost.
+  localparam logic [10:0] SET_BY_STATUS = (11'd1 << `DWD_ST_DONE) | (11'd1 << `DWD_ST_INVALID) |
+      (11'd1 << `DWD_ST_MISSED) | (11'd1 << `DWD_ST_ABORTED) |
+      (11'd1 << `DWD_ST_COMPOUND_BROKEN);
+
+  logic         issue_cycle;
+  logic         issue_aborted;
+  logic [ 10:0] issue_flags;
+  logic [111:0] issue_fields;
+  logic         abort_in_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_cycle   <= 1'b0;
+      issue_aborted <= 1'b0;
+      issue_flags   <= 11'd0;
+      issue_fields  <= 112'd0;
+      abort_in_wait <= 1'b0;
+    end else begin
+      issue_cycle <= stat_wq_valid && stat_wq_ready;
+      if (issue_cycle) begin
+        issue_aborted <= head_aborted;
+        issue_flags   <= head_unit_flags & ~SET_BY_STATUS;
+        issue_fields  <= {head_fire_seq, 16'd0, head_samples, head_spread, 4'd0, head_index};
+      end
+      if (head_ready) abort_in_wait <= ctrl_abort;
+      else if (stat_wq_valid && ctrl_abort) abort_in_wait <= 1'b1;
+    end
+  end
+
+  status_record_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wd_valid |-> (stat_wd_data[`DWD_ST_ABORTED] == issue_aborted) &&
+      ((stat_wd_data[10:0] & ~SET_BY_STATUS) == issue_flags) &&
+      (stat_wd_data[127:16] == issue_fields))
+  else $error("status record differs from the head entry at its first AWVALID");
+
+  abort_before_issue_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wd_valid && abort_in_wait |-> stat_wd_data[`DWD_ST_ABORTED])
+  else $error("abort before the first AWVALID of a status write lost");
 
   // client handshakes hold
   descriptor_request_holds :
@@ -292,6 +343,13 @@ bind dwd_seq dwd_seq_checker u_seq_checker (
     .stat_wd_ready  (stat_wd_ready),
     .stat_wd_data   (stat_wd_data),
     .stat_wd_last   (stat_wd_last),
+    .head_ready     (head_ready),
+    .head_aborted   (aborted_reg[head_tag]),
+    .head_unit_flags(flags_reg[head_tag]),
+    .head_index     (index_reg[head_tag]),
+    .head_spread    (spread_reg[head_tag]),
+    .head_samples   (samples_reg[head_tag]),
+    .head_fire_seq  (fire_seq_reg[head_tag]),
     .drop_valid     (drop_valid),
     .drop_tag       (drop_tag)
 );

@@ -599,6 +599,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }();
     const int overrun_event = int(file.integer("overrun_event", -1));
     sc.overrun_release = int(file.integer("overrun_release", -1));
+    sc.status_wait = int(file.integer("status_wait", 300));
     const int compound = int(file.integer("compound", 0));
     const std::string bank_mode = file.text("bank", "alternate");
     const bool rated = file.integer("rated", envelope ? 1 : 0) != 0;
@@ -839,6 +840,9 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 const long long before = file.event_integer(i, "abort_to_status", LLONG_MIN);
                 plan.abort_to_status_set = before != LLONG_MIN;
                 plan.abort_to_status = plan.abort_to_status_set ? int(before) : 0;
+                const long long behind = file.event_integer(i, "abort_behind_status", LLONG_MIN);
+                plan.abort_behind_status_set = behind != LLONG_MIN;
+                plan.abort_behind_status = plan.abort_behind_status_set ? int(behind) : 0;
             }
             {
                 std::stringstream names(file.event_text(i, "expect", ""));
@@ -918,6 +922,23 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     if (sc.abort_fetch >= int(sc.ring_size) || sc.abort_fetch >= total) {
         *error = "abort_fetch must name a descriptor of the first pass around the ring";
         return false;
+    }
+
+    // The sweep runs the stimulus twice and must see the same bus both times up to its abort
+    for (int i = 0; i < total; ++i) {
+        const EventPlan &plan = sc.events[size_t(i)];
+        if (!plan.abort_behind_status_set)
+            continue;
+        if (!sc.abort_events.count(i) || i == 0 || plan.abort_to_status_set || plan.abort_behind_status < 0 ||
+            sc.abort_events.size() != 1 || sc.reset_at >= 0 || sc.abort_fetch >= 0 || sc.serial) {
+            *error = "abort_behind_status needs its event as the only abort_event, an event before it, no "
+                     "abort_to_status, abort_fetch, reset_at or serial, and a distance of 0 or more";
+            return false;
+        }
+        if (sc.status_wait <= plan.abort_behind_status) {
+            *error = "status_wait must be longer than abort_behind_status";
+            return false;
+        }
     }
     return true;
 }

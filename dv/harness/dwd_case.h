@@ -99,6 +99,8 @@ struct EventPlan {
     int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
     bool abort_to_status_set = false;
     int abort_to_status = 0;        // cycles from the abort to the first AWVALID of its status write
+    bool abort_behind_status_set = false;
+    int abort_behind_status = 0;    // cycles from the abort's effect to the previous event's status AWVALID
     Rating rating;
 };
 
@@ -163,6 +165,7 @@ struct Scenario {
     int min_held_reads = 0;
     int write_hold_event = -1, write_hold_cycles = 0;
     int overrun_release = -1;       // cycles from the next fire to the end of an overrun's write hold
+    int status_wait = 300;          // AWREADY low this long after a status write is held behind line writes
     int min_active = 0;
     int max_active = 100;
     uint64_t line_modulo = 16;      // line addresses are line_remainder modulo line_modulo

@@ -34,11 +34,24 @@ namespace {
 
 // A held last line response comes this late, so that it alone holds back the status write
 constexpr uint64_t kResponseHold = 200;
+// Cycles from the stall of AW behind the next event's line write to the held response
+constexpr uint64_t kBehindRelease = 40;
 
 struct Hung {
     std::string what;
 };
 struct ResetNow {};
+
+// First run of a status sweep, up to the first AWVALID of the status write held behind line writes
+struct StatusProbe {
+    bool done = false;
+    uint64_t awvalid = 0;
+    uint64_t response = 0;        // last line response of the held event
+    uint64_t stalled = 0;         // AWREADY low from the cycle after this one
+    bool blocked = false;         // a line write of the next event held AW at that response
+    std::vector<uint64_t> trace;  // running hash of the master's AXI outputs and irq, per cycle
+};
+struct ProbeDone {};
 
 struct WriteBurst {
     uint64_t address = 0;
@@ -73,9 +86,10 @@ struct Observed {
 
 class Bench {
 public:
-    Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed, int argc, char **argv)
+    Bench(const Scenario &scenario, const std::string &coverage_path, long long state_seed, int argc, char **argv,
+          StatusProbe *probe = nullptr, bool probing = false)
         : sc_(scenario), synthetic_(scenario.seed, scenario.amplitude, scenario.tone_period), rng_(scenario.seed),
-          coverage_path_(coverage_path) {
+          coverage_path_(coverage_path), probe_(probe), probing_(probing) {
         for (const EventPlan &plan : scenario.events)
             status_timed_ |= plan.abort_to_status_set;
         stream_ = scenario.phantom ? static_cast<const StreamSource *>(scenario.phantom.get()) : &synthetic_;
@@ -98,7 +112,9 @@ public:
     }
 
     ~Bench() {
-        top_->final();
+        // The first run of a sweep stops part way, where the end-of-run checks would not hold
+        if (!probing_)
+            top_->final();
 #if VM_COVERAGE
         if (!coverage_path_.empty())
             context_->coveragep()->write(coverage_path_.c_str());
@@ -106,6 +122,7 @@ public:
     }
 
     int run();
+    bool probe();
 
 private:
     // Clocking
@@ -151,6 +168,9 @@ private:
     uint64_t timed_abort(int after, bool &release);
     void abort_after_beat(int after);
     void abort_at_status(int event, int before);
+    void abort_behind_status(int event, int before);
+    bool in_lines(int event, uint64_t address) const;
+    void trace_outputs();
     void after_abort(uint64_t abort_cycle);
     void report_abort();
     int descriptor_beats(int event) const;
@@ -241,6 +261,18 @@ private:
     };
     std::deque<StatusPorts> status_ports_;
     std::unordered_map<uint64_t, uint64_t> status_awvalid_;  // last first-AWVALID cycle per status address
+    // Status write held on AW behind the next event's line writes, for an abort swept across its wait
+    StatusProbe *probe_ = nullptr;
+    bool probing_ = false;
+    uint64_t trace_hash_ = 0;
+    long long trace_split_ = -1;              // first cycle whose outputs differ from the first run's
+    int behind_event_ = -1;
+    bool aw_held_ = false;                    // AWREADY low until the held response is taken
+    uint64_t aw_hold_until_ = 0;              // and then low before this cycle
+    uint64_t behind_stalled_ = 0;
+    uint64_t behind_response_ = 0;
+    uint64_t behind_status_ = 0;              // first AWVALID of the held event's status write
+    bool behind_blocked_ = false;
     // Data and cycle of the last line read of each word
     std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> last_read_;
     std::vector<Observed> statuses_;
@@ -402,7 +434,7 @@ void Bench::drive() {
     for (const WriteBurst &burst : writes_)
         data_wanted |= !burst.complete;
     const bool write_held = w_stall_ || cycle_ < write_hold_until_;
-    aw_ready_ = !rst_ && !write_held && chance();
+    aw_ready_ = !rst_ && !write_held && !aw_held_ && cycle_ >= aw_hold_until_ && chance();
     w_ready_ = !rst_ && !write_held && data_wanted && chance();
     ar_ready_ = !rst_ && !ar_stall_ && chance();
     t.m_axi_awready = aw_ready_;
@@ -537,6 +569,8 @@ void Bench::tick() {
     top_->eval();
     sample();
     check_protocol();
+    if (probe_)
+        trace_outputs();
 
     // VALID must stay high with a steady payload until READY
     char text[200];
@@ -573,6 +607,9 @@ void Bench::tick() {
         if (held_response_at_)
             status_lead_ = (long long)(cycle_ - held_response_at_);
         status_awvalid_[out_.awaddr] = cycle_;
+        if (behind_event_ >= 0 && behind_response_ && !behind_status_ &&
+            out_.awaddr == sc_.ring_base + 2048ull * (uint32_t(behind_event_) % sc_.ring_size) + 0x70)
+            behind_status_ = cycle_;
         StatusPorts ports;
         ports.address = out_.awaddr;
         ports.cycle[0] = cycle_;
@@ -588,6 +625,19 @@ void Bench::tick() {
         const uint64_t address = next ? next->address : out_.awaddr;
         if ((next || out_.awvalid) && status_address(address))
             status_ports(address, 2, cycle_);
+    }
+
+    // A line write of the next event waits on AW while the held event's last response is out, so
+    // AW is held there and the response follows, leaving the status write queued behind it
+    if (behind_event_ >= 0 && !behind_stalled_ && !rst_ && out_.awvalid && !aw_ready_ &&
+        in_lines(behind_event_ + 1, out_.awaddr)) {
+        for (WriteBurst &burst : writes_)
+            if (burst.was_held && burst.hold_response) {
+                burst.hold_until = cycle_ + kBehindRelease;
+                behind_stalled_ = cycle_;
+                aw_held_ = true;
+                break;
+            }
     }
 
     const bool aw_taken = !rst_ && out_.awvalid && aw_ready_;
@@ -683,6 +733,13 @@ void Bench::tick() {
         const WriteBurst &burst = writes_.front();
         if (burst.was_held)
             held_response_at_ = cycle_ - 1;
+        if (burst.was_held && behind_event_ >= 0 && !behind_response_) {
+            behind_response_ = cycle_ - 1;
+            behind_blocked_ = out_.awvalid && in_lines(behind_event_ + 1, out_.awaddr);
+            aw_held_ = false;
+            aw_hold_until_ = cycle_ + uint64_t(sc_.status_wait);
+            log(Op::LinesWritten, sc_.ring_base + 2048ull * (uint32_t(behind_event_) % sc_.ring_size));
+        }
         commit_write(burst);
         const uint64_t offset = burst.address - sc_.ring_base;
         if (burst.address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70) {
@@ -982,6 +1039,122 @@ void Bench::abort_at_status(int event, int before) {
     }
 }
 
+// Abort that takes effect `before` cycles ahead of the first AWVALID of the previous event's
+// status write, which waits on AW behind this event's line writes. The first run of the
+// stimulus stops at that AWVALID. The second places the abort against it and must see the
+// same outputs as the first up to the abort's effect, or the distance is not the one measured.
+void Bench::abort_behind_status(int event, int before) {
+    const int held = event - 1;
+    const std::string name = "status write of event " + std::to_string(held);
+    if (probing_) {
+        wait_until(name, [&] { return behind_status_ != 0; });
+        probe_->awvalid = behind_status_;
+        probe_->response = behind_response_;
+        probe_->stalled = behind_stalled_;
+        probe_->blocked = behind_blocked_;
+        probe_->done = true;
+        throw ProbeDone{};
+    }
+
+    char text[300];
+    const uint64_t due = probe_->awvalid;
+    const uint64_t effect = due - uint64_t(before);
+    if (due < uint64_t(before) + 3 + uint64_t(ctrl_waits_) || cycle_ + 3 + uint64_t(ctrl_waits_) > effect) {
+        std::snprintf(text, sizeof text,
+                      "abort %d cycles before the status write of event %d in cycle %" PRIu64
+                      " cannot be placed from cycle %" PRIu64,
+                      before, held, due, cycle_);
+        error(text);
+        apb_write(reg::kCtrl, 2);
+        return;
+    }
+    bool unused = false;
+    timed_abort(int(effect - 2 - cycle_), unused);
+
+    // The abort takes effect from the cycle after the write completes
+    const uint64_t took = apb_done_at_ + 1;
+    const long long distance = (long long)due - (long long)took;
+    wait_until(name, [&] { return behind_status_ != 0; });
+    std::printf("sweep point: abort completed in cycle %" PRIu64 " and took effect in cycle %" PRIu64
+                ", %lld cycles before the status write of event %d first showed AWVALID in cycle %" PRIu64
+                " on the first run (AWREADY low from cycle %" PRIu64 ", last line response in cycle %" PRIu64
+                "); on this run it first showed AWVALID in cycle %" PRIu64 ", %lld cycles after the effect\n",
+                apb_done_at_, took, distance, held, due, probe_->stalled + 1, probe_->response, behind_status_,
+                (long long)behind_status_ - (long long)took);
+    if (distance != before) {
+        std::snprintf(text, sizeof text,
+                      "abort took effect %lld cycles before the status write of event %d, the case asks for %d",
+                      distance, held, before);
+        error(text);
+    }
+    if (trace_split_ >= 0 && uint64_t(trace_split_) < took) {
+        std::snprintf(text, sizeof text,
+                      "outputs differ from the first run's in cycle %lld, before the abort took effect in cycle %" PRIu64,
+                      trace_split_, took);
+        error(text);
+    }
+    if (!probe_->blocked) {
+        std::snprintf(text, sizeof text,
+                      "no line write of event %d held AW at the last line response of event %d, so its status write "
+                      "did not wait behind one",
+                      event, held);
+        error(text);
+    }
+    if (probe_->response >= took || behind_response_ != probe_->response) {
+        std::snprintf(text, sizeof text,
+                      "last line response of event %d in cycle %" PRIu64 " (first run %" PRIu64
+                      ") is not ahead of the abort in cycle %" PRIu64,
+                      held, behind_response_, probe_->response, took);
+        error(text);
+    }
+    if (before == 0 && behind_status_ != due) {
+        std::snprintf(text, sizeof text,
+                      "status write of event %d first showed AWVALID in cycle %" PRIu64
+                      ", not in the abort's effect cycle %" PRIu64 " as on the first run",
+                      held, behind_status_, due);
+        error(text);
+    }
+}
+
+// Address inside one of the lines of an event
+bool Bench::in_lines(int event, uint64_t address) const {
+    if (event < 0 || event >= int(sc_.events.size()))
+        return false;
+    const EventPlan &plan = sc_.events[size_t(event)];
+    const uint64_t bytes = line_length(plan);
+    for (const auto &beam : plan.beams) {
+        const uint64_t line = beam[5] | (uint64_t(beam[6] & 0xFF) << 32);
+        if (address >= line && address < line + bytes)
+            return true;
+    }
+    return false;
+}
+
+// Running hash of the master's AXI outputs and irq. APB answers are left out, because the
+// abort write itself differs between the runs.
+void Bench::trace_outputs() {
+    auto mix = [&](uint64_t value) {
+        trace_hash_ ^= value + 0x9E3779B97F4A7C15ull + (trace_hash_ << 6) + (trace_hash_ >> 2);
+    };
+    mix(uint64_t(out_.awvalid) | uint64_t(out_.wvalid) << 1 | uint64_t(out_.arvalid) << 2 |
+        uint64_t(out_.bready) << 3 | uint64_t(out_.rready) << 4 | uint64_t(out_.wlast) << 5 |
+        uint64_t(out_.irq) << 6 | uint64_t(out_.wstrb) << 8 | uint64_t(out_.awlen) << 24 |
+        uint64_t(out_.arlen) << 32);
+    mix(out_.awaddr);
+    mix(out_.araddr);
+    for (int word = 0; word < 2; ++word) {
+        uint64_t value = 0;
+        for (int byte = 0; byte < 8; ++byte)
+            value |= uint64_t(out_.wdata[8 * word + byte]) << (8 * byte);
+        mix(value);
+    }
+    if (probing_) {
+        probe_->trace.push_back(trace_hash_);
+    } else if (trace_split_ < 0 && (cycle_ >= probe_->trace.size() || probe_->trace[cycle_] != trace_hash_)) {
+        trace_split_ = (long long)cycle_;
+    }
+}
+
 bool Bench::status_address(uint64_t address) const {
     const uint64_t offset = address - sc_.ring_base;
     return address >= sc_.ring_base && offset < 2048ull * sc_.ring_size && (offset & 2047) == 0x70;
@@ -1113,6 +1286,8 @@ void Bench::do_reset(int cycles) {
     overrun_hold_ = false;
     write_hold_until_ = 0;
     hold_lines_event_ = -1;
+    aw_held_ = false;
+    aw_hold_until_ = 0;
     status_ports_.clear();
     status_awvalid_.clear();
     for (int i = 0; i < cycles; ++i)
@@ -1373,6 +1548,12 @@ void Bench::program(bool with_reset_fault) {
             hold_lines_left_ = uint64_t(plan.beams.size()) * line_length(plan);
             hold_lines_timed_ = sc_.abort_events.count(event) && plan.abort_to_status_set;
         }
+        if (event + 1 < total && sc_.events[size_t(event) + 1].abort_behind_status_set) {
+            behind_event_ = event;
+            hold_lines_event_ = event;
+            hold_lines_left_ = uint64_t(plan.beams.size()) * line_length(plan);
+            hold_lines_timed_ = true;
+        }
         if (plan.overrun || plan.overrun_expected)
             log(Op::ExpectOverrun);
         if (sc_.line_error_event == event && sc_.line_error_beam < int(plan.beams.size())) {
@@ -1438,6 +1619,8 @@ void Bench::program(bool with_reset_fault) {
         if (sc_.abort_events.count(event)) {
             if (plan.abort_to_status_set) {
                 abort_at_status(event, plan.abort_to_status);
+            } else if (plan.abort_behind_status_set) {
+                abort_behind_status(event, plan.abort_behind_status);
             } else {
                 if (plan.abort_after_fire >= 0)
                     wait_until("abort point", [&] { return cycle_ >= fire_cycle + uint64_t(plan.abort_after_fire); });
@@ -1723,6 +1906,28 @@ void Bench::write_lines() {
     std::fclose(out);
 }
 
+// First run of a status sweep: the same stimulus up to the abort point, then on to the status write
+bool Bench::probe() {
+    std::printf("case %s, first run to find the status write the abort is placed against\n", sc_.name.c_str());
+    try {
+        program(true);
+        error("the first run ended without reaching its abort");
+    } catch (const ProbeDone &) {
+    } catch (const Hung &hang) {
+        error("watchdog in the first run: no progress by cycle " + std::to_string(cycle_) + " while waiting for " +
+              hang.what);
+    }
+    if (probe_->done)
+        std::printf("first run: status write AWVALID in cycle %" PRIu64 ", AWREADY low from cycle %" PRIu64
+                    ", last line response in cycle %" PRIu64 "\n",
+                    probe_->awvalid, probe_->stalled + 1, probe_->response);
+    if (error_count_) {
+        std::printf("FAIL %s: %zu mismatches in the first run\n", sc_.name.c_str(), error_count_);
+        return false;
+    }
+    return true;
+}
+
 int Bench::run() {
     std::printf("case %s, build %dx%d, seed %" PRIu64 "\n", sc_.name.c_str(), DWD_LANES, DWD_UNITS, sc_.seed);
     for (size_t i = 0; i < sc_.events.size(); ++i) {
@@ -1854,6 +2059,16 @@ int main(int argc, char **argv) {
     }
 #endif
 
-    Bench bench(scenario, coverage, state_seed, argc, argv);
+    // An abort placed against a status write's first AWVALID needs a first run that finds it
+    bool sweep = false;
+    for (const EventPlan &plan : scenario.events)
+        sweep |= plan.abort_behind_status_set;
+    StatusProbe probe;
+    if (sweep) {
+        Bench first(scenario, "", state_seed, argc, argv, &probe, true);
+        if (!first.probe())
+            return 1;
+    }
+    Bench bench(scenario, coverage, state_seed, argc, argv, sweep ? &probe : nullptr);
     return bench.run();
 }

@@ -269,6 +269,9 @@ Results Model::run(const std::vector<Txn> &log) {
         case Op::StatusSeen:
             status_seen(txn);
             break;
+        case Op::LinesWritten:
+            lines_written(txn);
+            break;
         case Op::Quiesce:
             for (size_t e = next_unseen_; e < events_.size(); ++e)
                 if (!events_[e].processed && std::find(pending_.begin(), pending_.end(), e) == pending_.end())
@@ -494,7 +497,7 @@ void Model::abort(const Txn &txn) {
             event.fire_seq = 0;
             event.fire_seq_known = true;
             event.captured = 0;
-        } else if (!event.missed && event.valid) {
+        } else if (!event.missed && event.valid && !event.lines_written) {
             sat_uncertain_ = true;
         }
         event.flags |= kAborted;
@@ -532,6 +535,23 @@ void Model::status_issued(const Txn &txn) {
     }
     events_[next_unissued_].issued = true;
     ++next_unissued_;
+}
+
+// Every line write of a fired event has its response, so an abort from now on drops no work
+// of it and leaves its lines and record whole, ABORTED aside
+void Model::lines_written(const Txn &txn) {
+    if (ring_size_ == 0 || txn.address < ring_base_)
+        return;
+    const int index = int((txn.address - ring_base_) / 2048);
+    for (size_t i = next_unseen_; i < events_.size(); ++i) {
+        Event &event = events_[i];
+        if (event.ring_index != index || !event.bound || event.seen)
+            continue;
+        if (!event.aborted)
+            event.lines_written = true;
+        return;
+    }
+    results_.notes.push_back("lines written with no fired event at cycle " + std::to_string(txn.cycle));
 }
 
 // Fetched events that have not fired are dropped and fetched again at the next start
@@ -589,7 +609,8 @@ void Model::complete(Event &event) {
     if (failed)
         compound_broken_ = true;
 
-    const bool partial = event.overrun || (event.aborted && event.fire_seq != 0 && event.valid && !event.missed);
+    const bool partial = event.overrun || (event.aborted && event.fire_seq != 0 && event.valid && !event.missed &&
+                                           !event.lines_written);
     if (partial) {
         ++partial_events_[kSpreadOverflows];
         ++partial_events_[kRangeEvents];
@@ -614,8 +635,9 @@ void Model::complete(Event &event) {
     status.care[1] = 0xFFFFFFFF;
     status.care[2] = 0xFFFFFFFF;
     status.care[3] = event.fire_seq_known ? 0xFFFFFFFF : 0;
-    // An aborted event that never fired, or paid a debt, did no work, so its record is exact
-    if (event.aborted && !(event.fire_seq == 0 || event.missed)) {
+    // An aborted event that never fired, paid a debt or had every line written lost no work, so
+    // its record is exact
+    if (event.aborted && !(event.fire_seq == 0 || event.missed || event.lines_written)) {
         status.care[0] = 0xFFFF0000 | kDone | kAborted | kInvalid | kMissed;
         status.care[1] = 0;
         status.care[2] = event.fire_seq == 0 ? 0xFFFFFFFF : 0;
@@ -660,7 +682,8 @@ void Model::complete(Event &event) {
 // Engine: capture, delays, weights, taps, FIR, sums, outputs
 void Model::process(Event &event) {
     const Descriptor &d = event.desc;
-    const bool failed = event.flags & (kInvalid | kMissed | kAborted) || event.overrun || !event.valid;
+    const bool stopped = (event.flags & kAborted) && !event.lines_written;
+    const bool failed = (event.flags & (kInvalid | kMissed)) || stopped || event.overrun || !event.valid;
 
     if (event.overrun) {
         event.flags |= kOverrun;

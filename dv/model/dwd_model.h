@@ -177,6 +177,7 @@ enum class Op {
     FetchStart,
     FetchDone,
     StatusIssued,
+    LinesWritten,
 };
 
 struct Txn {
@@ -282,6 +283,7 @@ private:
         uint64_t last_beat = UINT64_MAX;  // cycle of the last beat of its descriptor
         uint64_t fire_cycle = 0;
         bool issued = false;  // its status write is on the bus
+        bool lines_written = false;  // every line write has its response
         bool seen = false;
         bool processed = false;
         bool capture_done = true;
@@ -318,6 +320,7 @@ private:
     void abort(const Txn &txn);
     void issue_ahead(uint64_t cycle);
     void status_issued(const Txn &txn);
+    void lines_written(const Txn &txn);
     void status_seen(const Txn &txn);
     void complete(Event &event);
     void count(Counter counter, uint64_t amount = 1);

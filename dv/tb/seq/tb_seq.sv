@@ -484,6 +484,12 @@ module tb_seq;
   bit read_steady = 0;
   logic write_error = 0;
 
+  // AWREADY is random, held low or held high
+  localparam integer AW_RANDOM = 0;
+  localparam integer AW_STALL = 1;
+  localparam integer AW_OPEN = 2;
+  int aw_mode = AW_RANDOM;
+
   function automatic logic [127:0] mem_line(input logic [39:0] addr);
     longint key = longint'(addr >> 4);
     return mem.exists(key) ? mem[key] : 128'd0;
@@ -573,7 +579,7 @@ module tb_seq;
         check(awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awid == 0,
               "AW attributes");
       end
-      awready <= ($urandom % 4) != 0;
+      awready <= (($urandom % 4) != 0 || aw_mode == AW_OPEN) && aw_mode != AW_STALL;
       if (wvalid && wready) begin
         check(aw_queue.size() > 0, "W after its AW");
         if (aw_queue.size() > 0) begin
@@ -703,6 +709,9 @@ module tb_seq;
   bit engine_stall = 0;
   int dma_delay = 30;
   bit line_error;
+  bit hog_line = 0;
+  bit hog_granted = 0;
+  localparam logic [39:0] HOG_ADDR = LINE_BASE + 40'h0F00_0000;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -719,6 +728,32 @@ module tb_seq;
       end
     end
   end
+
+  // line client handshakes, driven at the falling edge
+  task automatic line_request(input logic [39:0] addr, input logic [7:0] len);
+    line_wq_valid = 1;
+    line_wq_addr  = addr;
+    line_wq_len   = len;
+    #1;
+    while (!wq_ready[0]) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    line_wq_valid = 0;
+  endtask
+
+  task automatic line_beat(input logic [127:0] data, input bit last);
+    line_wd_valid = 1;
+    line_wd_data  = data;
+    line_wd_last  = last;
+    #1;
+    while (!wd_ready[0]) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+  endtask
 
   initial begin : dma_model
     forever begin
@@ -750,32 +785,25 @@ module tb_seq;
       while (engine_stall && !dropped_tag[tag]) @(negedge clk);
       line_error = 0;
       if (!dropped_tag[tag]) begin
-        line_wq_valid = 1;
-        line_wq_addr  = exp.line0;
-        line_wq_len   = 1;
-        #1;
-        while (!wq_ready[0]) begin
-          @(negedge clk);
-          #1;
-        end
-        @(negedge clk);
-        line_wq_valid = 0;
+        line_request(exp.line0, 1);
         for (int beat = 0; beat < 2; beat++) begin
-          line_wd_valid = 1;
-          line_wd_data  = {4{exp.index[7:0], 8'(beat), 16'hC0DE}};
-          line_wd_last  = (beat == 1);
-          #1;
-          while (!wd_ready[0]) begin
-            @(negedge clk);
-            #1;
-          end
-          @(negedge clk);
+          line_beat({4{exp.index[7:0], 8'(beat), 16'hC0DE}}, beat == 1);
         end
         line_wd_valid = 0;
         line_wd_last  = 0;
         while (!wb_valid[0]) @(negedge clk);
         line_error = wb_err;
       end
+
+      // With hog_line, a burst of a later line is granted with AWREADY held
+      // low just before lines_done, so the status write waits behind it
+      if (hog_line) begin
+        aw_mode = AW_STALL;
+        line_request(HOG_ADDR, 0);
+        hog_granted = 1;
+        repeat (4) @(negedge clk);
+      end
+
       @(negedge clk);
       lines_done = 1;
       lines_done_tag = 2'(tag);
@@ -783,6 +811,14 @@ module tb_seq;
       @(negedge clk);
       lines_done = 0;
       lines_done_err = 0;
+
+      if (hog_line) begin
+        line_beat({4{32'h0B0B_0000}}, 1);
+        line_wd_valid = 0;
+        line_wd_last  = 0;
+        while (!wb_valid[0]) @(negedge clk);
+        hog_line = 0;
+      end
     end
   end
 
@@ -1050,9 +1086,34 @@ module tb_seq;
   int fetch_slots[$];
   bit header_waiting = 0;
 
+  // Cycles of each abort write's completion, each status write's hand-off to
+  // the master, the grant of the held burst and the first AWVALID of each
+  // status write, by slot
+  longint abort_apb_cycle = -1;
+  longint handoff_cycle = -1;
+  longint hog_grant_cycle = -1;
+  longint first_aw_cycle[int];
+  int status_aws[int];
+  bit stat_wq_before = 0;
+  bit aw_waiting = 0;
+
   always @(posedge clk) begin
     cycle_now++;
     if (rst_n) begin
+      if (psel && penable && pready && pwrite && (paddr == CTRL) && pwdata[1]) begin
+        abort_apb_cycle = cycle_now;
+      end
+      if (stat_wq_valid && !stat_wq_before) handoff_cycle = cycle_now;
+      if (line_wq_valid && wq_ready[0] && (line_wq_addr == HOG_ADDR)) hog_grant_cycle = cycle_now;
+      stat_wq_before = stat_wq_valid;
+      if (awvalid && !aw_waiting && (awaddr[10:0] == 11'h070) && (awaddr >= RING_BASE) &&
+          (awaddr < RING_BASE + 40'(RING_SIZE * 2048))) begin
+        int slot;
+        slot = int'((awaddr - RING_BASE) >> 11);
+        first_aw_cycle[slot] = cycle_now;
+        status_aws[slot] = status_aws.exists(slot) ? status_aws[slot] + 1 : 1;
+      end
+      aw_waiting = awvalid && !awready;
       if (ctrl_abort) abort_cycle = cycle_now;
       if (u_seq.u_fetch.commit) commit_cycle[int'(u_seq.u_fetch.commit_index)] = cycle_now;
       if (desc_rq_valid && (desc_rq_addr[10:0] == 11'd0) && !header_waiting) begin
@@ -1105,6 +1166,92 @@ module tb_seq;
   int abort_after_commit = 0;
   int abort_in_next_fetch = 0;
   desc_t d;
+
+  // One round against the status issue: the status write of the event at the
+  // head waits for hold cycles behind a burst held on AW, and the abort write
+  // starts delay cycles after that burst's grant. The abort write's
+  // completion, the hand-off and the first AWVALID come back counted from
+  // the grant.
+  task automatic abort_at_issue(input int hold, input int delay, output longint abort_at,
+                                output longint handoff_at, output longint issue_at,
+                                output bit aborted);
+    int first;
+    int follow;
+    int cycles;
+    logic [31:0] done_before;
+    desc_t event_desc;
+    first = int'(ring_head);
+    follow = (first + 1) % RING_SIZE;
+    event_desc = good_desc();
+    put_desc(first, event_desc);
+    reg_write(RING_TAIL, follow);
+    wait_fetched(1);
+    reg_write(IRQ_STATUS, 32'h1F);
+    reg_read(EVENTS_DONE, done_before);
+    status_aws.delete();
+    first_aw_cycle.delete();
+    hog_granted = 0;
+    hog_line = 1;
+    expect_offer(first);
+    fire();
+    fires++;
+    cycles = 0;
+    while (!hog_granted && cycles < TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(hog_granted, "a burst is held on AW ahead of the status write");
+
+    fork
+      begin
+        idle(delay);
+        reg_write(CTRL, 32'h2);
+      end
+      begin
+        idle(hold);
+        aw_mode = AW_OPEN;
+      end
+    join
+    wait_head(follow);
+    wait_live(0);
+    cycles = 0;
+    while (hog_line && cycles < TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    aw_mode = AW_RANDOM;
+
+    // ABORTED exactly when the abort write completed two or more cycles
+    // before the first AWVALID of the status write
+    check(first_aw_cycle.exists(first), $sformatf("status write of slot %0d on AW", first));
+    aborted = first_aw_cycle[first] - abort_apb_cycle >= 2;
+    $display("abort write at %0d, hand-off at %0d, first AWVALID at %0d: %s", abort_apb_cycle,
+             handoff_cycle, first_aw_cycle[first], aborted ? "ABORTED" : "DONE");
+    abort_at   = abort_apb_cycle - hog_grant_cycle;
+    handoff_at = handoff_cycle - hog_grant_cycle;
+    issue_at   = first_aw_cycle[first] - hog_grant_cycle;
+    expect_status(first, aborted ? F_ABORTED : 11'd0, 0, 20, fires);
+    check_status(first);
+    check(status_aws[first] == 1, $sformatf("one status write of slot %0d", first));
+    reg_expect(IRQ_STATUS, {30'd0, aborted, 1'b1}, 32'h3);
+    reg_expect(EVENTS_DONE, done_before + 1);
+    reg_expect(STATUS, 0);
+
+    // the next event of the compounding set is broken exactly when this one
+    // was aborted
+    event_desc.compound = 1;
+    put_desc(follow, event_desc);
+    reg_write(RING_TAIL, (follow + 1) % RING_SIZE);
+    reg_write(CTRL, 1);
+    fires = 0;
+    wait_fetched(1);
+    expect_offer(follow);
+    fire();
+    fires++;
+    expect_status(follow, aborted ? F_BROKEN : 11'd0, 0, 20, fires);
+    wait_head((follow + 1) % RING_SIZE);
+    check_status(follow);
+  endtask
 
   initial begin
     for (int i = 0; i < 64; i++) mem[longint'((SCRATCH_BASE>>4)+i)] = {4{$urandom}};
@@ -1816,6 +1963,81 @@ module tb_seq;
       wait_head((first + 4) % RING_SIZE);
       check_status((first + 3) % RING_SIZE);
       reg_expect(IRQ_STATUS, 32'h11);
+    end
+
+    // The abort write is moved one cycle per round from before the status
+    // write's hand-off to past its first AWVALID, with AW held for 40 cycles
+    // and then for 400. An abort before the hand-off delays it by the drop.
+    $display("[%0t] %s", $time, "abort around the status issue");
+    begin
+      longint abort_at;
+      longint handoff_at;
+      longint issue_at;
+      longint abort_first;
+      longint handoff_nominal;
+      longint issue_first;
+      longint target;
+      bit aborted;
+      bit offset_seen[longint];
+      int marked;
+      int kept;
+      marked = 0;
+      kept = 0;
+      handoff_nominal = -1;
+      abort_at_issue(40, 0, abort_first, handoff_at, issue_first, aborted);
+      check(abort_first < handoff_at, "the first abort completes before the hand-off");
+      for (int delay = 1; abort_first + delay <= issue_first + 3; delay++) begin
+        abort_at_issue(40, delay, abort_at, handoff_at, issue_at, aborted);
+        check(abort_at == abort_first + delay, $sformatf(
+              "abort write completes %0d cycles after the grant, %0d expected",
+              abort_at,
+              abort_first + delay
+              ));
+        check(issue_at == issue_first, $sformatf(
+              "first AWVALID %0d cycles after the grant, %0d in the first round",
+              issue_at,
+              issue_first
+              ));
+        if (abort_at >= handoff_at) handoff_nominal = handoff_at;
+        offset_seen[abort_at-handoff_at] = 1;
+        if (aborted) marked++;
+        else kept++;
+      end
+      for (longint seen = -1; seen <= issue_first - handoff_nominal + 2; seen++) begin
+        check(offset_seen.exists(seen), $sformatf(
+              "a round with the abort write completing %0d cycles after the hand-off", seen));
+      end
+      // DONE for an abort write completing from 1 cycle before the first
+      // AWVALID to 3 after it
+      check(marked > 0 && kept == 5, $sformatf(
+            "AW held 40 cycles: %0d rounds DONE, 5 expected", kept));
+      $display(
+          "abort around the status issue, AW held 40 cycles: first AWVALID %0d cycles after the hand-off, %0d rounds ABORTED, %0d DONE",
+          issue_first - handoff_nominal, marked, kept);
+
+      // 400 cycles, the abort write completing 3 cycles before the first
+      // AWVALID to 2 after it, and once in the middle of the wait
+      marked = 0;
+      kept   = 0;
+      for (target = -3; target <= 2; target++) begin
+        abort_at_issue(400, int'(issue_first + 360 + target - abort_first), abort_at, handoff_at,
+                       issue_at, aborted);
+        check(abort_at - issue_at == target, $sformatf(
+              "AW held 400 cycles: abort write completes %0d cycles from the first AWVALID, %0d expected",
+              abort_at - issue_at,
+              target
+              ));
+        if (aborted) marked++;
+        else kept++;
+      end
+      abort_at_issue(400, 200, abort_at, handoff_at, issue_at, aborted);
+      check(aborted && abort_at > handoff_at,
+            "an abort in the middle of the wait marks the record ABORTED");
+      check(marked == 2 && kept == 4, $sformatf(
+            "AW held 400 cycles: %0d rounds ABORTED and %0d DONE, 2 and 4 expected", marked, kept));
+      $display(
+          "abort around the status issue, AW held 400 cycles: first AWVALID %0d cycles after the hand-off",
+          issue_at - handoff_at);
     end
 
     // a new ring size clears head and tail
