@@ -50,9 +50,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dwd_focus_eval.v"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_focus_convert.v" -match "*'x?_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_focus_mult.v"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_span_step.v" -match "*'biased'*"
-// The steppers follow each pair's own anchors and no longer need the union
-// that the planner still hands over with a block
-lint_off -rule UNUSEDSIGNAL -file "*dwd_delay_stepper.v" -match "*'blk_union'*"
 // Read by the bound checker and the stepper's monitor only
 lint_off -rule UNUSEDSIGNAL -file "*dwd_span_scheduler.v" -match "*'flight_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*dwd_span_scheduler.v" -match "*'head_rounds_in'*"

@@ -71,7 +71,6 @@ module dwd_block_planner #(
     input  wire                     blk_ready,
     output wire [             33:0] blk_context,
     output wire [              4:0] blk_last_round,
-    output wire [             64:0] blk_union,
     output wire [7*LANES*UNITS-1:0] blk_codes,
     output wire [             63:0] hold_values,
 
@@ -169,7 +168,6 @@ module dwd_block_planner #(
   // Anchor codes of the block's pairs, from its row
   wire [7*PAIRS_ALL-1:0] codes_reg;
   wire [5*LANES-1:0] lane_last_reg;
-  wire [64:0] union_reg;
   wire [4:0] block_last_reg;
   wire near_loaded_reg;
 
@@ -364,7 +362,6 @@ module dwd_block_planner #(
   assign blk_valid = (state_reg == S_BLOCK) && !stop && near_loaded_reg &&
       (!need_elems || load_reg == 4'd2);
   assign blk_last_round = block_rounds_m1;
-  assign blk_union = union_reg;
   assign blk_codes = codes_reg;
   assign blk_context = {
     present,
@@ -762,7 +759,6 @@ module dwd_block_planner #(
       .blk_ready      (blk_ready),
       .codes_reg      (codes_reg),
       .lane_last_reg  (lane_last_reg),
-      .union_reg      (union_reg),
       .block_last_reg (block_last_reg),
       .near_loaded_reg(near_loaded_reg)
   );

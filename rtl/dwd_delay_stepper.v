@@ -22,7 +22,6 @@ module dwd_delay_stepper #(
     output wire                     blk_ready,
     input  wire [             33:0] blk_context,
     input  wire [              4:0] blk_last_round,
-    input  wire [             64:0] blk_union,
     input  wire [7*LANES*UNITS-1:0] blk_codes,
     input  wire [             63:0] hold_values,
 

@@ -179,7 +179,6 @@ module dwd_focus #(
   wire plan_ready;
   wire [33:0] plan_context;
   wire [4:0] plan_last_round;
-  wire [64:0] plan_union;
   wire [7*PAIRS-1:0] plan_codes;
   wire [63:0] hold_values;
   wire [3:0] context_tags;
@@ -249,7 +248,6 @@ module dwd_focus #(
       .blk_ready        (plan_ready),
       .blk_context      (plan_context),
       .blk_last_round   (plan_last_round),
-      .blk_union        (plan_union),
       .blk_codes        (plan_codes),
       .hold_values      (hold_values),
       .context_tags     (context_tags)
@@ -319,7 +317,12 @@ module dwd_focus #(
   // Blocks planned ahead of the steppers
   wire block_valid;
   wire block_ready;
-  localparam integer BLOCK_W = 7 * PAIRS + 5 + 65 + 34;
+  localparam integer BLOCK_CONTEXT_W = 34;
+  localparam integer BLOCK_ROUND_W = 5;
+  localparam integer BLOCK_CODES_W = 7 * PAIRS;
+  localparam integer BLOCK_ROUND_LSB = BLOCK_CONTEXT_W;
+  localparam integer BLOCK_CODES_LSB = BLOCK_ROUND_LSB + BLOCK_ROUND_W;
+  localparam integer BLOCK_W = BLOCK_CODES_LSB + BLOCK_CODES_W;
   wire [BLOCK_W-1:0] block_data;
 
   dwd_fifo #(
@@ -331,7 +334,7 @@ module dwd_focus #(
       .rst_n  (rst_n),
       .s_valid(plan_valid),
       .s_ready(plan_ready),
-      .s_data ({plan_codes, plan_last_round, plan_union, plan_context}),
+      .s_data ({plan_codes, plan_last_round, plan_context}),
       .m_valid(block_valid),
       .m_ready(block_ready),
       .m_data (block_data),
@@ -361,10 +364,9 @@ module dwd_focus #(
       .dropped        (dropped_reg),
       .blk_valid      (block_valid),
       .blk_ready      (block_ready),
-      .blk_context    (block_data[33:0]),
-      .blk_last_round (block_data[103:99]),
-      .blk_union      (block_data[98:34]),
-      .blk_codes      (block_data[BLOCK_W-1:104]),
+      .blk_context    (block_data[BLOCK_CONTEXT_W-1:0]),
+      .blk_last_round (block_data[BLOCK_ROUND_LSB+:BLOCK_ROUND_W]),
+      .blk_codes      (block_data[BLOCK_CODES_LSB+:BLOCK_CODES_W]),
       .hold_values    (hold_values),
       .round_done     (round_done),
       .slot_release   (slot_release),

@@ -29,7 +29,6 @@ module dwd_planner_rows #(
     // Row of the block
     output reg [7*LANES*UNITS-1:0] codes_reg,
     output reg [      5*LANES-1:0] lane_last_reg,
-    output reg [             64:0] union_reg,
     output reg [              4:0] block_last_reg,
     output reg                     near_loaded_reg
 );
@@ -42,7 +41,7 @@ module dwd_planner_rows #(
   localparam integer NEAR_ADDR_W = GROUP_W + 2;
   localparam [3:0] LAST_LANE = LANES[3:0] - 4'd1;
   localparam integer PAIRS_ALL = LANES * UNITS;
-  localparam integer ROW_W = 7 * PAIRS_ALL + 5 * LANES + 65 + 5;
+  localparam integer ROW_W = 7 * PAIRS_ALL + 5 * LANES + 5;
   localparam [4:0] NORMAL_LAST = 5'd2;
   localparam [6:0] TILE_INDEX = 7'd64;
 
@@ -57,7 +56,6 @@ module dwd_planner_rows #(
   // The halves swap when the next event becomes the current one.
   reg [7*PAIRS_ALL-1:0] row_codes_reg[0:1];
   reg [5*LANES-1:0] row_last_reg[0:1];
-  reg [64:0] row_union_reg[0:1];
   reg [4:0] row_block_last_reg[0:1];
   reg [NEAR_ADDR_W:0] rows_done_reg;
   reg [NEAR_ADDR_W:0] rows_used_reg;
@@ -66,7 +64,6 @@ module dwd_planner_rows #(
   reg near_read_reg;
   reg [7*PAIRS_ALL-1:0] codes_next;
   reg [5*LANES-1:0] row_last_next;
-  reg [64:0] union_lane;
   reg [4:0] lane_last;
   reg [4:0] code_last;
   wire [ROW_W-1:0] row_data;
@@ -88,10 +85,8 @@ module dwd_planner_rows #(
   always @* begin
     codes_next = row_codes_reg[near_half];
     row_last_next = row_last_reg[near_half];
-    union_lane = 65'd0;
     lane_last = NORMAL_LAST;
     for (u = 0; u < UNITS; u = u + 1) begin
-      union_lane = union_lane | anchor_mask(near_codes[7*u+:7]);
       code_last = (near_codes[7*u+:7] > TILE_INDEX) ? NORMAL_LAST :
           anchor_count(near_codes[7*u+:7]) + 5'd1;
       if (code_last > lane_last) begin
@@ -106,15 +101,13 @@ module dwd_planner_rows #(
     end
   end
 
-  wire [64:0] union_next = row_first ? union_lane : (row_union_reg[near_half] | union_lane);
-  wire [ 4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg[near_half];
-  wire [ 4:0] block_last_next = (lane_last > block_last_prior) ? lane_last : block_last_prior;
+  wire [4:0] block_last_prior = row_first ? NORMAL_LAST : row_block_last_reg[near_half];
+  wire [4:0] block_last_next = (lane_last > block_last_prior) ? lane_last : block_last_prior;
 
   always @(posedge clk) begin
     if (near_take) begin
       row_codes_reg[near_half]      <= codes_next;
       row_last_reg[near_half]       <= row_last_next;
-      row_union_reg[near_half]      <= union_next;
       row_block_last_reg[near_half] <= block_last_next;
     end
   end
@@ -165,7 +158,7 @@ module dwd_planner_rows #(
       .rd_data(row_data),
       .wr_en  (row_write),
       .wr_addr(row_address),
-      .wr_data({block_last_next, union_next, row_last_next, codes_next})
+      .wr_data({block_last_next, row_last_next, codes_next})
   );
 
   always @(posedge clk) begin
@@ -173,7 +166,7 @@ module dwd_planner_rows #(
       lane_last_reg  <= {LANES{NORMAL_LAST}};
       block_last_reg <= NORMAL_LAST;
     end else if (near_read_reg) begin
-      {block_last_reg, union_reg, lane_last_reg, codes_reg} <= row_data;
+      {block_last_reg, lane_last_reg, codes_reg} <= row_data;
     end
   end
 

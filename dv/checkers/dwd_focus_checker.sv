@@ -22,7 +22,6 @@ module dwd_focus_checker #(
     input wire                      plan_ready,
     input wire [              33:0] plan_context,
     input wire [               4:0] plan_last_round,
-    input wire [              64:0] plan_union,
     input wire [ 7*LANES*UNITS-1:0] plan_codes
 );
 
@@ -50,8 +49,10 @@ module dwd_focus_checker #(
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ready |=> !tbl_ready);
 
-  // Dense rounds only for a block with a near pair, and every block has the
-  // anchors 0, 32 and 64
+  // Dense rounds only for a block with a near pair. A block without one has
+  // its rounds at 0, 32 and 64, and only the first two when it holds 32
+  // outputs or fewer.
+  wire [6:0] plan_count = plan_context[22:16];
   reg plan_has_near;
   integer pair;
 
@@ -67,9 +68,10 @@ module dwd_focus_checker #(
   a_dense_near :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid && plan_ready |-> (plan_last_round > 5'd2) == plan_has_near);
-  a_union_normal :
+  a_normal_rounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && plan_ready |-> plan_union[0] && plan_union[32] && plan_union[64]);
+      plan_valid && plan_ready && !plan_has_near |->
+      plan_last_round == ((plan_count <= 7'd32) ? 5'd1 : 5'd2));
 
   // Block order: headers queue up ahead of their outputs. The headers of a
   // dropped tag are voided and skipped, and the other events go on.
@@ -251,7 +253,6 @@ bind dwd_focus dwd_focus_checker #(
     .plan_ready     (plan_ready),
     .plan_context   (plan_context),
     .plan_last_round(plan_last_round),
-    .plan_union     (plan_union),
     .plan_codes     (plan_codes)
 );
 
