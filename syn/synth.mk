@@ -87,15 +87,18 @@ PNR_STAGE  ?= $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.v
 PNR_CORES  ?= 4
 # Core utilization where pins do not ask for a larger die. Units that are
 # mostly macros are packed tighter: at 40 % the channel memory's die is
-# 529 um wide, and hold buffers for its clock tree's latency then cost the
-# input paths 130 ps of setup at the slow corner.
+# 529 um wide. While unit inputs were timed from the ideal clock, hold
+# buffers for the tree's latency then cost its input paths 130 ps of setup
+# at the slow corner.
 PNR_MACRO_UNITS := dwd_chmem
 PNR_UTIL_MAX ?= $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),60,40)
 # Clock skew limit in ps, where the tree would otherwise clock macros early
 # on purpose. In the DMA it clocked the registers up to 340 ps after the
 # macros, which every path from a register to an output port paid for
 # (-465 ps at m_rq_valid after the clock tree; with the limit the unit met
-# setup after global route).
+# setup after global route). Outputs were then timed against the ideal
+# clock. They now count from a register of the unit, and the limit is kept
+# without a layout of the DMA that shows it can go.
 PNR_SKEW_UNITS := dwd_dma
 PNR_MAX_SKEW ?= $(if $(filter $(PNR_TOP),$(PNR_SKEW_UNITS)),40)
 # The flow's own two clock tree options are kept beside the limit
