@@ -52,13 +52,14 @@ TOP_TESTS  :=
 include dv/mutants/mutants.mk
 
 # The top-level cases run on the coverage builds, so make test also checks
-# coverage. The coverage builds go first, the large one ahead, and the unit
-# tests fill the job slots beside them. No top-level run starts before both
-# builds are done, or the runs of the small build would take the slots that
-# the large build's compiles need. Then the longest runs go first.
+# coverage. Builds, runs and unit tests share one make call, so that no job
+# slot waits for the slowest job of a stage. Make walks the goals in order and
+# starts each one it can as slots free. Runs whose build is still compiling
+# are passed over until a later pass, so the unit tests fill the slots beside
+# the compiles, and the top-level runs follow longest first.
 test:
-	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix run-,$(UNIT_TESTS))
-	-@$(MAKE) -k --no-print-directory $(addprefix cov-,$(COV_ORDER)) run-model_selftest
+	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_ORDER)) \
+	  $(addprefix run-,$(UNIT_TESTS)) run-model_selftest
 	-@$(MAKE) --no-print-directory coverage-merge
 	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS) \

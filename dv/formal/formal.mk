@@ -5,7 +5,9 @@
 BUILD_DIR       ?= build
 FORMAL_DIR       = $(BUILD_DIR)/formal
 FORMAL_SBY      ?= sby
-FORMAL_JOBS     ?= 2
+# Up to four tasks at once. With four the run already ends with chmem.prove,
+# the longest task, so more slots would not shorten it.
+FORMAL_JOBS     ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n < 4 ? n : 4 )))
 # Wall-clock limit of one task, in seconds
 FORMAL_TIMEOUT  ?= 900
 # Longest first, to keep the run short on few cores
