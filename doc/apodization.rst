@@ -490,3 +490,193 @@ whole block. It is inside the aperture at every output (``|A16| = 851,968``
 against ``H16 >= 2,796,288``), and its mask bit is set. The weights run
 51,635, 51,721, 51,806, 51,892 and so on, reach ``W1 = 54,374`` at output
 32 and 56,324 at output 63.
+
+Transmit weight
+---------------
+
+The transmit weight belongs to retrospective transmit focusing, which is
+specified here and not yet built in the RTL. It weights every line of an
+event by its place in the transmit beam, so that the events that overlap at
+an image line add up with a sum of weights that stays close to one at every
+depth. It is one 16-bit weight per beam and output, not per pair, and it is
+used with transmit model 3 of the focusing chapter. With the weighting off,
+and in models 0 to 2, the weight is exactly one and the output is
+bit-identical to this release.
+
+For beam ``b`` at an output, ``w`` is the axial offset of the point from the
+focal plane and ``h`` its lateral offset from the transmit axis. The
+transmit beam has the half-width ``hw = max(hw_min, k*|w|)``, and the line
+spacing at the point's depth ``z_f + w`` is ``Delta = Delta0 + g*(z_f + w)``,
+so that sector and convex scans, whose spacing grows with range, are covered.
+With ``M`` lines per event:
+
+.. code-block:: text
+
+   width  = min(hw, M*Delta/2)
+   u      = h / width
+   weight = W_tx(|u|) * min(max(Delta/width, 2/M), 1)
+
+``W_tx`` is a programmable window over ``|u|`` from 0 to 1 and is zero from
+``|u| = 1`` on. The second factor is ``Delta / min(max(hw, Delta),
+M*Delta/2)``, which keeps the sum over the overlapping events about
+constant. Note that the window position uses the same capped width. With
+``u = h/hw`` alone, the beam far from the focus is wider than the event's
+``M`` lines, every line gets a window value close to one while the factor
+stays at ``2/M``, and the sum of a Hann window rises to 2.0 (table below).
+With the cap the window spans the event's lines there instead.
+
+Inputs
+~~~~~~
+
+=================  =========  ================================================
+name               source     format
+=================  =========  ================================================
+``k``              header     transmit aperture slope, unsigned Q1.15
+``hw_min``         header     focal half-width, mm, unsigned Q7.12
+``Delta0``         header     line spacing at depth 0, mm, unsigned Q7.12
+``g``              header     spacing growth per unit depth, unsigned, 20
+                              bits of 2^-20
+``M``              header     lines per event, 1 to 32
+``win_tx[j]``      table      256 entries of 16 bits, two banks
+=================  =========  ================================================
+
+The header fields go into words that this release reserves, placed when the
+interface of the feature is specified. ``win_tx[j]`` is ``W_tx`` at
+``|u| = j/256``. ``z_f``, ``w`` and the beam constants are those of transmit
+model 3.
+
+Arithmetic
+~~~~~~~~~~
+
+The generator takes ``w`` and ``h`` of beam ``b`` at the anchors of a block
+(``Ra = R0 + a`` for ``a`` in 0, 32, 64) from the model 3 beam constants of
+the focusing chapter, with ``c0 = sx*uc - sz*us`` and ``dv = ds*uc - dc*us``.
+Both are exact at 31 fraction bits. The other quantities are in 2^-16 sample
+units, and ``conv`` is the sample-unit conversion of this chapter.
+
+.. code-block:: text
+
+   w       = w0 + Ra*du
+   h       = c0 + Ra*dv
+   half    = max(16*conv(hw_min), (k * (|w| >> 15)) >> 15)
+   depth   = max(((zf << 15) + w) >> 15, 0)
+   spacing = 16*conv(Delta0) + ((g * depth) >> 20)
+   width   = min(half, (M * spacing) >> 1)
+
+``width`` is normalized to 18 bits into ``mw`` as ``H`` is in "Reciprocal"
+(``max(width, 1)`` shifted to 18 significant bits), and ``|h| >> 15`` and
+``spacing`` are shifted by the same amount into ``Hn`` and ``Sn``. One
+reciprocal per beam and anchor serves both the position and the factor:
+
+.. code-block:: text
+
+   y       = floor((2^35 - 1) / mw)
+   p       = (Hn * y) >> 11                    |u| with 24 fraction bits
+   if p >= 2^24:  W = 0
+   else:          j = p >> 16,  f = p & 0xFFFF,  next = win_tx[j+1] (0 for j = 255)
+                  W = win_tx[j] + (((next - win_tx[j]) * f + 2^15) >> 16)
+   F       = min(max((Sn * y) >> 19, floor(2^17 / M)), 2^16)
+   weight  = (W * F + 2^15) >> 16
+
+The weight is stepped between the three anchors exactly as the pair weights
+are (see "Weights and zero flags"), so it is zero at every output of a block
+whose three anchor weights are zero. Such a beam leaves the block's activity
+mask: none of its pairs is active, it sets no window base and takes part in
+no spread check, its lanes gate and its outputs are zero. The weight is
+applied once per beam output, after channel summation, as the finished tile
+drains toward the IQ demodulator. The 28-bit sum ``s`` becomes
+``(s * weight + 2^15) >> 16``.
+
+Weight sum
+~~~~~~~~~~
+
+For the sum, a frame of events steps by one line with ``M`` lines per event,
+so every interior image line gets one contribution from each of ``M``
+events, at the same offsets from their transmit axes. The sum of the
+weights at an interior line therefore depends on depth only. The study sums
+the double-precision weights over depths from 3 mm to ``2*z_f + 20`` mm for
+three scans: linear arrays with 0.3 mm spacing focused at 30 mm
+(``k = 1/3``, ``hw_min = 0.46`` mm) and at 10 mm (``k = 1/2``, ``hw_min =
+0.31`` mm), and a sector of 0.5 degree lines focused at 60 mm (``k = 0.16``,
+``hw_min = 0.96`` mm). The figures below are the smallest and largest sums
+over the three scans and over ``M`` = 8, 16 and 32, which differ by less
+than 0.003.
+
+=========  =============  =======  =======  =======
+window     position       min      max      ripple
+=========  =============  =======  =======  =======
+Hann       ``h / hw``     0.982    2.000    2.037
+Hann       capped width   0.982    1.049    1.069
+Tukey 0.5  ``h / hw``     1.297    2.000    1.542
+Tukey 0.5  capped width   1.297    1.935    1.492
+=========  =============  =======  =======  =======
+
+Copies of a Hann window shifted by its width divided by a whole number add
+up to a constant, so with the capped width the sum stays nearly flat wherever
+the beam covers two or more lines. Over focal half-widths of 1.25 to 3 line spacings at the
+focal depth, ``k`` from 0.15 to 0.6, focal distances of 10 to 60 mm and
+``M`` of 8, 16 and 32, on linear and sector scans, the Hann sum stays within
+0.981 to 1.049, a ripple (largest over smallest) of 1.070. At a focal
+half-width of one spacing it falls to 0.909 on a sector scan beyond the
+focus, where the spacing grows past the half-width. We propose that the
+specification states a ripple of at most 1.1 for a Hann transmit window with
+``hw_min`` at least 1.25 line spacings at the focal depth, and the study
+fails above that. A flat-topped window such as Tukey does not have this
+property and its ripple stays near 1.5, so software that wants one needs
+its own normalization. The factor ``min(1, Delta/hw)`` without the cap at
+``M*Delta/2`` drops the sum to 0.373 at a half-width of 12.5 mm in the 30 mm
+linear scan with ``M = 16``, which the cap removes.
+
+Against double precision at every output of the delay study's geometries,
+the bit-exact weight differs by at most 3.3 LSB from double-precision anchor
+weights stepped the same way, and no output has a non-zero weight in a block
+where its beam is out of the mask. At every output the stepped weight
+differs from the exact weight by up to 16,903 LSB, where a narrow beam
+crosses a line quickly between anchors 32 outputs apart (convex, focus 10
+mm, 20 MSPS), like the per-output error of the pair weights.
+
+Spread of a pass
+~~~~~~~~~~~~~~~~
+
+Removing zero-weight beams from the mask keeps the outer lines of a pass out
+of the window base near the focus, where the transmit beam is narrow. Far
+from the focus the beam covers the whole pass and the mask removes nothing.
+The study takes events of 16 or 32 lines at 0.3 mm (0.5 degrees on the
+phased array), in passes of 8 beams (large build) or 4, and finds the
+largest spread ``max floor(delay) - min floor(delay)`` over the beams of a
+pass for any channel and output. A pair counts where its receive weight is
+non-zero somewhere in the block and, in the masked columns, its beam is in
+the mask. ``Z`` follows the rule of the focusing chapter unless a row names
+it. The receive column is the spread of the receive distances alone, over
+the same masked pairs.
+
+=============================================================  ======  ========  =======  ========  =======
+geometry                                                       zone    zone      outside  outside   receive
+                                                               masked  unmasked  masked   unmasked  only
+=============================================================  ======  ========  =======  ========  =======
+linear, 16 lines, P 2, focus 30, 60 MSPS, c 1540, f# 1.5       25      25        34       34        25
+same with Z = 3 mm                                             11      24        46       46        25
+linear, 16 lines, P 2, focus 30, 60 MSPS, c 1350, f# 1.0       41      41        46       46        41
+linear, 16 lines, P 2, focus 30, 30 MSPS, c 1540, f# 1.5       12      13        20       20        17
+same with Z = 3 mm                                             7       13        24       24        17
+linear, 32 lines, P 4, focus 30, 60 MSPS, c 1350, f# 2.0       21      21        33       33        26
+linear, 16 lines, P 2, focus 10, 60 MSPS, c 1350, f# 1.5       25      25        36       36        28
+linear, 16 lines, 4 a pass, focus 30, 60 MSPS, c 1540, f# 1.5  11      11        28       28        23
+linear, 16 lines, 4 a pass, focus 10, 60 MSPS, c 1350, f# 1.0  18      18        28       28        26
+phased, 16 lines, P 2, focus 30, 60 MSPS, c 1350, f# 1.5       19      21        26       26        17
+=============================================================  ======  ========  =======  ========  =======
+
+The mask does what it is meant to do near the focus. With a 3 mm zone it
+brings the spread in the zone from 24 to 11 samples at 60 MSPS and from 13
+to 7 at 30 MSPS. It does not keep a pass within the 24-sample window at 60
+MSPS. Every 60 MSPS geometry exceeds 24 samples outside the zone (worst 46),
+and the receive distances of 8 lines spread over 2.1 mm already reach 25
+to 41 samples at receive f-numbers of 2.0 to 1.0. Such a pass flags SPREAD
+and loses the contributions beyond the window. At 30 MSPS the pass of 8
+lines fits (20 samples with the recommended ``Z``, 24 with a 3 mm zone). The
+rated points of retrospective transmit focusing must therefore limit the
+width of a pass at 60 MSPS (fewer or closer lines per pass, or a larger
+receive f-number), which this study does not settle.
+
+``make run-rtb-study`` produces every figure of this section and of
+"Transmit model 3" in the focusing chapter.

@@ -435,8 +435,8 @@ codes of tile 0, and the round at 64 of a block gives those of the same
 (pass, group) on the next tile. From ``R``, ``g`` and a flag for ``|X| <
 2^35``, which the evaluation works out beside the projection, each unit forms
 the code of its pair (a centre, or *far*). The planner collects the codes of a
-lane per cycle into a row of the (pass, group), with the union of their
-anchor positions and the number of rounds per lane, and writes it to a ring
+lane per cycle into a row of the (pass, group), with the number of rounds
+per lane and for the whole block, and writes it to a ring
 of 64 rows (32 small) when the last lane arrives. Every block waits for its
 row and hands it to the steppers with the block. The row of the next tile is
 written while the current tile is planned, so only an event with one block
@@ -526,8 +526,9 @@ small build it fits in 64 cycles up to ``k = 2``. In the linear array example
 of the previous section a beam has about three near elements, so a group that
 holds the origins of a pass's beams gets a few near lanes, and a group away
 from every origin has none and costs as much as a normal block. A block whose
-near pairs have centres inside it has up to 23 rounds and as many positions in
-the union as its pairs' anchor sets cover, up to 65, so it costs more still.
+near pairs have centres inside it has up to 23 rounds, and a new beam term
+wherever a unit's position moves between its near lanes, so it costs more
+still.
 A converter with three near pairs in a block is busy for about 62 cycles of
 it, which it can spread over the block before, because conversion runs a block
 ahead. The generator works ahead
@@ -888,3 +889,279 @@ samples keeps a margin. With the shorter lines of ``--quick``, a limit of 12
 samples still keeps every delay within one step, but 8 samples leave 27
 delays two steps off (phased focused at 40 degrees, phased diverging, the
 short lines and the lines steered to 45 degrees).
+
+Transmit model 3
+----------------
+
+Transmit model 3 belongs to retrospective transmit focusing, which is
+specified here and not yet built in the RTL. The RTL of this release takes
+models 0 to 2 only, and they stay as defined above. Model 3 treats a focused
+transmit as a wave that converges on the focal point and diverges from it
+again, as if from a virtual source there, so that the lines that several
+events form at one image position add up coherently.
+
+The focal point is ``F = A + z_f*u``. For an output point ``P`` we take its
+axial offset from the focal plane, ``w = (P - F) . u``. An ideal virtual
+source gives ``T = z_f + sign(w)*|P - F|``, which jumps by twice the line's
+lateral offset where the line crosses the focal plane. The steppers cannot
+follow a jump, and the step clamp would hold the delays of every off-axis
+line back long after the focus. Model 3 therefore joins the two branches
+through a focal zone around the focal plane:
+
+.. code-block:: text
+
+   T = z_f - |P - F| + e-     near branch, before the zone
+   T = z_f + w                inside the zone
+   T = z_f + |P - F| - e+     far branch, beyond the zone
+
+Inside the zone ``T`` is the projection on the transmit axis, the same as
+model 1. Each outer branch is moved toward the focal plane by its offset
+``e``, one value per beam and side, so that it meets the zone value where the
+beam leaves the zone. ``T`` is continuous, and its slope along a beam is
+``d . u`` inside the zone and the slope of ``|P - F|`` outside it. Neither
+exceeds one, so the step clamp never acts on a model 3 delay of a counted
+pair (see the study below).
+
+Zone edges
+~~~~~~~~~~
+
+The header gives the half-length ``Z`` of the zone. The beam does not change
+branch exactly at ``w = -Z`` and ``w = +Z``, because ``T`` has a corner there
+and a quintic span across a corner misses by up to three steps. Instead each
+beam changes branch at the first output of a tile, with the zone widened to
+the nearest tile edge on either side. A tile is on the near branch when the
+next tile starts at ``w <= -Z``, on the far branch when it starts at
+``w >= Z`` itself, and inside the zone otherwise. Every anchor of a block,
+the one at index 64 included, is evaluated on its block's branch. Where the
+next block is on another branch, its anchor at index 0 lies on the same
+output with the same value but other derivatives, and every span follows one
+smooth branch.
+
+We also tried keeping the exact edges and giving every pair of the beam
+extra anchors in the block that holds an edge, which puts a span of one
+output across the corner (as the dense anchors of a near pair do). That meets
+the target as well, but it needs 5 more anchors per pair (10 when both edges
+fall in one block). A pool unit would evaluate 85 to 170 more in that block,
+against about 7 spare per block, and in every group and pass of that tile.
+Edges on tile edges cost no evaluation at all.
+
+The offsets are taken from ``|P - F|`` at the first output of the first zone
+tile and of the first far tile, ``e- = |P - F| + w`` and ``e+ = |P - F| - w``
+there. This is ``sqrt(Z'^2 + h^2) - Z'`` for the widened zone edge ``Z'`` and
+the lateral offset ``h`` when ``|u| = 1``. We avoid the square-root form
+because ``u`` is used as given and is slightly short (``32767/32768`` on the
+axis). With it ``T`` steps by about ``Z*(1/|u| - 1)`` at each edge, 0.013
+samples for a zone of 427 samples, and some exact delays then advance by 17
+sixteenths in one output.
+
+Inputs
+~~~~~~
+
+=============  ========  ==================================================
+quantity       source    format
+=============  ========  ==================================================
+model          header    transmit model field of CONTROL, value 3
+``z_f``        header    focal distance, mm, unsigned Q7.12
+``Z``          header    zone half-length, mm, unsigned Q7.12
+=============  ========  ==================================================
+
+``z_f`` and ``Z`` are new header fields, to be placed in the words that this
+release reserves when the interface of the feature is specified. ``A``,
+``u``, ``S`` and the beam words are used as for the other models.
+
+Arithmetic
+~~~~~~~~~~
+
+Once per event, with ``(us, uc) = u``:
+
+.. code-block:: text
+
+   zf   = (z_f*S + 2^15) >> 16              focal distance, 16 fraction bits
+   Zs   = (Z*S + 2^15) >> 16                zone half-length
+   fx   = (zf*us + 2^14) >> 15              F - A in samples
+   fz   = (zf*uc + 2^14) >> 15
+
+Once per beam and event, with ``(ds, dc) = d_b``:
+
+.. code-block:: text
+
+   sx   = (((Ox - Ax)*S + 2^15) >> 16) - fx     P - F at m = 0, 16 fraction bits
+   sz   = (((Oz - Az)*S + 2^15) >> 16) - fz
+   w0   = sx*us + sz*uc                         31 fraction bits
+   du   = ds*us + dc*uc                         30 fraction bits, must be above 0
+   w(m) = w0 + m*du                             w at depth index m, 31 fraction bits
+   base = w(n0)
+   Kin  = max(0, floor((-(Zs << 15) - base) / (64*du)))
+   Kfar = max(0, ceil(((Zs << 15) - base) / (64*du)))
+
+``w(m)`` is exact, because ``vx*us + vz*uc`` of an evaluation expands to it.
+Tile ``k`` of the line is on the near branch when ``k < Kin``, on the far
+branch when ``k >= Kfar``, and inside the zone otherwise. ``Kin`` never
+exceeds ``Kfar``. Only the comparisons of ``w`` at tile starts with
+``-Z`` and ``Z`` define the edges, so any way of finding the two tiles gives
+the same result, but both are needed before the event's first block.
+
+Model 3 evaluates ``|P - F|`` as the diverging model evaluates ``|P - V|``,
+with the evaluation of "Evaluation of one anchor" started from ``(sx, sz)``
+instead of the two scaled differences (``vx = sx + m*ds``, ``vz = sz +
+m*dc``) and with ``(ks, kc) = d_b``. Two such evaluations per beam, once per
+event and before its first block, give the offsets:
+
+.. code-block:: text
+
+   me   = n0 + 64*Kin   for e-,   n0 + 64*Kfar   for e+
+   e    = R(me) - (|w(me)| >> 15)               16 fraction bits
+
+The beam term of an anchor at depth index ``m`` of a block comes from the
+evaluation at ``m`` and the block's branch:
+
+.. code-block:: text
+
+   near:   VT = (zf - R + e-) << 11              FT1 = -R1           FT2 = -R2
+   zone:   VT = ((zf << 15) + w(m)) >> 4         FT1 = du >> 6       FT2 = 0
+   far:    VT = (zf + R - e+) << 11              FT1 = R1            FT2 = R2
+
+Pair anchors, anchor placement, forward differences, rounding and the step
+clamp are unchanged. The exact reference takes each output's branch from its
+tile, with ``Kin``, ``Kfar`` and the offsets computed in double precision
+from ``w`` and ``|P - F|`` at the tile edges, on the quantized inputs.
+
+For example, take 60 MSPS and 1,350 m/s (``S = 46603378``), ``z_f = 30`` mm,
+``Z = 7.2`` mm, ``A = (1.35, 0)`` mm with ``u = (0, 32767)``, and a beam
+straight down from ``(-0.9, 0)`` mm, 2.25 mm off the transmit axis. Then
+``zf`` is 1,333.33 samples, ``Zs`` 320.00 samples, ``sx`` -100.00 samples and
+``du = 1073676289``. The zone covers tiles 31 to 51 (``Kin = 31``,
+``Kfar = 52``), and the offsets are ``e- = 14.358`` and ``e+ = 14.801``
+samples. At output 1,984, the first of tile 31, the near-branch anchor at
+index 64 of tile 30 has ``VT = 133146783744`` (992.021 samples) with slope
+``FT1`` 0.960, and the zone anchor at index 0 of tile 31 has
+``VT = 133146783018`` (the same to 6e-6 samples) with slope 1.000.
+
+Zone half-length
+~~~~~~~~~~~~~~~~
+
+``Z`` is programmed per event. Continuity and the slope bound hold for any
+``Z``, and the accuracy target is met from 0.5 mm up to ``z_f``, which is
+the rated range. ``Z`` decides how far model 3 departs from an ideal virtual
+source. Outside the zone a line is off by its offset ``e``, which grows with
+its lateral offset ``h`` at the zone edge (about ``h^2/(2Z)`` for ``h``
+below ``Z``, and about ``h - Z`` beyond). Inside the zone a line in the
+transmit beam is off by up to ``|P - F| - |w|``, which grows with ``Z``. We
+recommend ``Z = M*Delta/(2k)``, at most ``z_f``, with ``M``, ``k`` and the
+line spacing ``Delta`` at the focal depth as the transmit weight uses them
+(see the apodization chapter). The zone then ends where the transmit cone
+``k*|w|`` reaches the outermost line of the event, and the two departures
+are of the same size. In the example above (``M = 16``, ``Delta = 0.3`` mm,
+``k = 1/3``) this gives 7.2 mm.
+
+Model 3 is rated for lines within 8 degrees of the transmit axis, focal
+distances of 10 to 60 mm and transmit aperture slopes ``k`` of 0.12 to 0.63,
+on linear, phased and convex arrays. ``du`` must be positive, so a line at
+90 degrees or more from the transmit axis cannot use model 3 at all.
+
+Model 3 study
+~~~~~~~~~~~~~
+
+``dv/scripts/rtb_study.py`` (``make run-rtb-study``, about two minutes, not
+part of the test suite) implements model 3 on top of ``focus_study.py`` and
+compares it with the exact reference. Each geometry has 8 lines of an event
+of 16 or 32, chosen out to the edge of the event (line offsets up to 15.5
+line spacings from the transmit axis), and every element of its array. Lines
+reach ``max(2*z_f, z_f + 20 mm)`` of depth, or 16,384 outputs. We count the pairs with a
+non-zero receive weight (aperture and acceptance, as in the accuracy study
+above) and a non-zero transmit weight. The clamp column counts outputs of
+counted pairs where the step clamp changed the delay, the next column the
+steps of the exact reference outside 0 to 16 sixteenths, and the slope is
+the largest slope of the exact ``T`` along a line. The last columns are the
+same pipeline with the exact zone edges, without and with the extra anchors
+described above.
+
+===============================================  =====  ========  =======  ====  =====  ====  ======  =========  ====  =========  ====
+geometry                                         Z      counted   equal    > 1   clamp  ref   slope   exact      > 1   extra      > 1
+                                                 (mm)             %        step                       edges %    step  anchors %  step
+===============================================  =====  ========  =======  ====  =====  ====  ======  =========  ====  =========  ====
+linear, focus 10, 32 lines, 60 MSPS, c 1350      9.60   565522    99.979   0     0      0     0.9999  99.580     507   99.994     0
+linear, focus 30, 32 lines, 40 MSPS, c 1540      14.40  1246666   99.975   0     0      0     1.0000  99.418     1161  99.984     0
+linear, focus 60, 32 lines, 10 MSPS, c 1700      19.20  881124    99.971   0     0      0     1.0000  98.864     515   99.990     0
+linear, focus 30, 16 lines, 60 MSPS, c 1350      7.20   2477126   99.982   0     0      0     1.0000  99.905     0     99.983     0
+linear 15 deg, focus 30, 16 lines, 20 MSPS       7.20   505037    99.991   0     0      0     1.0000  99.239     98    99.982     0
+linear, focus 30, Z 0.5 mm, 60 MSPS, c 1350      0.50   2135351   99.983   0     0      0     1.0000  99.914     304   99.987     0
+phased, focus 10, 32 lines, 10 MSPS, c 1350      2.23   141072    99.972   0     0      0     1.0000  98.734     255   99.979     0
+phased 30 deg, focus 30, 32 lines, 60 MSPS       19.27  249112    99.989   0     0      0     1.0000  99.862     0     99.988     0
+phased -20 deg, focus 60, 16 lines, 30 MSPS      33.51  700542    99.984   0     0      0     1.0000  99.973     0     99.989     0
+phased, focus 30, Z = z_f, 40 MSPS, c 1350       30.00  885690    99.992   0     0      0     0.9999  99.992     0     99.992     0
+convex, focus 10, 32 lines, 20 MSPS, c 1540      10.00  93364     99.980   0     0      0     0.9999  99.633     0     99.980     0
+convex, focus 30, 32 lines, 60 MSPS, c 1350      21.00  994930    99.990   0     0      0     0.9999  99.876     0     99.988     0
+convex 10 deg, focus 60, 16 lines, 40 MSPS       20.00  2318655   99.985   0     0      0     1.0000  99.869     19    99.985     0
+convex, focus 30, Z 1 mm, 10 MSPS, c 1700        1.00   183448    99.962   0     0      0     0.9999  99.827     0     99.964     0
+all geometries                                          13377639  99.983   0
+===============================================  =====  ========  =======  ====  =====  ====  ======  =========  ====  =========  ====
+
+With the zone edges on tile edges every geometry meets the delay target
+(worst 99.962 %, none off by more than one step), and the clamp never acts
+on a counted pair. With the exact edges and no extra anchors, 7 of the 14
+geometries have delays off by more than one step, and the worst falls to
+98.734 %. The last two column pairs differ only in the anchors of the blocks
+that hold a zone edge. ``Z`` comes from the recommended rule except in the rows that name
+it. The phased rows use lines 0.5 degrees apart and the convex rows lines
+half an element apart, so their lines lie within 7.75 and 5.6 degrees of the
+transmit axis.
+
+The script also checks that the first-tile hold still finds the largest
+delay of the first tile at one of its ends. The near branch is concave, not
+convex, but over these geometries no pair's exact delay peaks inside the
+first tile.
+
+Departure from a virtual source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The study reports, per geometry, the largest offset ``e`` of a line that has
+transmit weight on that branch, and the largest in-zone departure
+``|T - T_ideal|`` at outputs with transmit weight. Both are given in samples
+and in wavelengths at 5 MHz.
+
+===============================================  ========  ======  ========  ======
+geometry                                         e         e       in zone   in zone
+                                                 samples   waves   samples   waves
+===============================================  ========  ======  ========  ======
+linear, focus 10, 32 lines, 60 MSPS, c 1350      45.06     3.76    48.79     4.07
+linear, focus 30, 32 lines, 40 MSPS, c 1540      18.06     2.26    19.59     2.45
+linear, focus 60, 32 lines, 10 MSPS, c 1700      2.92      1.46    3.37      1.69
+linear, focus 30, 16 lines, 60 MSPS, c 1350      14.80     1.23    16.23     1.35
+linear 15 deg, focus 30, 16 lines, 20 MSPS       3.90      0.97    5.16      1.29
+linear, focus 30, Z 0.5 mm, 60 MSPS, c 1350      168.37    14.03   6.51      0.54
+phased, focus 10, 32 lines, 10 MSPS, c 1350      3.66      1.83    2.53      1.26
+phased 30 deg, focus 30, 32 lines, 60 MSPS       22.11     1.84    23.02     1.92
+phased -20 deg, focus 60, 16 lines, 30 MSPS      5.84      0.97    15.22     2.54
+phased, focus 30, Z = z_f, 40 MSPS, c 1350       0.00      0.00    17.94     2.24
+convex, focus 10, 32 lines, 20 MSPS, c 1540      18.64     4.66    12.86     3.22
+convex, focus 30, 32 lines, 60 MSPS, c 1350      78.67     6.56    46.38     3.86
+convex 10 deg, focus 60, 16 lines, 40 MSPS       18.23     2.28    11.54     1.44
+convex, focus 30, Z 1 mm, 10 MSPS, c 1700        9.99      4.99    1.26      0.63
+===============================================  ========  ======  ========  ======
+
+These are large. The outermost lines of an event depart from an ideal virtual
+source by one to seven wavelengths with the recommended ``Z``, and by 14 with
+a zone of 0.5 mm. The departure comes from the slope bound itself. Across
+the zone an ideal source rises by ``2*sqrt(Z^2 + h^2)`` while a line
+advances ``2*Z``, and no continuous ``T`` with a slope of at most one can
+make up the difference. The lines near the transmit axis, which carry most of the
+transmit weight, depart far less. In the 30 mm, 32-line linear geometry
+(40 MSPS, 8.0 samples per wavelength) ``e`` is 0.03 samples for the line
+0.15 mm off the axis, 0.95 samples at 1.05 mm and 18.1 samples at 4.65 mm.
+The study does not measure what the departure does to a compounded image,
+which needs phantoms of retrospective transmit focusing.
+
+Pool budget
+~~~~~~~~~~~
+
+Model 3 costs the pool one evaluation per beam and anchor, as models 1 and 2
+do, plus the two offset evaluations per beam and event. With the transmit
+weight's reciprocal of the apodization chapter, a 64-cycle block of the large
+build needs 3 x 128 pair evaluations, 8 x 3 transmit terms, 8 x 3 receive
+reciprocals and 8 x 3 transmit reciprocals, 456 of the pool's 512. The
+receive reciprocal is counted here although the apodization generator of
+this release computes it itself, and without it the count is 432. The 64
+offset evaluations of a 32-beam event go out with the first-tile hold pass,
+which already evaluates every pair of the first tile twice. How much they
+delay the first block has not been measured.

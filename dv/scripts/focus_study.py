@@ -78,8 +78,13 @@ def to_samples(delta, scale):
 
 def evaluate(dx, dz, m, dsin, dcos, ksin, kcos, scale):
     """One square-root unit evaluation: R (16 frac), g (31 frac), R1, R2 (24 frac)."""
-    vx = to_samples(dx, scale) + m * dsin
-    vz = to_samples(dz, scale) + m * dcos
+    return evaluate_from(to_samples(dx, scale), to_samples(dz, scale), m, dsin, dcos, ksin, kcos)
+
+
+def evaluate_from(sx, sz, m, dsin, dcos, ksin, kcos):
+    """The same evaluation from a start offset already in samples (16 frac)."""
+    vx = sx + m * dsin
+    vz = sz + m * dcos
     q = vx * vx + vz * vz
     g = vx * ksin + vz * kcos
     r = isqrt(q)
@@ -261,21 +266,28 @@ def line_raw(plan, beam, elements, dense=True):
     codes = plan.block_codes(beam, elements, tiles)
     rows, blocks = np.nonzero(codes != FAR)
     if dense and len(rows):
-        pair_m, pair_rows, starts, lengths, firsts = [], [], [], [], []
-        for row, tile in zip(rows, blocks):
-            local = anchors_for(int(codes[row, tile]))
-            for s in range(len(local) - 1):
-                starts.append(TILE * tile + local[s])
-                lengths.append(local[s + 1] - local[s])
-                firsts.append(len(pair_m) + s)
-                pair_rows.append(row)
-            pair_m.extend((ev.n0 + TILE * tile + a, row) for a in local)
-        m = np.array([x[0] for x in pair_m], dtype=np.int64)
-        which = np.array([x[1] for x in pair_m])
+        sets = [(row, tile, anchors_for(int(codes[row, tile]))) for row, tile in zip(rows, blocks)]
+        m, which, _, starts, lengths, firsts, pair_rows = block_spans(ev.n0, sets)
         data = plan.anchor_at(beam, elements[which], m)
-        _spans(raw, data, np.array(starts), np.array(lengths), np.array(firsts),
-               np.array(pair_rows))
+        _spans(raw, data, starts, lengths, firsts, pair_rows)
     return raw[:, :ev.count]
+
+
+def block_spans(n0, sets):
+    """Anchors and spans of blocks given as (row, tile, anchors): depth index, row and
+    tile of every anchor, then start, length, first anchor and row of every span."""
+    m, which, tiles, starts, lengths, firsts, rows = ([] for _ in range(7))
+    for row, tile, local in sets:
+        for s in range(len(local) - 1):
+            starts.append(TILE * tile + local[s])
+            lengths.append(local[s + 1] - local[s])
+            firsts.append(len(m) + s)
+            rows.append(row)
+        m.extend(n0 + TILE * tile + a for a in local)
+        which.extend([row] * len(local))
+        tiles.extend([tile] * len(local))
+    return (np.array(m, dtype=np.int64), np.array(which), np.array(tiles), np.array(starts),
+            np.array(lengths), np.array(firsts), np.array(rows))
 
 
 def near_blocks(plan, beam, elements):
@@ -564,14 +576,7 @@ def anchor_include():
         lines.append(f"      7'd{c}: row = {row(dense_anchors(c))};")
     lines += [f"      default: row = {row(NORMAL_ANCHORS)};", "    endcase",
               "    anchor_position = row[7*rank+:7];",
-              "  end", "endfunction", "",
-              "// Positions of the anchors as a mask, bit i for index i",
-              "function [64:0] anchor_mask;", "  input [6:0] code;", "  begin", "    case (code)"]
-    for c in range(TILE + 1):
-        mask = sum(1 << a for a in dense_anchors(c))
-        lines.append(f"      7'd{c}: anchor_mask = 65'h{mask:x};")
-    mask = sum(1 << a for a in NORMAL_ANCHORS)
-    lines += [f"      default: anchor_mask = 65'h{mask:x};", "    endcase", "  end", "endfunction"]
+              "  end", "endfunction"]
     return "\n".join(lines) + "\n"
 
 

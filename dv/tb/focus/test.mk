@@ -22,6 +22,11 @@ FOCUS_SIM = $(SIM) --top tb_focus -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) \
 run-focus-study:
 	$(call run_test,focus-study,python3 dv/scripts/focus_study.py)
 
+# Transmit model 3 and the transmit weight of retrospective transmit
+# focusing, a few minutes, outside the test suite
+run-rtb-study:
+	$(call run_test,rtb-study,python3 dv/scripts/rtb_study.py)
+
 run-focus-small run-focus-large: run-focus-%:
 	$(call run_test,focus-$*,FOCUS_SIM="$(call FOCUS_SIM,$*)" FOCUS_RTL=$(abspath $(RTL_DIR)) bash dv/tb/focus/run.sh $* $(BUILD_DIR)/focus/$*)
 
