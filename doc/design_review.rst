@@ -7,7 +7,8 @@ A second reading of the plan and the requirements added S1 to S5. A review
 of the staging change added D1 to D4, a reading of the RTL and of the
 interface added C1 to C9, the rated-throughput measurements and the sign-off
 runs added T1 to T3 and X1 to X5, and a review of span conversion ahead of
-the steppers and of tag reuse after a drop added E1 to E4. Each row
+the steppers and of tag reuse after a drop added E1 to E4. A review of the
+misses left at release added X6, X7 and C10. Each row
 gives the failing case, its severity, the fix now in the design (or the reason
 for none) and the test or run that covers it. The ``top_rate_*`` cases run in
 ``make test-rate``, outside CI because of their run time, and their results
@@ -317,9 +318,10 @@ are in ``known_issues.rst``.
      - low
      - The interface changes: an issued status write (from its first AWVALID)
        completes the event as far as the abort goes, and the event stays in
-       ``STATUS.LIVE`` until the response. The block fixes the record two
-       cycles before AWVALID, which is still open (see the known issues).
-     - ``top_edge_abort_status_write``, ``_issue``, ``_ahead`` (fails).
+       ``STATUS.LIVE`` until the response. The block fixed the record two
+       or more cycles before AWVALID, which C10 closes.
+     - ``top_edge_abort_status_write``, ``_issue``, ``_ahead``.
+   * - T1
      - 128 x 8 at 60 MSPS with lines of 1,032 outputs. A last tile of 8
        outputs took the focusing generator a whole block of rounds and 64
        stepper cycles per (pass, group), and lanes were busy 95.4 %.
@@ -386,7 +388,7 @@ are in ``known_issues.rst``.
        by 99.2 ps in a control cone of the focusing planner, which now looks
        up the next lane's positions a cycle ahead. On the release tree it
        misses by 57.7 ps in the DMA's add again, because flat synthesis
-       shares the adders between the two halves. That miss is open.
+       shares the adders between the two halves, which X6 closes.
      - ``make synth SYN_BUILD=large``, ``focus_convert``, the converter
        tasks of ``make formal`` (see the known issues).
    * - X5
@@ -457,3 +459,200 @@ are in ``known_issues.rst``.
      - ``top_rate_back_to_back``, ``top_rate_random_large``,
        ``top_rate_sector_*``, ``top_rate_apex_*``, ``focus-behind-*`` and
        ``focus-near-most-*`` (both fail, see the known issues).
+
+   * - X6
+     - The large top synthesized flat on the release tree missed 480 MHz by
+       57.7 ps from ``u_dma.u_stage.word_lower_reg`` through a 32-bit
+       compounding add into the write decoding of the beat FIFO. Flat
+       synthesis shared the eight adders of a word between its two halves
+       and put the half select in front of them, which it had not done with
+       the DMA alone.
+     - high
+     - The whole summed word is registered in the stage (``split_data_reg``)
+       before its halves are picked, so the add ends at a register and the
+       FIFO write starts from one. The step is a plain valid and ready stage
+       on the FIFO's own room, so throughput is unchanged and the first beat
+       of a burst leaves one cycle later. The flat large top now meets by
+       +0.2 ps (the whole-top path, now into ``split_data_reg``, by
+       +95.8 ps).
+     - ``make synth SYN_BUILD=large``, ``dma_*`` (with four new checker
+       assertions on the stage), the ``top_compound_*``, ``top_iq_compound``
+       and ``top_edge_compound_long`` cases, ``top_rate_32x32_60_accumulate``
+       (99.2 % as before).
+   * - X7
+     - ``dwd_chmem`` laid out alone missed setup at WC by 47.8 ps on the path
+       from its input ``rq_group``. Port delays counted from the ideal clock,
+       so the clock tree's insertion delay (about 370 ps) showed up as a hold
+       violation at every input, and the router filled it with about 300 ps
+       of buffers that the setup path then paid for. In the block the port is
+       driven by a window-bank register on the same tree.
+     - medium
+     - A unit laid out alone counts the delays of its internal ports from
+       the clock pin of one of its own flops (``-reference_pin``), so after
+       the clock tree they hold the insertion delay, as the driving register
+       in the block would. Ports wired to the block's pins and the whole top
+       keep the ideal clock. Every unit was laid out again.
+     - ``make pnr-units PNR_BUILD=small`` (every unit), ``make pnr
+       PNR_TOP=dwd_chmem``.
+   * - C10
+     - An abort while an event's status write waited for the bus left the
+       event DONE without ABORTED. The status writer fixed the record when it
+       handed the write to the AXI master, and the write then waited behind
+       line writes and AW back pressure, about 300 cycles in the sweep cases.
+     - medium
+     - The address is still handed over early, but the record, its flags,
+       the counters and the interrupt bits are taken from the live event
+       entry in the cycle the write first shows AWVALID (the cycle after the
+       master's grant). The interface says that an abort never holds back
+       that write.
+     - ``top_edge_abort_status_sweep_*`` (aborts 1, 2, 3, 10 and 100 cycles
+       before the first AWVALID and in its cycle, both builds, the distance
+       checked by the testbench), ``top_edge_abort_status_ahead``,
+       ``seq_*`` (an abort at every cycle of a 40-cycle wait), the sequencer
+       checker's ``status_record_at_issue``, mutants M049 and M050.
+
+Retrospective transmit focusing
+-------------------------------
+
+This review covers the plan for retrospective transmit focusing as its
+numerical study changed it ("Transmit model 3" in ``focusing.rst`` and
+"Transmit weight" in ``apodization.rst``), read against the requirements and
+the RTL of the focusing and apodization generators, the beam units, the DMA
+and the sequencer. The feature is not built yet, so the last column names the
+case or run to be written for it. ``make run-rtb-study`` was run again and
+reproduces every figure of both sections. The other figures come from the
+study's own functions run on the geometries that each row names, and for W4
+from a cycle count of the DMA's bus rules (eight reads and eight writes
+outstanding, one beat per cycle each way, 480 cycles of latency), which is
+not part of the repository. These parts held: the zone edges on tile edges,
+the branch offsets taken from one evaluation at each edge (the worked example
+was recomputed), the two offset evaluations per beam and event (at most 8 per
+pool unit, back within about 170 cycles when issued at the start of the
+316-cycle hold pass, so the first block never waits for them), the weight sum
+with the bit-exact stepped weights (ripple at most 1.062 over the study's
+three scans at 20 and 60 MSPS with 16 and 32 lines), the weight multiply
+ahead of the decimating filter at one output per cycle, which one-group
+passes need, the staging ports (a quarter of each bank with every line
+accumulating), the broken bit per set, which the sequencer updates in ring
+order at status time, and the line chain of events of up to 16 lines (hidden
+from 144 outputs at 60 MSPS, within the plan's 150).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - 64 channels x 16 beams at 60 MSPS, a rated example with ``G = 4``
+       and ``P = 2``, on a 64-element linear array of 0.3 mm pitch. The event
+       has 16 lines 0.3 mm apart, focus 30 mm, 1,540 m/s, receive f-number
+       1.5 and the recommended ``Z`` of 7.2 mm. 19.2 % of the line's outputs,
+       nearly all between 5 and 22.8 mm of depth, have a pass spread above
+       24 samples (worst 28), while the receive distances alone stay at 23 or
+       below. The near-branch offset delays the outer line of a pass (2.25 mm
+       off the axis, ``e`` of about 13 samples) at every channel, up to 10
+       samples more than the inner line. At 1,350 m/s the receive distances
+       alone reach 27, and 36.5 % of the outputs exceed 24. The study's
+       spread table shows 34 because it uses 128 elements, twice the cost
+       limit at this rate. The small build at 16 x 16 exceeds only within
+       5 mm of the skin (0.2 % of the outputs).
+     - high
+     - The rating of model 3 states the pass rule with the transmit term
+       included. Where the recommended ``Z`` breaks it, ``Z = z_f`` removes
+       the near-branch offset and the same event stays at 23 samples, at the
+       cost of a larger departure inside the zone. No zone helps where the
+       receive distances alone exceed 24, so the rated points of this
+       feature at 60 MSPS name a line spacing, beams per pass and f-number
+       that fit. The study reports the spread at the rated channel counts
+       and fails above 24 on the rated set.
+     - ``run-rtb-study`` with spread rows at 64 x 16 (large) and 16 x 16
+       (small), ``top_rtb_spread_64x16`` (``Z = z_f``, no SPREAD,
+       bit-exact) and ``top_rtb_spread_flagged`` (recommended ``Z``, SPREAD
+       count as the model gives).
+   * - W2
+     - Sine and cosine rounded to nearest give ``sin^2 + cos^2`` above
+       ``2^30`` at 2,260 of the 4,501 steering angles from 0 to 45 degrees in
+       steps of 0.01 degree, for example (8,917, 31,532) at 15.79 degrees, a
+       length of 1 + 1.8e-5. Take a model 3 line along that axis from element
+       64 of the study's 128-element linear array, 60 MSPS, 1,540 m/s, focus
+       30 mm and ``Z = z_f``. Its transmit distance advances by ``d . u`` =
+       1.000035 per unit of radius and the element's receive distance by
+       ``|d|`` = 1.000018, so the exact delay takes steps of 17 sixteenths.
+       The clamp acts at 4,291 of this counted pair's 4,675 outputs, and
+       from output 2,734 (35 mm) the delay is 2 steps short. A line of
+       16,384 outputs ends 6 steps short. A plane wave of this release at the
+       same angle, with the same line, is 2 steps short from output 3,524
+       and 7 at 16,384 outputs.
+     - high
+     - Validation makes an event INVALID when ``sin^2 + cos^2`` of
+       TX_DIRECTION or of any beam's direction exceeds ``2^30``, and the
+       interface asks software to round the larger component down. Every
+       slope then stays at or below one, as model 3 and the clamp assume.
+       This applies to models 0 and 1 of this release as well.
+     - A sweep of steering angles from 0 to 45 degrees in steps of 0.01
+       degree in both studies, directions rounded as the interface asks, no
+       clamp action on a counted pair. A ``seq_*`` case with a direction
+       longer than one (INVALID).
+   * - W3
+     - Model 3 divides by ``64*du`` to find the zone tiles, and the
+       transmit weight divides by ``M``. Validation passes a transmit
+       direction of (23,170, 23,170) with a beam of (-23,170, 23,170), both
+       within 45 degrees, and then ``du = 0``. It passes ``M = 0`` as well,
+       for which ``floor(2^17/M)`` has no value. Nothing says what the
+       hardware does, so the reference model and the RTL can differ. A small
+       ``du`` overflows the fields instead. With ``du`` of 0.1 and
+       ``z_f = Z`` = 60 mm at 60 MSPS and 1,350 m/s, ``Kfar`` is 1,667
+       tiles, past the 8-bit tile field, and ``n0 + 64*Kfar`` passes the 17
+       bits of a depth index once ``n0`` reaches 24,384.
+     - medium
+     - Validation of a model 3 event also requires ``M`` from 1 to 32 and a
+       ``du`` of at least the cosine of the rated 8 degrees for every beam,
+       and ``Kin`` and ``Kfar`` are clamped to the line's tile count.
+     - ``seq_*`` cases with ``du = 0`` and with ``M = 0`` (INVALID), and a
+       focusing testbench case at the smallest allowed ``du`` with ``z_f``
+       and ``Z`` at their largest, edges and offsets checked against the
+       model.
+   * - W4
+     - 32 channels x 32 beams at 60 MSPS in RF (the cost limit, 16 bytes per
+       cycle) with lines of 200 outputs (800 bytes, one burst of 50 beats).
+       Every event issues 32 writes, and each holds one of the eight
+       outstanding writes for 480 + 50 cycles, so an event of 1,600 cycles
+       needs 32 x 530 / 8 = 2,120 cycles of write slots. The DMA falls 520
+       cycles further behind with every event, whether its lines accumulate
+       or not, until staging is full and the lag grows as under an output
+       stall. The plan's shortest accumulating event of about 150 outputs
+       holds up to 16 lines (the count gives 128 to 144). At the cost limit
+       in RF the shortest line is ``480*B / (64 - B/4)`` outputs, 199 for 24
+       lines and 275 for 32. The envelope's output rule counts bytes per
+       cycle only and rates these points.
+     - medium
+     - The envelope's output rule gains the burst term. Segments of ``S``
+       bytes carry ``8*S / (480 + S/16)`` bytes per cycle, which must cover
+       ``B x bytes / (D x C)``. The specification states the shortest event
+       as the larger of this bound and the line chain, for plain writes and
+       compounding alike.
+     - ``dma_short_lines_*`` (32 beams of 200 and of 288 outputs at latency
+       480, writing and accumulating, the first behind by the stated amount
+       and the second not at all) and ``top_rtb_short_16x160`` (16 lines of
+       160 outputs at latency 480, no growing backlog).
+   * - W5
+     - The pool budget of ``focusing.rst`` (456 of 512 evaluations per
+       block) counts 24 transmit reciprocals per block as pool work, while
+       ``apodization.rst`` computes the same reciprocal in the apodization
+       generator. Its beam pipeline has one reciprocal and takes one (unit,
+       anchor) item per cycle. Read one way, the pool evaluates reciprocals
+       that no unit reads. Read the other, the beam walk grows from 24 to 48
+       items per row (12 to 24 small), which a row of one group waits for
+       and which adds to the short-block waits of T3.
+     - low
+     - A second reciprocal beside the first in the beam pipeline (nine
+       restoring stages of 18 bits), so the walk stays at one item per
+       cycle. The pool budget counts what the pool evaluates, 408 of 512 per
+       block (51 per unit, as the RTL issues its rounds), plus the offsets.
+     - Synthesis of ``dwd_apod`` with the second reciprocal in both builds,
+       and ``apod_runs_*`` with weighting on, with no more idle cycles than
+       without.

@@ -730,6 +730,19 @@ was freed. The DMA still
 reports ``lines_done`` once the writes it has issued have their responses,
 and the sequencer then writes the status.
 
+The status write is handed to the AXI master as soon as the head entry is
+complete, but it can then wait behind line writes and a stalled AW channel.
+The interface counts a status write as issued from its first
+``m_axi_awvalid``, which comes in the cycle after the master's grant, so
+``dwd_seq_status`` takes the record from the live entry in that cycle. An
+abort that reaches the entry during the wait therefore still sets ABORTED in
+the record and in the counters and interrupt bits that follow it. The master
+takes write data only after the address handshake, so this never delays the
+data beat. For example, with AW held for 400 cycles, an abort write that
+completes two cycles before the first ``m_axi_awvalid`` gives ABORTED, and
+one that completes a cycle later leaves the event DONE. The bound checker
+asserts that the record written equals the head entry in that cycle.
+
 The per-output beats carry their event's tag (``fc_tag``, ``ac_tag``), so the
 window bank pairs beats with blocks by tag. After a drop, the generators flush
 the dropped event and may withdraw an offered header or beat of it. The window
@@ -812,7 +825,7 @@ focus               delay buffer, two blocks, with last and    2,563 x 128      
 focus               header queue, ``dwd_tag_fifo``             4 entries             4 entries
 focus               anchor store per pool unit, even and odd   8 x 2 x (104 x 256)   4 x 2 x (104 x 128)
                     rounds, ``dwd_ram_1r1w``
-focus               anchor rows per block, planner ring, one   1,046 x 128           334 x 64
+focus               anchor rows per block, planner ring, one   981 x 128             269 x 64
                     half per event context
 focus               last delay per (group, pass),              2,560 x 64            640 x 32
                     ``dwd_ram_1r1w``
@@ -1238,13 +1251,15 @@ The sender turns a burst into word requests, one per cycle, which is twice
 the bus rate. It may have two words outstanding in each bank, counted until
 it takes them from the bank's return queue, and a ticket FIFO of 16 keeps the
 request order, so words come back in order even though the banks answer at
-different times. A taken word is split into one or two beats, summed with its
-read-back word with 32-bit saturation in accumulate mode, and queued for the
-AXI master. The first beat of a burst leaves six cycles after the burst
-starts. The next burst may start in the cycle that the last word of the
-current one is requested, so the bus stays busy across short segments. A slot
-is freed when the sender takes its last word, which is after every read of
-that slot has been served.
+different times. A taken word is summed with its read-back word with 32-bit
+saturation in accumulate mode, and the whole 256-bit result is registered
+before it is split into one or two beats and queued for the AXI master. This
+keeps the half select away from the adders, and the add ends at a register
+instead of in the beat FIFO. The first beat of a burst leaves seven cycles
+after the burst starts. The next burst may start in the cycle that the last
+word of the current one is requested, so the bus stays busy across short
+segments. A slot is freed when the sender takes its last word, which is after
+every read of that slot has been served.
 
 At the full bus rate in accumulate mode the DMA moves 16 bytes per cycle each
 way, which takes these shares of the bank ports:

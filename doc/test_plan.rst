@@ -357,7 +357,9 @@ unless the row names one.
      - ``top_abort``, ``top_abort_after_completion`` (abort next to a
        descriptor fetch), ``seq_*`` (abort inside a held fetch, a sweep of
        aborts from before the commit to the next fetch, abort during the
-       last fetch before the tail, and in a fetch that pays a debt or fails)
+       last fetch before the tail, and in a fetch that pays a debt or fails,
+       and a sweep of aborts from before a status write's hand-off to past
+       its first AWVALID with AW held for 40 and 400 cycles)
    * - abort while a descriptor fetch is in flight, between its header and
        beam entries, in the cycle of its last beat and in the cycle after,
        and on the last descriptor before the tail
@@ -369,6 +371,10 @@ unless the row names one.
        and after it
      - ``top_edge_abort_status_ahead``, ``top_edge_abort_status_issue``,
        ``top_edge_abort_status_write``
+   * - abort while a status write is queued on AW behind a line write of the
+       next event, taking effect 100, 10, 3, 2 and 1 cycles before its first
+       AWVALID and in that cycle
+     - ``top_edge_abort_status_sweep_*``
    * - abort in the first-tile hold pass of an event, with its tag taken
        again by the first event after a fast restart, about 100 cycles after
        the drop, and two such aborts in a row on one tag
