@@ -58,62 +58,30 @@ that shows it, where there is one.
        outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
-   * - Large top misses 480 MHz by 57.7 ps (``make synth SYN_BUILD=large``)
-     - The large top was synthesized flat three times, alone on the machine
-       (the last run took 4.4 minutes on eight threads). The first run missed by 31.9 ps in the
-       DMA's compounding add, where the half select fanned out ahead of the
-       carry chains, and the add was changed to work on both halves before
-       the select. The second missed by 99.2 ps on a control cone of the
-       focusing planner (``round_reg`` to the issue stage's ``issue_dx``),
-       and the planner now looks up the next lane's positions a cycle ahead.
-       The third, on the release tree (4,651,248 cells, 953,800 registers,
-       423 macros), misses by 57.7 ps, from the DMA stage's
-       ``word_lower_reg`` through a 32-bit add into the beat FIFO's storage.
-       Flat synthesis shares the eight adders of a word between its two
-       halves again and puts the half select in front of them, which it did
-       not do with the DMA alone (+44.2 ps). Registering the beat ahead of
-       the FIFO, or the sums of the word, would take the FIFO's write
-       decoding (about 190 ps) off the path. This is the best figure after
-       the attempts allowed for this release. The large top was not laid
-       out.
-   * - Thin timing margins of units alone (``make synth-units``)
-     - On the release tree ``dwd_focus`` meets 480 MHz alone by +0.5 ps
-       (large) and +2.3 ps (small), and ``dwd_beam_unit`` and ``dwd_ingest``
-       by +1.6 and +1.8 ps (large) and +4.2 and +0.4 ps (small). The flat
-       small top meets by +21.0 ps.
-   * - Channel memory misses setup after layout by 47.8 ps (``make pnr-units
-       PNR_BUILD=small``)
-     - Every unit of the small build was laid out on the release tree in one
-       run. All nets are routed with no router DRC violation, all 26 routed
-       netlists are proved equal to their RTL, and 25 units meet setup and
-       hold at both corners. ``dwd_chmem`` misses setup at WC by 47.8 ps on a
-       path from its input port ``rq_group`` (30 % input delay) to the
-       tracker, on which the router put about 300 ps of hold buffers because
-       the clock tree's latency exceeds the port's 5 % minimum delay. In the
-       block the port is driven by a register of the window bank on the same
-       clock tree. Two earlier layouts of the unit (40 % and 60 %
-       utilization) gave -129.9 ps and +40.1 ps, and this is the figure of
-       the release tree. The glue logic of split units and the whole large
-       build are synthesized and timed only.
-   * - CI run time on a two-core machine
-     - ``.ci/run`` took 27.8 minutes on a clean clone on 8 cores, 19.0 of them
-       in ``make test``. The tree before the release used 126 minutes of
-       processor time for 21.9 minutes on 8 cores, about 65 minutes on 2
-       cores, and the release tree's run is about a quarter longer, so a
-       two-core machine would take well over the half-hour aim. The
-       top-level cases on the large coverage build are the longest part.
-   * - Abort just before a status write (``top_edge_abort_status_ahead``)
-     - An abort leaves alone an event whose status write has been issued,
-       from the first cycle its AWVALID shows (``interface.rst``). The
-       sequencer fixes the status record two cycles before that, so an abort
-       that takes effect one or two cycles before the first AWVALID leaves
-       the event DONE without ABORTED, where the interface asks for ABORTED.
-       The event's lines are complete and its record is consistent, so only
-       the flag differs. An abort three or more cycles earlier, and one in
-       the AWVALID cycle or later, follow the interface (``_write``,
-       ``_issue``). With other writes queued on the bus the window may be
-       longer, which was not probed. ``top_edge_abort_status_ahead`` fails on
-       both builds.
+   * - Thin timing margins (``make synth-units``, ``make synth``)
+     - ``dwd_focus`` alone meets 480 MHz by +2.5 ps (large) and +0.1 ps
+       (small), on a 44-bit difference register of ``dwd_delay_pair`` that
+       this tree did not change (+0.5 and +2.3 ps on the release tree).
+       ``dwd_beam_unit`` and ``dwd_ingest`` meet by +1.6 and +1.8 ps (large)
+       and +4.2 and +0.4 ps (small), figures of the release tree, whose RTL
+       they still have. The flat large top meets by +0.2 ps, on a path inside
+       a pair stepper's own estimate (the whole-top estimate keeps 95.8 ps),
+       and the flat small top by +26.5 ps.
+   * - CI run time above half an hour (``.ci/run``)
+     - On a clean clone with an empty home folder ``.ci/run`` took 42.4
+       minutes on 8 cores (lint and elaboration 100 s, ``make test`` 1,765 s,
+       ``make formal`` 254 s, ``make mutants`` 427 s), against an aim of
+       about 30. ``make test`` is bound by its total work, about 13,900
+       processor seconds before the abort sweep, not by one long chain, so
+       the three shortened cases, the single make call that keeps every job
+       slot busy and four formal tasks at once saved little, and the six
+       abort sweep cases, which run their stimulus twice, added about 20
+       processor minutes. About 40 % of the top-level simulation is the
+       loading of both banks of every table over APB with random idle
+       cycles between accesses. Loading the tables without those gaps, while
+       keeping them for the other accesses, would save about 3 minutes of
+       wall time and was not done. On a two-core machine ``make test`` alone
+       would take about two hours, past the limit of a CI run.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the few cycles between
@@ -209,3 +177,52 @@ that shows it, where there is one.
        out of the task list, and every difference output depends on at least
        one of them. They are checked only by the 22 million random cycles run
        side by side with the previous converter and by ``focus_convert``.
+   * - Retrospective transmit focusing is not built
+     - Transmit model 3 and the transmit weight are specified and studied
+       (``focusing.rst``, ``apodization.rst``, ``make run-rtb-study``), and
+       the plan as the study changed it was reviewed (rows W1 to W5 of
+       ``design_review.rst``). The RTL, the interface fields, the model and
+       the tests of the feature do not exist yet, and a descriptor with
+       transmit model 3 is INVALID (``interface.rst``). Two findings are
+       open: away from the focal zone a 60 MSPS pass of 8 lines 0.3 mm apart
+       spreads over 26 to 46 samples, past the lane window's 24 (W1), and
+       the outer lines of an event depart from an ideal virtual source by 1
+       to 6.6 wavelengths at 5 MHz.
+   * - Directions longer than one after rounding (design review W2)
+     - Directions are used as given, and a sine and cosine each rounded to
+       nearest can give a length above one. At 15.79 degrees
+       (``8917, 31532``) a plane-wave line from an element advances its
+       delay by more than one sample per output, the step clamp acts, and
+       the delay is 2 steps short from output 3,524 and 7 steps at 16,384.
+       The focusing study's geometries do not meet such an angle. Validation
+       does not refuse such a direction, and software must round the
+       direction down.
+   * - ``dma_full_rate_large`` at seed 2
+     - With ``SEED=2`` new words of the DMA testbench wait 7 cycles for a
+       bank queue on the large build, and the case fails its no-wait check.
+       The release tree fails the same way, seeds 1 (the one ``make test``
+       runs) and 3 to 6 pass on both builds, and the wait is on the path of
+       new words into the staging banks, not on the sender.
+   * - Unit port delays count from one flop
+     - A unit laid out alone times its internal ports from the clock pin of
+       the first of its flops by name (``syn/dwd_top.sdc``), so the skew
+       between that flop and a port's real endpoint, about 20 to 50 ps in
+       the units looked at, is still counted. The list of ports wired to the
+       block's pins, which keep the ideal clock, is kept by hand.
+       ``dwd_chmem`` is still laid out at 60 % utilization, a setting chosen
+       against the hold buffers that the old constraint caused, and 40 % was
+       not tried again.
+   * - Abort sweep checks
+     - ``top_edge_abort_status_sweep_*`` compare the whole record and the
+       lines of the event whose status write they hold back. The lines of
+       other aborted events are compared only in part, as in every abort
+       case. The testbench checks that the two runs of a sweep case agree on
+       every AXI output and ``irq`` until the abort, not on the APB answers.
+       The six cases run their stimulus twice and add about 20 minutes of
+       processor time to ``make test``. Whether the scenario arises depends
+       on the draw: with the first seed chosen (318) no line write of the
+       next event waited on AW while the held response was out on the large
+       build of this tree, and the first run never ended. The cases now use
+       seed 1, on which the release tree's status writer fails every point
+       before the AWVALID cycle on the large build, and a watchdog of
+       150,000 cycles, so a draw that misses the scenario fails quickly.
