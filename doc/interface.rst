@@ -499,7 +499,8 @@ Header
      -
      -
      - 12:11
-     - transmit model: 0 plane, 1 focused, 2 diverging
+     - transmit model: 0 plane, 1 focused, 2 diverging, 3 focused with a
+       virtual source (retrospective transmit focusing)
    * -
      -
      -
@@ -520,6 +521,17 @@ Header
      -
      - 18:16
      - IQ decimation ``D`` minus one. Ignored in RF mode, where ``D = 1``.
+   * -
+     -
+     -
+     - 19
+     - per-beam compounding. 1 takes write or accumulate from each beam's
+       MODE word, 0 from the compounding index.
+   * -
+     -
+     -
+     - 21:20
+     - compounding set identifier
    * -
      -
      -
@@ -614,8 +626,44 @@ Header
      -
      - 31:16
      - IQ gain, unsigned Q8.8
-   * - 15 to 27
+   * - 15
      - 0x3C
+     - FOCUS
+     - 19:0
+     - focal distance ``z_f`` of transmit model 3, mm, unsigned Q7.12
+   * - 16
+     - 0x40
+     - ZONE
+     - 19:0
+     - focal zone half-length ``Z`` of transmit model 3, mm, unsigned Q7.12
+   * - 17
+     - 0x44
+     - TX_APERTURE
+     - 15:0
+     - transmit aperture slope ``k``, unsigned Q1.15
+   * -
+     -
+     -
+     - 21:16
+     - lines per event ``M``, 1 to 32
+   * - 18
+     - 0x48
+     - FOCAL_WIDTH
+     - 19:0
+     - focal half-width ``hw_min``, mm, unsigned Q7.12
+   * - 19
+     - 0x4C
+     - LINE_SPACING
+     - 19:0
+     - line spacing ``Delta0`` at depth 0, mm, unsigned Q7.12
+   * - 20
+     - 0x50
+     - SPACING_GROWTH
+     - 19:0
+     - growth ``g`` of the line spacing per unit depth, unsigned, in units of
+       2^-20
+   * - 21 to 27
+     - 0x54
      - reserved
      -
      - ignored
@@ -675,9 +723,10 @@ Beam ``b`` (0 to ``B-1``) has 8 words at slot offset ``0x80 + 32*b``. Beam
      - 7:0
      - line address bits 39:32
    * - 7
-     - reserved
-     -
-     - ignored
+     - MODE
+     - 0
+     - 1 accumulates the beam's line and 0 writes it, when CONTROL bit 19 is
+       set. Ignored otherwise.
 
 Validation
 ~~~~~~~~~~
@@ -1073,6 +1122,10 @@ below are not stored and read as zero.
      - mute map
      - ``CHANNELS_MAX/32``
      - bit ``c mod 32`` of word ``c/32`` set mutes channel ``c``
+   * - 6
+     - transmit window
+     - 256
+     - ``[15:0]`` unsigned window value ``win_tx[w]``, see ``apodization.rst``
 
 A bank is *busy* from the fetch of an event that names it until that event's
 status write has its response. An APB read or write of a busy bank fails with
@@ -1097,7 +1150,7 @@ cases:
 
 * the address is not mapped (0x030 to 0x03C, 0x068 to 0x0BFFC, a saturation
   counter of channel ``CHANNELS_MAX`` or above up to 0x0FFFC, a table word
-  beyond the table size, 0x28000 and above),
+  beyond the table size, 0x2C000 and above),
 * a write to ID, BUILD, STATUS, RING_HEAD, FIRE_DEBT or BANK_BUSY,
 * a table read or write of a busy bank,
 * a table write with any strobe low,

@@ -22,7 +22,7 @@ module dwd_apod #(
     input  wire                                 evt_ready_focus,
     output wire                                 evt_ready_apod,
     output wire [                          1:0] hdr_tag,
-    input  wire [                        511:0] hdr_data,
+    input  wire [                        `DWD_HDR_W-1:0] hdr_data,
     output wire                                 beam_rd_en,
     output wire [                          1:0] beam_rd_tag,
     output wire [   ((UNITS == 8) ? 5 : 4)-1:0] beam_rd_beam,

@@ -107,7 +107,7 @@ module dwd_beam_unit #(
   wire [      CONTROL_W-1:0] last_control;
   wire                       range_any;
   wire [          TAG_W-1:0] drain_tag;
-  reg  [          16*32-1:0] drain_hdr;
+  reg  [          `DWD_HDR_W-1:0] drain_hdr;
 
   assign ln_tag = ln_context[CTX_TAG+:TAG_W];
   assign unit_valid = ln_valid && ln_context[CTX_BEAM_MASK+UNIT] &&
@@ -224,7 +224,7 @@ module dwd_beam_unit #(
   assign last_control = control_reg[STAGES];
 
   always @(*) begin
-    drain_hdr = {(16 * 32) {1'b0}};
+    drain_hdr = {`DWD_HDR_W{1'b0}};
     drain_hdr[32*`DWD_HDR_OUTPUT+:`DWD_OUTPUT_INDEX_W] =
         count_by_tag[`DWD_OUTPUT_INDEX_W*drain_tag+:`DWD_OUTPUT_INDEX_W];
   end

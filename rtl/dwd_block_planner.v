@@ -12,6 +12,8 @@
 // 0, and a block's round at 64 for the next tile. The next event becomes the
 // current one as soon as the current event's last round is issued and its own
 // hold pass is out.
+`include "dwd_defs.vh"
+
 module dwd_block_planner #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -26,7 +28,7 @@ module dwd_block_planner #(
     output wire                evt_ready,
     input  wire [         1:0] evt_tag,
     output wire [         1:0] hdr_tag,
-    input  wire [       511:0] hdr_words,
+    input  wire [       `DWD_HDR_W-1:0] hdr_words,
     output reg                 beam_req,
     output reg  [         1:0] beam_tag,
     output reg  [         4:0] beam_index,
@@ -78,7 +80,6 @@ module dwd_block_planner #(
     output reg [3:0] context_tags
 );
 
-  `include "dwd_defs.vh"
   `include "dwd_build.vh"
   `include "dwd_focus_anchors.vh"
 

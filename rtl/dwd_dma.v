@@ -32,7 +32,7 @@ module dwd_dma #(
 
     // Event header and line addresses
     output wire [                   1:0] hdr_tag,
-    input  wire [             16*32-1:0] hdr,
+    input  wire [             `DWD_HDR_W-1:0] hdr,
     output wire [                   1:0] line_tag,
     output wire [`DWD_BEAM_W(UNITS)-1:0] line_beam,
     input  wire [                  39:0] line_addr,

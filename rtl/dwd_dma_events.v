@@ -16,7 +16,7 @@ module dwd_dma_events #(
     input  wire             evt_accept,
     input  wire [      1:0] evt_accept_tag,
     output wire [      1:0] hdr_tag,
-    input  wire [16*32-1:0] hdr,
+    input  wire [`DWD_HDR_W-1:0] hdr,
 
     // Abort of one event
     input wire       drop_valid,

@@ -12,7 +12,7 @@ module dwd_event_fields (
 
     // Every entry of the event table. Only the fields below are mirrored.
     // verilator lint_off UNUSEDSIGNAL
-    input wire [`DWD_EVENTS*16*32-1:0] event_headers,
+    input wire [`DWD_EVENTS*`DWD_HDR_W-1:0] event_headers,
     // verilator lint_on UNUSEDSIGNAL
 
     // Fields per tag, entry t at [W*t +: W]
@@ -25,16 +25,16 @@ module dwd_event_fields (
 
     // Header of the apodization generator's event, in the cycle it names it
     input  wire [`DWD_TAG_W-1:0] apod_tag,
-    output wire [     16*32-1:0] apod_hdr,
+    output wire [     `DWD_HDR_W-1:0] apod_hdr,
 
     // Header of the event handed to the engine, one cycle after the hand-off,
     // which is the only cycle in which the DMA reads it
     input  wire [`DWD_TAG_W-1:0] evt_tag,
-    output wire [     16*32-1:0] dma_hdr
+    output wire [     `DWD_HDR_W-1:0] dma_hdr
 );
 
   localparam integer EVENTS = `DWD_EVENTS;
-  localparam integer HDR_W = 16 * 32;
+  localparam integer HDR_W = `DWD_HDR_W;
   localparam integer COUNT_W = `DWD_OUTPUT_INDEX_W;
   localparam integer BEAMS_W = 6;
   localparam integer GROUPS_W = 5;

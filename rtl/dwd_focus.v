@@ -6,6 +6,8 @@
 // that block. A drop removes the tag's entries from every queue at once and
 // the pipelines discard its results, and the tag is taken again only once no
 // stage holds any of its work.
+`include "dwd_defs.vh"
+
 module dwd_focus #(
     parameter integer LANES = 16,
     parameter integer UNITS = 8
@@ -18,7 +20,7 @@ module dwd_focus #(
     output wire                            evt_ready,
     input  wire [                     1:0] evt_tag,
     output wire [                     1:0] hdr_tag,
-    input  wire [                   511:0] hdr_words,
+    input  wire [                   `DWD_HDR_W-1:0] hdr_words,
     output wire                            beam_req,
     output wire [                     1:0] beam_tag,
     output wire [(UNITS == 8 ? 5 : 4)-1:0] beam_index,
@@ -50,7 +52,6 @@ module dwd_focus #(
     input wire [1:0] drop_tag
 );
 
-  `include "dwd_defs.vh"
   `include "dwd_build.vh"
 
   localparam integer BUFFER_ADDR_W = 7;

@@ -2,6 +2,8 @@
 // constants, beam terms and element positions of both event contexts, and
 // registers each cycle's pool issue from whichever context issues. It also
 // keeps the first-tile hold of every tag from the pool's hold results.
+`include "dwd_defs.vh"
+
 module dwd_planner_issue #(
     parameter integer LANES  = 16,
     parameter integer UNITS  = 8,
@@ -12,7 +14,7 @@ module dwd_planner_issue #(
 
     // Event intake
     input wire [  1:0] evt_tag,
-    input wire [511:0] hdr_words,
+    input wire [`DWD_HDR_W-1:0] hdr_words,
     input wire         intake,
     input wire         promote,
 
@@ -78,7 +80,6 @@ module dwd_planner_issue #(
     output wire        [        63:0] hold_values
 );
 
-  `include "dwd_defs.vh"
   `include "dwd_build.vh"
 
   localparam [1:0] KIND_PAIR = 2'd0;

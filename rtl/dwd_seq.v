@@ -63,8 +63,8 @@ module dwd_seq #(
 
     // header port of focus, and every header for the other readers
     input  wire [`DWD_TAG_W-1:0] focus_hdr_tag,
-    output wire [     16*32-1:0] focus_hdr,
-    output wire [   4*16*32-1:0] event_headers,
+    output wire [     `DWD_HDR_W-1:0] focus_hdr,
+    output wire [   4*`DWD_HDR_W-1:0] event_headers,
 
     // beam entry and line address ports
     input  wire                            focus_beam_rd,
@@ -128,7 +128,7 @@ module dwd_seq #(
   localparam integer TAG_W = `DWD_TAG_W;
   localparam integer PTR_W = TAG_W + 1;
   localparam integer FLAGS_W = `DWD_ST_FLAGS_W;
-  localparam integer HDR_W = 16 * 32;
+  localparam integer HDR_W = `DWD_HDR_W;
   localparam integer SPREAD_W = 20;
   localparam [PTR_W-1:0] TABLE_FULL = EVENTS[PTR_W-1:0];
 

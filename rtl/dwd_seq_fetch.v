@@ -47,7 +47,7 @@ module dwd_seq_fetch #(
     input  wire                       desc_rd_err,
 
     // event table contents
-    output reg [4*16*32-1:0] hdr_table,
+    output reg [4*`DWD_HDR_W-1:0] hdr_table,
 
     input  wire                            focus_beam_rd,
     input  wire [          `DWD_TAG_W-1:0] focus_beam_tag,
@@ -66,7 +66,7 @@ module dwd_seq_fetch #(
   `include "dwd_build.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer HDR_W = 16 * 32;
+  localparam integer HDR_W = `DWD_HDR_W;
   localparam integer LINE_W = `DWD_AXI_ADDR_W - 4;
   localparam integer BEAM_WORDS_W = 5 * 32;
   localparam integer BEAM_ADDR_W = `DWD_TAG_W + BEAM_W;
@@ -272,11 +272,11 @@ module dwd_seq_fetch #(
     end
   end
 
-  // Header words land in the entry directly and beats 4 to 7 are dropped. The
+  // Header words land in the entry directly and beats 6 and 7 are dropped. The
   // tables hold data only, so they are not reset.
   always @(posedge clk) begin
-    if ((state_reg == ST_HDR_DATA) && data_beat && (beat_reg < 7'd4)) begin
-      hdr_table[alloc_tag*HDR_W+beat_reg[1:0]*128+:128] <= desc_rd_data;
+    if ((state_reg == ST_HDR_DATA) && data_beat && (beat_reg < 7'd6)) begin
+      hdr_table[alloc_tag*HDR_W+beat_reg[2:0]*128+:128] <= desc_rd_data;
     end
   end
 

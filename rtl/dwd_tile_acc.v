@@ -37,7 +37,7 @@ module dwd_tile_acc #(
     output wire [`DWD_TAG_W-1:0] hdr_tag,
     // Only the output count is used
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [     16*32-1:0] hdr,
+    input  wire [     `DWD_HDR_W-1:0] hdr,
     // verilator lint_on UNUSEDSIGNAL
 
     // Drain

@@ -74,7 +74,7 @@ module dwd_top #(
   localparam integer TAG_W = `DWD_TAG_W;
   localparam integer EVENTS = `DWD_EVENTS;
   localparam integer FLAGS_W = `DWD_ST_FLAGS_W;
-  localparam integer HDR_W = 16 * 32;
+  localparam integer HDR_W = `DWD_HDR_W;
   localparam integer CONTEXT_W = 34;
   localparam integer DELAYS_W = `DWD_DELAY_W * PAIRS;
   localparam integer WEIGHTS_W = `DWD_WEIGHT_W * PAIRS;

@@ -52,7 +52,7 @@ module dwd_cover #(
     input logic         commit,
     input logic         commit_ok,
     input logic [ 28:0] commit_slot,
-    input logic [511:0] header,
+    input logic [767:0] header,
     input logic [  3:0] passes,
     input logic [  8:0] cost,
     input logic         beams_ok,

@@ -25,7 +25,7 @@ module dwd_top_checker #(
     input logic [2*UNITS-1:0] ot_tag,
 
     // Event table, the sequencer's live entries and the field copies
-    input logic [4*512-1:0] header_table,
+    input logic [4*768-1:0] header_table,
     input logic [      3:0] seq_live,
     input logic [      3:0] bank_by_tag,
     input logic [      3:0] iq_by_tag,
@@ -34,10 +34,10 @@ module dwd_top_checker #(
     input logic [ 4*32-1:0] nco_by_tag,
     input logic [ 4*16-1:0] gain_by_tag,
     input logic [      1:0] apod_hdr_tag,
-    input logic [    511:0] apod_hdr,
+    input logic [    767:0] apod_hdr,
     input logic             dma_hdr_read,
     input logic [      1:0] dma_hdr_tag,
-    input logic [    511:0] dma_hdr,
+    input logic [    767:0] dma_hdr,
     input logic             ln_valid,
     input logic [      1:0] ln_tag
 );
@@ -115,7 +115,7 @@ module dwd_top_checker #(
   // Event fields. An entry is written only while its tag is not live at the
   // sequencer, and every unit names a tag only while the engine holds it, so
   // the registered copies equal the table whenever a unit reads them.
-  localparam integer HDR_W = 512;
+  localparam integer HDR_W = 768;
 
   // Bits of a header that the apodization generator and the DMA read
   function automatic logic [HDR_W-1:0] apod_fields(input logic [HDR_W-1:0] header);

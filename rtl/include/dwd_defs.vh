@@ -70,7 +70,14 @@
 `define DWD_HDR_APERTURE_MIN   12
 `define DWD_HDR_NCO            13
 `define DWD_HDR_GAIN           14
-`define DWD_HDR_WORDS_FETCHED  16
+`define DWD_HDR_FOCUS          15
+`define DWD_HDR_ZONE           16
+`define DWD_HDR_TX_APERTURE    17
+`define DWD_HDR_FOCAL_WIDTH    18
+`define DWD_HDR_LINE_SPACING   19
+`define DWD_HDR_SPACING_GROWTH 20
+`define DWD_HDR_WORDS_FETCHED  24
+`define DWD_HDR_W              (`DWD_HDR_WORDS_FETCHED * 32)
 
 // CONTROL word fields
 `define DWD_CTL_BEAMS          5:0
@@ -80,6 +87,8 @@
 `define DWD_CTL_BANK           14
 `define DWD_CTL_IRQ            15
 `define DWD_CTL_DECIMATION     18:16
+`define DWD_CTL_PER_BEAM       19
+`define DWD_CTL_SET            21:20
 `define DWD_CTL_COMPOUND       31:24
 
 // CAPTURE word fields
@@ -102,10 +111,15 @@
 `define DWD_AP_SLOPE           15:0
 `define DWD_AP_ACCEPT_COS      31:16
 
+// TX_APERTURE word fields
+`define DWD_TXA_SLOPE          15:0
+`define DWD_TXA_LINES          21:16
+
 // Transmit models
 `define DWD_TX_PLANE           2'd0
 `define DWD_TX_FOCUSED         2'd1
 `define DWD_TX_DIVERGING       2'd2
+`define DWD_TX_VIRTUAL         2'd3
 
 // Beam entry words
 `define DWD_BEAM_ORIGIN_X      0
@@ -115,6 +129,8 @@
 `define DWD_BEAM_AP_DRIFT      4
 `define DWD_BEAM_LINE_LO       5
 `define DWD_BEAM_LINE_HI       6
+`define DWD_BEAM_MODE          7
+`define DWD_BEAM_ACCUMULATE    0
 
 // Position formats: signed Q7.12 millimetres in 20 bits, direction Q1.15
 `define DWD_POS_W              20
@@ -149,6 +165,7 @@
 `define DWD_TABLE_IQ_FIR       3'd3
 `define DWD_TABLE_TRIM         3'd4
 `define DWD_TABLE_MUTE         3'd5
+`define DWD_TABLE_TX_WINDOW    3'd6
 `define DWD_TABLE_ADDR_W       11
 `define DWD_APOD_WINDOW_ENTRIES 256
 `define DWD_IQ_TAPS            16

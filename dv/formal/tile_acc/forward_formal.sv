@@ -22,7 +22,7 @@ module forward_formal (
     input logic                  drop_valid,
     input logic [           1:0] drop_tag,
     input logic                  sm_ready,
-    input logic [         511:0] hdr,
+    input logic [         767:0] hdr,
     input logic [           6:0] entry_seed
 );
 

@@ -37,7 +37,7 @@ module tb_apod;
   logic evt_ready_focus = 1'b0;
   logic evt_ready_apod;
   logic [1:0] hdr_tag;
-  logic [511:0] hdr_data;
+  logic [767:0] hdr_data;
   logic beam_rd_en;
   logic [1:0] beam_rd_tag;
   logic [BEAM_W-1:0] beam_rd_beam;

@@ -26,7 +26,7 @@ module tb_dma #(
   reg                     evt_accept;
   reg  [             1:0] evt_accept_tag;
   wire [             1:0] hdr_tag;
-  reg  [           511:0] hdr_table      [0:3];
+  reg  [           767:0] hdr_table      [0:3];
   wire [             1:0] line_tag;
   wire [      BEAM_W-1:0] line_beam;
   reg  [            39:0] line_table     [0:3] [0:BEAMS_MAX-1];

@@ -49,7 +49,7 @@ module tb_focus;
   wire               evt_ready;
   reg  [        1:0] evt_tag = 2'd0;
   wire [        1:0] hdr_tag;
-  reg  [      511:0] hdr_words_by_tag  [0:3];
+  reg  [      767:0] hdr_words_by_tag  [0:3];
   wire               beam_req;
   wire [        1:0] beam_tag;
   wire [ BEAM_W-1:0] beam_index;

@@ -137,10 +137,10 @@ module tb_seq;
   logic [         1:0] evt_tag;
 
   logic [         1:0] focus_hdr_tag = 0;
-  logic [       511:0] focus_hdr;
+  logic [       767:0] focus_hdr;
   logic [         1:0] dma_hdr_tag = 0;
-  logic [      2047:0] event_headers;
-  wire  [       511:0] dma_hdr = event_headers[dma_hdr_tag*512+:512];
+  logic [      3071:0] event_headers;
+  wire  [       767:0] dma_hdr = event_headers[dma_hdr_tag*768+:768];
   logic                focus_beam_rd = 0;
   logic [         1:0] focus_beam_tag = 0;
   logic [  BEAM_W-1:0] focus_beam_index = 0;

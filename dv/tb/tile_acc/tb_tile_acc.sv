@@ -37,7 +37,7 @@ module tb_tile_acc;
   logic [3:0] claim_cancel;
   logic acc_free;
   logic [1:0] hdr_tag;
-  logic [511:0] hdr;
+  logic [767:0] hdr;
   logic sm_valid;
   logic [1:0] sm_tag;
   logic [BEAM_W-1:0] sm_beam;
