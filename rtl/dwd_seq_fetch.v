@@ -1,6 +1,7 @@
 // Descriptor fetch for the sequencer. One descriptor is read at a time into the
 // event table entry named by alloc_tag: the header burst first, then the beam
-// entries once the beam count is known. Fields are checked as the beats arrive
+// entries once the beam count is known. Fields are checked as the beats arrive,
+// the directions of transmit model 3 through a two-stage multiply pipeline,
 // and the entry is handed to the sequencer with a one-cycle commit. A read
 // error ends the fetch without a commit and halts the ring. A stop drops the
 // fetch, while an abort lets it finish and marks its commit aborted.
@@ -59,7 +60,8 @@ module dwd_seq_fetch #(
     output wire [                5*32-1:0] apod_beam_words,
     input  wire [          `DWD_TAG_W-1:0] dma_line_tag,
     input  wire [(UNITS == 8 ? 5 : 4)-1:0] dma_line_beam,
-    output wire [     `DWD_AXI_ADDR_W-1:0] dma_line_addr
+    output wire [     `DWD_AXI_ADDR_W-1:0] dma_line_addr,
+    output wire                            dma_line_accumulate
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -76,6 +78,12 @@ module dwd_seq_fetch #(
   localparam [4:0] GROUPS_LIMIT = GROUPS_MAX[4:0];
   localparam [6:0] UNITS_M1 = UNITS[6:0] - 7'd1;
   localparam [7:0] HEADER_BEATS_M1 = 8'd7;
+  localparam [5:0] LINES_LIMIT = 6'd32;
+
+  // A direction is no longer than one when sin^2 + cos^2 <= 2^30, and a beam
+  // is within 8 degrees of the transmit axis when d.u >= cos(8 deg) in Q30.
+  localparam [31:0] NORM_LIMIT = 32'h4000_0000;
+  localparam signed [32:0] AXIS_COS_LIMIT = 33'sd1063283884;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_HDR_REQ = 3'd1;
@@ -98,6 +106,7 @@ module dwd_seq_fetch #(
   reg [127:0] beam_first_reg;
 
   reg [LINE_W*`DWD_EVENTS*BEAMS_MAX-1:0] line_table;
+  reg [`DWD_EVENTS*BEAMS_MAX-1:0] accumulate_table;
 
   assign fetch_idle = state_reg == ST_IDLE;
   assign commit = (state_reg == ST_COMMIT) && !fetch_cancel;
@@ -119,6 +128,9 @@ module dwd_seq_fetch #(
   wire [31:0] scale = hdr[`DWD_HDR_SCALE*32+:32];
   wire [31:0] tx_direction = hdr[`DWD_HDR_TX_DIRECTION*32+:32];
   wire [31:0] aperture = hdr[`DWD_HDR_APERTURE*32+:32];
+  wire [31:0] focus = hdr[`DWD_HDR_FOCUS*32+:32];
+  wire [31:0] zone = hdr[`DWD_HDR_ZONE*32+:32];
+  wire [31:0] tx_aperture = hdr[`DWD_HDR_TX_APERTURE*32+:32];
   // verilator lint_on UNUSEDSIGNAL
 
   // beam count from the first header beat
@@ -136,7 +148,6 @@ module dwd_seq_fetch #(
   wire signed [15:0] tx_sin = tx_direction[15:0];
   wire header_ok =
       (groups != 5'd0) && (groups <= GROUPS_LIMIT) &&
-      (control[`DWD_CTL_TX_MODEL] != 2'd3) &&
       (capture[`DWD_CAP_LENGTH] != 16'd0) &&
       (cycles >= 6'd8) && (cycles <= 6'd48) &&
       (cost <= {3'd0, cycles}) &&
@@ -150,6 +161,72 @@ module dwd_seq_fetch #(
   wire [7:0] line_hi = desc_rd_data[(`DWD_BEAM_LINE_HI-4)*32+:8];
   wire beam_ok = (line_lo[3:0] == 4'd0) && (beam_sin >= -SIN_LIMIT) && (beam_sin <= SIN_LIMIT);
   wire beam_second = (state_reg == ST_BEAM_DATA) && data_beat && beat_reg[0];
+  wire beam_first = (state_reg == ST_BEAM_DATA) && data_beat && !beat_reg[0];
+  wire header_direction = (state_reg == ST_HDR_DATA) && data_beat && (beat_reg == 7'd1);
+
+  // transmit model 3 fields
+  wire virtual_model = control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL;
+  wire [5:0] lines = tx_aperture[`DWD_TXA_LINES];
+  wire virtual_fields_ok = (lines != 6'd0) && (lines <= LINES_LIMIT) &&
+      (focus[`DWD_POS_W-1:0] != {`DWD_POS_W{1'b0}}) && (zone[`DWD_POS_W-1:0] != {`DWD_POS_W{1'b0}});
+
+  // Direction checks of model 3. The transmit direction enters the pipeline at
+  // header beat 1 and each beam direction at the first beat of its entry.
+  reg [31:0] tx_dir_reg;
+  reg [31:0] dir_reg;
+  reg dir_valid_reg;
+  reg dir_beam_reg;
+  reg [31:0] square_sin_reg;
+  reg [31:0] square_cos_reg;
+  reg signed [31:0] dot_sin_reg;
+  reg signed [31:0] dot_cos_reg;
+  reg square_valid_reg;
+  reg square_beam_reg;
+  reg dirs_ok_reg;
+
+  wire signed [15:0] dir_sin = dir_reg[15:0];
+  wire signed [15:0] dir_cos = dir_reg[31:16];
+  wire signed [15:0] tx_dir_sin = tx_dir_reg[15:0];
+  wire signed [15:0] tx_dir_cos = tx_dir_reg[31:16];
+  wire signed [31:0] square_sin = dir_sin * dir_sin;
+  wire signed [31:0] square_cos = dir_cos * dir_cos;
+
+  wire [32:0] norm = {1'b0, square_sin_reg} + {1'b0, square_cos_reg};
+  wire signed [32:0] axis_cos = {dot_sin_reg[31], dot_sin_reg} + {dot_cos_reg[31], dot_cos_reg};
+  wire dir_ok = (norm <= {1'b0, NORM_LIMIT}) && (!square_beam_reg || (axis_cos >= AXIS_COS_LIMIT));
+  wire dirs_ok = dirs_ok_reg && !(square_valid_reg && !dir_ok);
+  wire virtual_ok = !virtual_model || (virtual_fields_ok && dirs_ok);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dir_valid_reg <= 1'b0;
+      square_valid_reg <= 1'b0;
+      dirs_ok_reg <= 1'b1;
+    end else begin
+      dir_valid_reg <= header_direction || beam_first;
+      square_valid_reg <= dir_valid_reg;
+      if (state_reg == ST_IDLE) begin
+        dirs_ok_reg <= 1'b1;
+      end else if (square_valid_reg && !dir_ok) begin
+        dirs_ok_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (header_direction) begin
+      tx_dir_reg <= desc_rd_data[(`DWD_HDR_TX_DIRECTION-4)*32+:32];
+      dir_reg <= desc_rd_data[(`DWD_HDR_TX_DIRECTION-4)*32+:32];
+    end else if (beam_first) begin
+      dir_reg <= desc_rd_data[`DWD_BEAM_DIRECTION*32+:32];
+    end
+    dir_beam_reg <= beam_first;
+    square_sin_reg <= square_sin;
+    square_cos_reg <= square_cos;
+    dot_sin_reg <= dir_sin * tx_dir_sin;
+    dot_cos_reg <= dir_cos * tx_dir_cos;
+    square_beam_reg <= dir_beam_reg;
+  end
 
   // fetch sequence
   always @(posedge clk) begin
@@ -256,7 +333,7 @@ module dwd_seq_fetch #(
           end
         end
         ST_CHECK: begin
-          commit_ok <= header_ok && beams_ok_reg && beam_fields_ok_reg;
+          commit_ok <= header_ok && beams_ok_reg && beam_fields_ok_reg && virtual_ok;
           commit_index <= index_reg;
           commit_slot <= slot_reg;
           state_reg <= (cancel_reg || fetch_cancel) ? ST_IDLE : ST_COMMIT;
@@ -287,16 +364,24 @@ module dwd_seq_fetch #(
     end
   end
 
-  wire [ BEAM_ADDR_W-1:0] beam_wr_addr = {alloc_tag, beam_index};
+  wire [BEAM_ADDR_W-1:0] beam_wr_addr = {alloc_tag, beam_index};
   wire [BEAM_WORDS_W-1:0] beam_wr_data = {desc_rd_data[31:0], beam_first_reg};
+
+  // The line's write or accumulate is settled at the fetch, because the header
+  // is already in the entry when the beam entries arrive.
+  wire beam_mode = desc_rd_data[(`DWD_BEAM_MODE-4)*32+`DWD_BEAM_ACCUMULATE];
+  wire line_accumulate = control[`DWD_CTL_PER_BEAM] ? beam_mode :
+      (control[`DWD_CTL_COMPOUND] != 8'd0);
 
   always @(posedge clk) begin
     if (beam_second) begin
       line_table[beam_wr_addr*LINE_W+:LINE_W] <= {line_hi, line_lo[31:4]};
+      accumulate_table[beam_wr_addr] <= line_accumulate;
     end
   end
 
   assign dma_line_addr = {line_table[{dma_line_tag, dma_line_beam}*LINE_W+:LINE_W], 4'd0};
+  assign dma_line_accumulate = accumulate_table[{dma_line_tag, dma_line_beam}];
 
   dwd_ram_1r1w #(
       .WIDTH (BEAM_WORDS_W),
