@@ -263,15 +263,21 @@ module dwd_seq #(
   assign event_headers = hdr_table;
 
   // header fields per entry
-  reg [EVENTS-1:0] entry_bank;
-  reg [EVENTS-1:0] entry_irq;
-  reg [EVENTS-1:0] entry_compound;
+  reg [  EVENTS-1:0] entry_bank;
+  reg [  EVENTS-1:0] entry_irq;
+  reg [  EVENTS-1:0] entry_compound;
+  reg [2*EVENTS-1:0] entry_set;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [        31:0] entry_control;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
     for (tag = 0; tag < EVENTS; tag = tag + 1) begin
-      entry_bank[tag] = hdr_table[tag*HDR_W+`DWD_CTL_BANK];
-      entry_irq[tag] = hdr_table[tag*HDR_W+`DWD_CTL_IRQ];
-      entry_compound[tag] = hdr_table[tag*HDR_W+24+:8] != 8'd0;
+      entry_control = hdr_table[tag*HDR_W+`DWD_HDR_CONTROL*32+:32];
+      entry_bank[tag] = entry_control[`DWD_CTL_BANK];
+      entry_irq[tag] = entry_control[`DWD_CTL_IRQ];
+      entry_compound[tag] = entry_control[`DWD_CTL_COMPOUND] != 8'd0;
+      entry_set[2*tag+:2] = entry_control[`DWD_CTL_SET];
     end
   end
 
@@ -469,6 +475,7 @@ module dwd_seq #(
       .head_missed    (missed_reg[head_tag]),
       .head_aborted   (aborted_reg[head_tag]),
       .head_compound  (entry_compound[head_tag]),
+      .head_set       (entry_set[2*head_tag+:2]),
       .head_slot      (slot_reg[head_tag]),
       .head_index     (index_reg[head_tag]),
       .head_spread    (spread_reg[head_tag]),

@@ -2,8 +2,8 @@
 // complete, the write of its 16-byte record is handed to the AXI master as one
 // single-beat burst. The record is taken from the live entry in the cycle the
 // write first shows AWVALID, so an abort stays open until then. The write
-// response advances the ring head and updates the compounding state, which
-// later records of the set read back as COMPOUND_BROKEN.
+// response advances the ring head and updates the broken bit of the event's
+// compounding set, which later records of that set read as COMPOUND_BROKEN.
 
 `include "dwd_defs.vh"
 
@@ -24,6 +24,7 @@ module dwd_seq_status (
     input wire                       head_missed,
     input wire                       head_aborted,
     input wire                       head_compound,
+    input wire [                1:0] head_set,
     input wire [               28:0] head_slot,
     input wire [               11:0] head_index,
     input wire [               31:0] head_spread,
@@ -62,7 +63,8 @@ module dwd_seq_status (
 
   reg [STATE_W-1:0] state_reg;
   reg compound_reg;
-  reg broken_reg;
+  reg [1:0] set_reg;
+  reg [3:0] broken_reg;
 
   assign stat_idle = state_reg == ST_IDLE;
   assign stat_done = (state_reg == ST_RESP) && stat_wb_valid;
@@ -76,7 +78,7 @@ module dwd_seq_status (
     head_flags[`DWD_ST_INVALID] = head_invalid;
     head_flags[`DWD_ST_MISSED] = head_missed;
     head_flags[`DWD_ST_ABORTED] = head_aborted;
-    head_flags[`DWD_ST_COMPOUND_BROKEN] = broken_reg && head_compound;
+    head_flags[`DWD_ST_COMPOUND_BROKEN] = broken_reg[head_set] && head_compound;
   end
 
   wire head_failed = |(head_flags & FAIL_FLAGS);
@@ -133,9 +135,10 @@ module dwd_seq_status (
   always @(posedge clk) begin
     if (!rst_n) begin
       stat_wd_data <= {`DWD_AXI_DATA_W{1'b0}};
-      stat_flags   <= {FLAGS_W{1'b0}};
+      stat_flags <= {FLAGS_W{1'b0}};
       stat_invalid <= 1'b0;
       compound_reg <= 1'b0;
+      set_reg <= 2'd0;
     end else if (record_take) begin
       stat_wd_data <= {
         head_fire_seq,
@@ -149,18 +152,19 @@ module dwd_seq_status (
       };
       stat_flags <= head_flags;
       stat_invalid <= head_invalid;
-      compound_reg <= head_compound ? (broken_reg || head_failed) : head_failed;
+      compound_reg <= head_compound ? (broken_reg[head_set] || head_failed) : head_failed;
+      set_reg <= head_set;
     end
   end
 
-  // ring head and compounding state
+  // ring head and broken bits of the compounding sets
   wire [12:0] head_plus = {1'b0, ring_head} + 13'd1;
   assign head_next = (head_plus >= ring_size) ? 12'd0 : head_plus[11:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ring_head  <= 12'd0;
-      broken_reg <= 1'b0;
+      broken_reg <= 4'd0;
     end else begin
       if (ring_clear) begin
         ring_head <= 12'd0;
@@ -168,7 +172,7 @@ module dwd_seq_status (
         ring_head <= head_next;
       end
       if (stat_done) begin
-        broken_reg <= compound_reg;
+        broken_reg[set_reg] <= compound_reg;
       end
     end
   end
