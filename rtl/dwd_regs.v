@@ -132,11 +132,14 @@ module dwd_regs #(
   localparam [10:0] SIZE_IQ_FIR_M1 = `DWD_IQ_TAPS - 1;
   localparam [10:0] SIZE_TRIM_M1 = CHANNELS_MAX[10:0] - 11'd1;
   localparam [10:0] SIZE_MUTE_M1 = SIZE_MUTE[10:0] - 11'd1;
-  localparam [2:0] TABLE_SATURATION = 3'd6;
+  localparam [10:0] SIZE_TX_WINDOW_M1 = `DWD_APOD_WINDOW_ENTRIES - 1;
   localparam [15:0] SATURATION_FIRST = 16'h3000;
   localparam [15:0] SATURATION_LAST = 16'h3000 + CHANNELS_MAX[15:0] - 16'd1;
   localparam [15:0] TABLE_FIRST = 16'h4000;
-  localparam [15:0] TABLE_LAST = 16'h9FFF;
+  localparam [15:0] TABLE_LAST = 16'hAFFF;
+
+  // The saturation counters ride the table bus on the one code no table uses.
+  localparam [2:0] TABLE_SATURATION = 3'd7;
 
   // register state
   reg [31:11] ring_base_lo_reg;
@@ -179,6 +182,7 @@ module dwd_regs #(
       `DWD_TABLE_IQ_FIR: table_word_ok = table_word <= SIZE_IQ_FIR_M1;
       `DWD_TABLE_TRIM: table_word_ok = table_word <= SIZE_TRIM_M1;
       `DWD_TABLE_MUTE: table_word_ok = table_word <= SIZE_MUTE_M1;
+      `DWD_TABLE_TX_WINDOW: table_word_ok = table_word <= SIZE_TX_WINDOW_M1;
       default: table_word_ok = 1'b0;
     endcase
   end
