@@ -112,8 +112,10 @@ module tb_seq;
   logic [        31:0] tbl_wdata;
   logic                tbl_ready_ingest = 0;
   logic                tbl_ready_coef = 0;
+  logic                tbl_ready_apod = 0;
   logic [        31:0] tbl_rdata_ingest = 0;
   logic [        31:0] tbl_rdata_coef = 0;
+  logic [        31:0] tbl_rdata_apod = 0;
 
   logic                tx_fire = 0;
   logic                cap_valid;
@@ -152,6 +154,7 @@ module tb_seq;
   logic [         1:0] dma_line_tag = 0;
   logic [  BEAM_W-1:0] dma_line_beam = 0;
   logic [        39:0] dma_line_addr;
+  logic                dma_line_accumulate;
 
   logic                flag_valid_window = 0;
   logic [         1:0] flag_tag_window = 0;
@@ -309,8 +312,8 @@ module tb_seq;
       .tbl_rdata_ingest(tbl_rdata_ingest),
       .tbl_ready_focus (1'b0),
       .tbl_rdata_focus (32'd0),
-      .tbl_ready_apod  (1'b0),
-      .tbl_rdata_apod  (32'd0),
+      .tbl_ready_apod  (tbl_ready_apod),
+      .tbl_rdata_apod  (tbl_rdata_apod),
       .tbl_ready_coef  (tbl_ready_coef),
       .tbl_rdata_coef  (tbl_rdata_coef),
       .tbl_ready_iq    (1'b0),
@@ -321,96 +324,97 @@ module tb_seq;
       .LANES(LANES),
       .UNITS(UNITS)
   ) u_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctrl_enable      (ctrl_enable),
-      .ctrl_abort       (ctrl_abort),
-      .ring_clear       (ring_clear),
-      .ring_base        (ring_base),
-      .ring_size        (ring_size),
-      .ring_tail        (ring_tail),
-      .ring_head        (ring_head),
-      .ring_running     (ring_running),
-      .ring_halted      (ring_halted),
-      .events_live      (events_live),
-      .capturing        (capturing),
-      .fire_debt        (fire_debt),
-      .bank_busy        (bank_busy),
-      .irq_set          (irq_set),
-      .events_done_inc  (events_done_inc),
-      .missed_fire_inc  (missed_fire_inc),
-      .ignored_fire_inc (ignored_fire_inc),
-      .overrun_inc      (overrun_inc),
-      .spread_add       (spread_add),
-      .range_inc        (range_inc),
-      .invalid_inc      (invalid_inc),
-      .tx_fire          (tx_fire),
-      .cap_valid        (cap_valid),
-      .cap_start        (cap_start),
-      .cap_drop         (cap_drop),
-      .cap_tag          (cap_tag),
-      .cap_offset       (cap_offset),
-      .cap_length       (cap_length),
-      .cap_groups       (cap_groups),
-      .cap_bank         (cap_bank),
-      .cap_begin        (cap_begin),
-      .cap_end          (cap_end),
-      .cap_report_tag   (cap_report_tag),
-      .cap_end_samples  (cap_end_samples),
-      .cap_end_early    (cap_end_early),
-      .cap_framing      (cap_framing),
-      .evt_valid        (evt_valid),
-      .evt_ready_focus  (evt_ready_focus),
-      .evt_ready_apod   (evt_ready_apod),
-      .evt_tag          (evt_tag),
-      .focus_hdr_tag    (focus_hdr_tag),
-      .focus_hdr        (focus_hdr),
-      .event_headers    (event_headers),
-      .focus_beam_rd    (focus_beam_rd),
-      .focus_beam_tag   (focus_beam_tag),
-      .focus_beam_index (focus_beam_index),
-      .focus_beam_words (focus_beam_words),
-      .apod_beam_rd     (apod_beam_rd),
-      .apod_beam_tag    (apod_beam_tag),
-      .apod_beam_index  (apod_beam_index),
-      .apod_beam_words  (apod_beam_words),
-      .dma_line_tag     (dma_line_tag),
-      .dma_line_beam    (dma_line_beam),
-      .dma_line_addr    (dma_line_addr),
-      .flag_valid_window(flag_valid_window),
-      .flag_tag_window  (flag_tag_window),
-      .flag_bits_window (flag_bits_window),
-      .flag_valid_beam  (flag_valid_beam),
-      .flag_tag_beam    (flag_tag_beam),
-      .flag_bits_beam   (flag_bits_beam),
-      .spread_count_beam(spread_count_beam),
-      .flag_valid_dma   (flag_valid_dma),
-      .flag_tag_dma     (flag_tag_dma),
-      .flag_bits_dma    (flag_bits_dma),
-      .lines_done       (lines_done),
-      .lines_done_tag   (lines_done_tag),
-      .lines_done_err   (lines_done_err),
-      .drop_valid       (drop_valid),
-      .drop_tag         (drop_tag),
-      .desc_rq_valid    (desc_rq_valid),
-      .desc_rq_ready    (rq_ready[0]),
-      .desc_rq_addr     (desc_rq_addr),
-      .desc_rq_len      (desc_rq_len),
-      .desc_rd_valid    (rd_valid[0]),
-      .desc_rd_data     (rd_data),
-      .desc_rd_last     (rd_last),
-      .desc_rd_err      (rd_err),
-      .stat_wq_valid    (stat_wq_valid),
-      .stat_wq_ready    (wq_ready[1]),
-      .stat_wq_addr     (stat_wq_addr),
-      .stat_wq_len      (stat_wq_len),
-      .stat_wd_valid    (stat_wd_valid),
-      .stat_wd_ready    (wd_ready[1]),
-      .stat_wd_data     (stat_wd_data),
-      .stat_wd_strb     (stat_wd_strb),
-      .stat_wd_last     (stat_wd_last),
-      .stat_wb_valid    (wb_valid[1]),
-      .stat_wb_err      (wb_err)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_enable        (ctrl_enable),
+      .ctrl_abort         (ctrl_abort),
+      .ring_clear         (ring_clear),
+      .ring_base          (ring_base),
+      .ring_size          (ring_size),
+      .ring_tail          (ring_tail),
+      .ring_head          (ring_head),
+      .ring_running       (ring_running),
+      .ring_halted        (ring_halted),
+      .events_live        (events_live),
+      .capturing          (capturing),
+      .fire_debt          (fire_debt),
+      .bank_busy          (bank_busy),
+      .irq_set            (irq_set),
+      .events_done_inc    (events_done_inc),
+      .missed_fire_inc    (missed_fire_inc),
+      .ignored_fire_inc   (ignored_fire_inc),
+      .overrun_inc        (overrun_inc),
+      .spread_add         (spread_add),
+      .range_inc          (range_inc),
+      .invalid_inc        (invalid_inc),
+      .tx_fire            (tx_fire),
+      .cap_valid          (cap_valid),
+      .cap_start          (cap_start),
+      .cap_drop           (cap_drop),
+      .cap_tag            (cap_tag),
+      .cap_offset         (cap_offset),
+      .cap_length         (cap_length),
+      .cap_groups         (cap_groups),
+      .cap_bank           (cap_bank),
+      .cap_begin          (cap_begin),
+      .cap_end            (cap_end),
+      .cap_report_tag     (cap_report_tag),
+      .cap_end_samples    (cap_end_samples),
+      .cap_end_early      (cap_end_early),
+      .cap_framing        (cap_framing),
+      .evt_valid          (evt_valid),
+      .evt_ready_focus    (evt_ready_focus),
+      .evt_ready_apod     (evt_ready_apod),
+      .evt_tag            (evt_tag),
+      .focus_hdr_tag      (focus_hdr_tag),
+      .focus_hdr          (focus_hdr),
+      .event_headers      (event_headers),
+      .focus_beam_rd      (focus_beam_rd),
+      .focus_beam_tag     (focus_beam_tag),
+      .focus_beam_index   (focus_beam_index),
+      .focus_beam_words   (focus_beam_words),
+      .apod_beam_rd       (apod_beam_rd),
+      .apod_beam_tag      (apod_beam_tag),
+      .apod_beam_index    (apod_beam_index),
+      .apod_beam_words    (apod_beam_words),
+      .dma_line_tag       (dma_line_tag),
+      .dma_line_beam      (dma_line_beam),
+      .dma_line_addr      (dma_line_addr),
+      .dma_line_accumulate(dma_line_accumulate),
+      .flag_valid_window  (flag_valid_window),
+      .flag_tag_window    (flag_tag_window),
+      .flag_bits_window   (flag_bits_window),
+      .flag_valid_beam    (flag_valid_beam),
+      .flag_tag_beam      (flag_tag_beam),
+      .flag_bits_beam     (flag_bits_beam),
+      .spread_count_beam  (spread_count_beam),
+      .flag_valid_dma     (flag_valid_dma),
+      .flag_tag_dma       (flag_tag_dma),
+      .flag_bits_dma      (flag_bits_dma),
+      .lines_done         (lines_done),
+      .lines_done_tag     (lines_done_tag),
+      .lines_done_err     (lines_done_err),
+      .drop_valid         (drop_valid),
+      .drop_tag           (drop_tag),
+      .desc_rq_valid      (desc_rq_valid),
+      .desc_rq_ready      (rq_ready[0]),
+      .desc_rq_addr       (desc_rq_addr),
+      .desc_rq_len        (desc_rq_len),
+      .desc_rd_valid      (rd_valid[0]),
+      .desc_rd_data       (rd_data),
+      .desc_rd_last       (rd_last),
+      .desc_rd_err        (rd_err),
+      .stat_wq_valid      (stat_wq_valid),
+      .stat_wq_ready      (wq_ready[1]),
+      .stat_wq_addr       (stat_wq_addr),
+      .stat_wq_len        (stat_wq_len),
+      .stat_wd_valid      (stat_wd_valid),
+      .stat_wd_ready      (wd_ready[1]),
+      .stat_wd_data       (stat_wd_data),
+      .stat_wd_strb       (stat_wd_strb),
+      .stat_wd_last       (stat_wd_last),
+      .stat_wb_valid      (wb_valid[1]),
+      .stat_wb_err        (wb_err)
   );
 
   dwd_axi_master u_axi (
@@ -696,12 +700,15 @@ module tb_seq;
 
   typedef struct {
     int index;
+    int beams;
     logic [31:0] control;
     logic [39:0] line0;
     logic [159:0] beam0;
+    logic [31:0] accumulate;
   } expect_t;
 
   expect_t offer_expect[$];
+  int line_checks = 0;
   int taken_tags[$];
   int taken_count = 0;
   int drops_seen = 0;
@@ -781,7 +788,25 @@ module tb_seq;
       apod_beam_rd  = 0;
       check(focus_beam_words == exp.beam0 && apod_beam_words == exp.beam0, $sformatf(
             "beam entry of ring index %0d", exp.index));
-      repeat (dma_delay) @(negedge clk);
+
+      // line address and write or accumulate of every beam, one beam per
+      // cycle inside the usual delay
+      for (int beam = 0; beam < exp.beams; beam++) begin
+        dma_line_beam = BEAM_W'(beam);
+        #1;
+        line_checks++;
+        check(dma_line_addr == line_addr(exp.index, beam), $sformatf(
+              "line address of beam %0d of ring index %0d", beam, exp.index));
+        check(dma_line_accumulate == exp.accumulate[beam], $sformatf(
+              "beam %0d of ring index %0d %s",
+              beam,
+              exp.index,
+              exp.accumulate[beam] ? "accumulates" : "writes"
+              ));
+        @(negedge clk);
+      end
+      dma_line_beam = 0;
+      repeat (dma_delay - exp.beams) @(negedge clk);
       while (engine_stall && !dropped_tag[tag]) @(negedge clk);
       line_error = 0;
       if (!dropped_tag[tag]) begin
@@ -862,12 +887,31 @@ module tb_seq;
   // Table owners: coefficient table and ingest (trims and saturation counters)
 
   logic [31:0] coef_store[int];
+  logic [31:0] tx_window_store[int];
+  logic [2:0] last_table;
+  logic last_bank;
+  logic [10:0] last_word;
+  bit last_write;
 
   always @(posedge clk) begin
     tbl_ready_coef   <= 0;
     tbl_ready_ingest <= 0;
-    if (tbl_valid && !tbl_ready_coef && !tbl_ready_ingest && ($urandom % 3 == 0)) begin
-      if (tbl_table == 3'd2) begin
+    tbl_ready_apod   <= 0;
+    if (tbl_valid) begin
+      last_table = tbl_table;
+      last_bank  = tbl_bank;
+      last_word  = tbl_addr;
+      last_write = tbl_write;
+    end
+    if (tbl_valid && !tbl_ready_coef && !tbl_ready_ingest && !tbl_ready_apod &&
+        ($urandom % 3 == 0)) begin
+      if (tbl_table == 3'd6) begin
+        tbl_ready_apod <= 1;
+        if (tbl_write) tx_window_store[{tbl_bank, tbl_addr}] = tbl_wdata;
+        tbl_rdata_apod <= tx_window_store.exists(
+            {tbl_bank, tbl_addr}
+        ) ? tx_window_store[{tbl_bank, tbl_addr}] : 32'd0;
+      end else if (tbl_table == 3'd2) begin
         tbl_ready_coef <= 1;
         if (tbl_write) coef_store[{tbl_bank, tbl_addr}] = tbl_wdata;
         tbl_rdata_coef <= coef_store.exists(
@@ -974,6 +1018,9 @@ module tb_seq;
 
   logic [31:0] control_of[int];
   logic [127:0] expected_status[int];
+  int beams_of[int];
+  logic [159:0] beam0_of[int];
+  logic [31:0] accumulate_of[int];
 
   function automatic logic [39:0] slot_addr(input int index);
     return RING_BASE + 40'(index) * 2048;
@@ -983,11 +1030,12 @@ module tb_seq;
     return LINE_BASE + 40'(index) * 40'h10000 + 40'(beam) * 40'h1000;
   endfunction
 
-  function automatic logic [159:0] beam_words(input int index, input int beam, input int sin);
+  function automatic logic [159:0] beam_words(input int index, input int beam, input int sin,
+                                              input int cos);
     logic [159:0] words;
     words[31:0] = 32'h0001_0000 + index * 16 + beam;
     words[63:32] = 32'h0002_0000 + index * 16 + beam;
-    words[95:64] = {16'h7000, 16'(sin)};
+    words[95:64] = {16'(cos), 16'(sin)};
     words[127:96] = 32'h0003_0000 + beam;
     words[159:128] = 32'h0000_0100 + beam;
     return words;
@@ -1005,8 +1053,22 @@ module tb_seq;
     int scale;
     int slope;
     int tx_sin;
+    int tx_cos;
     int beam_sin;
+    int beam_cos;
     bit misalign;
+    // one beam with a direction of its own, none when negative
+    int odd_beam;
+    int odd_sin;
+    int odd_cos;
+    // transmit model 3 words and beam MODE words, left as junk when clear
+    bit rtb_fields;
+    int lines;
+    int focus;
+    int zone;
+    bit per_beam;
+    int set;
+    logic [31:0] modes;
   } desc_t;
 
   function automatic desc_t good_desc();
@@ -1022,41 +1084,120 @@ module tb_seq;
     d.scale = 'h10000;
     d.slope = 'h4000;
     d.tx_sin = -1000;
+    d.tx_cos = 'h7000;
     d.beam_sin = 23170;
+    d.beam_cos = 'h7000;
     d.misalign = 0;
+    d.odd_beam = -1;
+    d.odd_sin = 0;
+    d.odd_cos = 0;
+    d.rtb_fields = 0;
+    d.lines = 0;
+    d.focus = 0;
+    d.zone = 0;
+    d.per_beam = 0;
+    d.set = 0;
+    d.modes = 0;
     return d;
+  endfunction
+
+  // A valid model 3 event: transmit straight down, beams parallel to it,
+  // 16 lines, focus at 30 mm and a zone of 7.2 mm
+  function automatic desc_t virtual_desc();
+    desc_t d = good_desc();
+    d.tx_model = 3;
+    d.tx_sin = 0;
+    d.tx_cos = 32767;
+    d.beam_sin = 0;
+    d.beam_cos = 32767;
+    d.rtb_fields = 1;
+    d.lines = 16;
+    d.focus = 30 * 4096;
+    d.zone = 29491;
+    return d;
+  endfunction
+
+  function automatic int beam_sin_of(input desc_t d, input int beam);
+    return (beam == d.odd_beam) ? d.odd_sin : d.beam_sin;
+  endfunction
+
+  function automatic int beam_cos_of(input desc_t d, input int beam);
+    return (beam == d.odd_beam) ? d.odd_cos : d.beam_cos;
+  endfunction
+
+  // Validation as the interface states it, written apart from the RTL
+  function automatic bit descriptor_valid(input desc_t d);
+    int passes = (d.beams + UNITS - 1) / UNITS;
+    bit ok = d.beams >= 1 && d.beams <= BEAMS_MAX && d.groups >= 1 && d.groups <= GROUPS_MAX &&
+        d.tx_model <= 3 && d.length >= 1 && d.cycles >= 8 && d.cycles <= 48 &&
+        d.groups * passes <= d.cycles && d.scale != 0 && d.slope != 0 && !d.misalign &&
+        d.tx_sin >= -23170 && d.tx_sin <= 23170;
+    for (int b = 0; b < d.beams && b < BEAMS_MAX; b++) begin
+      ok = ok && beam_sin_of(d, b) >= -23170 && beam_sin_of(d, b) <= 23170;
+    end
+    if (d.tx_model == 3) begin
+      longint us = longint'(d.tx_sin);
+      longint uc = longint'(d.tx_cos);
+      ok = ok && d.lines >= 1 && d.lines <= 32 && (d.focus % (1 << 20)) != 0 &&
+          (d.zone % (1 << 20)) != 0 && us * us + uc * uc <= (longint'(1) << 30);
+      for (int b = 0; b < d.beams && b < BEAMS_MAX; b++) begin
+        longint ds = longint'(beam_sin_of(d, b));
+        longint dc = longint'(beam_cos_of(d, b));
+        ok = ok && ds * ds + dc * dc <= (longint'(1) << 30) && ds * us + dc * uc >= 1063283884;
+      end
+    end
+    return ok;
   endfunction
 
   task automatic put_desc(input int index, input desc_t d);
     logic [39:0] slot = slot_addr(index);
     logic [31:0] control;
     control = 32'(d.beams) | (32'(d.groups) << 6) | (32'(d.tx_model) << 11) |
-        (32'(d.bank) << 14) | (32'(d.irq_bit) << 15) | (32'd3 << 16) | (32'(d.compound) << 24);
+        (32'(d.bank) << 14) | (32'(d.irq_bit) << 15) | (32'd3 << 16) | (32'(d.per_beam) << 19) |
+        (32'(d.set) << 20) | (32'(d.compound) << 24);
     control_of[index] = control;
+    beams_of[index] = d.beams;
+    beam0_of[index] = beam_words(index, 0, beam_sin_of(d, 0), beam_cos_of(d, 0));
+    for (int b = 0; b < 32; b++) begin
+      accumulate_of[index][b] = d.per_beam ? d.modes[b] : (d.compound != 0);
+    end
     for (int w = 0; w < 512; w++) mem_put32(slot + 40'(w * 4), 32'hDEAD_0000 + w);
     mem_put32(slot + 0, control);
     mem_put32(slot + 4, 32'(d.length) << 16 | 32'd5);
     mem_put32(slot + 8, 32'd511);
     mem_put32(slot + 12, 32'(d.cycles) | (32'd7 << 16));
     mem_put32(slot + 16, 32'(d.scale));
-    mem_put32(slot + 20, {16'h7000, 16'(d.tx_sin)});
+    mem_put32(slot + 20, {16'(d.tx_cos), 16'(d.tx_sin)});
     mem_put32(slot + 44, {16'h0, 16'(d.slope)});
+    if (d.rtb_fields) begin
+      mem_put32(slot + 60, 32'(d.focus));
+      mem_put32(slot + 64, 32'(d.zone));
+      mem_put32(slot + 68, (32'(d.lines) << 16) | 32'h2AAB);
+      mem_put32(slot + 72, 32'h0000_0800);
+      mem_put32(slot + 76, 32'h0000_04CD);
+      mem_put32(slot + 80, 32'h0000_1000);
+    end
     for (int b = 0; b < BEAMS_MAX; b++) begin
-      logic [159:0] words = beam_words(index, b, d.beam_sin);
+      logic [159:0] words = beam_words(index, b, beam_sin_of(d, b), beam_cos_of(d, b));
       logic [ 39:0] line = line_addr(index, b) + ((d.misalign && b == 1) ? 40'd8 : 40'd0);
       for (int w = 0; w < 5; w++) mem_put32(slot + 40'(128 + 32 * b + 4 * w), words[w*32+:32]);
       mem_put32(slot + 40'(128 + 32 * b + 20), line[31:0]);
       mem_put32(slot + 40'(128 + 32 * b + 24), {24'hABCDEF, line[39:32]});
+      if (d.rtb_fields) begin
+        mem_put32(slot + 40'(128 + 32 * b + 28), 32'h5A5A_0000 | (32'(b) << 4) | 32'(d.modes[b]));
+      end
     end
   endtask
 
   // A fire that binds to a valid event is expected on the engine side.
   task automatic expect_offer(input int index);
     expect_t e;
-    e.index   = index;
+    e.index = index;
+    e.beams = beams_of[index];
     e.control = control_of[index];
-    e.line0   = line_addr(index, 0);
-    e.beam0   = beam_words(index, 0, 23170);
+    e.line0 = line_addr(index, 0);
+    e.beam0 = beam0_of[index];
+    e.accumulate = accumulate_of[index];
     offer_expect.push_back(e);
   endtask
 
@@ -1253,6 +1394,131 @@ module tb_seq;
     check_status(follow);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Compounding sets, kept here by the rule of the interface: a failed event
+  // sets its set's broken bit, the set's next index-0 event clears it, and an
+  // event of index above 0 is flagged with its own set's bit. A set is known
+  // once an index-0 event of it has run here or after a reset.
+
+  localparam logic [10:0] F_FAILED = F_INVALID | F_MISSED | F_OVERRUN | F_BUS_ERROR | F_ABORTED;
+
+  bit set_broken[4];
+  bit set_known [4];
+
+  function automatic logic [10:0] compound_flags(input desc_t d, input logic [10:0] flags);
+    bit broken;
+    check(d.compound == 0 || set_known[d.set], $sformatf(
+          "state of set %0d known before an event of index %0d", d.set, d.compound));
+    broken = (d.compound != 0) && set_broken[d.set];
+    set_broken[d.set] = ((d.compound != 0) && set_broken[d.set]) || ((flags & F_FAILED) != 0);
+    set_known[d.set] = 1;
+    return flags | (broken ? F_BROKEN : 11'd0);
+  endfunction
+
+  // Events of one batch are all placed in the ring before the first fire, so
+  // later ones are fetched before earlier ones complete. Each fire waits for
+  // its own descriptor's commit, and a BUS_ERROR report can be sent for any
+  // of them once it has been taken.
+  desc_t batch[$];
+  bit batch_bus_error[$];
+
+  task automatic run_batch();
+    int first;
+    int count;
+    int fire_of[$];
+    logic [10:0] flags;
+    first = int'(ring_head);
+    count = batch.size();
+    for (int i = 0; i < count; i++) begin
+      put_desc((first + i) % RING_SIZE, batch[i]);
+      commit_cycle.delete((first + i) % RING_SIZE);
+    end
+    reg_write(RING_TAIL, (first + count) % RING_SIZE);
+    for (int i = 0; i < count; i++) begin
+      int slot = (first + i) % RING_SIZE;
+      int cycles = 0;
+      while (!commit_cycle.exists(
+          slot
+      ) && cycles < TIMEOUT) begin
+        @(negedge clk);
+        cycles++;
+      end
+      check(commit_cycle.exists(slot), $sformatf("slot %0d fetched", slot));
+      if (descriptor_valid(batch[i])) expect_offer(slot);
+      taken_before = taken_count;
+      fire();
+      fires++;
+      fire_of.push_back(fires);
+      if (batch_bus_error[i]) begin
+        while (taken_count == taken_before) @(negedge clk);
+        @(negedge clk);
+        flag_valid_dma = 1;
+        flag_tag_dma   = 2'(cap_latest_tag);
+        flag_bits_dma  = F_BUS_ERROR;
+        @(negedge clk);
+        flag_valid_dma = 0;
+      end
+      idle(60);
+    end
+    wait_head((first + count) % RING_SIZE);
+    for (int i = 0; i < count; i++) begin
+      bit valid = descriptor_valid(batch[i]);
+      flags = (valid ? 11'd0 : F_INVALID) | (batch_bus_error[i] ? F_BUS_ERROR : 11'd0);
+      expect_status((first + i) % RING_SIZE, compound_flags(batch[i], flags), 0, valid ? 20 : 0,
+                    fire_of[i]);
+      check_status((first + i) % RING_SIZE);
+    end
+    batch.delete();
+    batch_bus_error.delete();
+  endtask
+
+  task automatic add_to_batch(input desc_t d, input bit bus_error = 0);
+    batch.push_back(d);
+    batch_bus_error.push_back(bus_error);
+  endtask
+
+  task automatic single_event(input desc_t d);
+    add_to_batch(d);
+    run_batch();
+  endtask
+
+  // A descriptor case of transmit model 3. The rules of the interface decide
+  // whether it is INVALID, and the case states which way it is meant to go.
+  int virtual_cases = 0;
+
+  task automatic validation_case(input string name, input desc_t d, input bit intended);
+    check(descriptor_valid(d) == intended, $sformatf(
+          "model 3 case '%s' is meant to be %s", name, intended ? "valid" : "invalid"));
+    $display("[%0t] validation: %s (%s)", $time, name, intended ? "valid" : "invalid");
+    virtual_cases++;
+    single_event(d);
+  endtask
+
+  // Table 6 access expected on the table bus, or refused with PSLVERR
+  task automatic tx_window_write(input int bank, input int word, input logic [31:0] value,
+                                 input bit refused = 0);
+    logic [17:0] addr = 18'h28000 + 18'(bank) * 18'h2000 + 18'(word) * 4;
+    last_table = 0;
+    reg_write(addr, value, refused);
+    if (!refused) begin
+      check(last_table == 3'd6 && last_bank == 1'(bank) && last_word == 11'(word) && last_write,
+            $sformatf("write 0x%05h reaches table 6 bank %0d word %0d", addr, bank, word));
+    end
+  endtask
+
+  task automatic tx_window_expect(input int bank, input int word, input logic [31:0] value);
+    logic [17:0] addr = 18'h28000 + 18'(bank) * 18'h2000 + 18'(word) * 4;
+    reg_expect(addr, value);
+    check(last_table == 3'd6 && last_bank == 1'(bank) && last_word == 11'(word) && !last_write,
+          $sformatf("read 0x%05h reaches table 6 bank %0d word %0d", addr, bank, word));
+  endtask
+
+  task automatic tx_window_refused(input int bank, input int word);
+    logic [17:0] addr = 18'h28000 + 18'(bank) * 18'h2000 + 18'(word) * 4;
+    reg_read(addr, data, 1);
+    reg_write(addr, 32'h1111, 1);
+  endtask
+
   initial begin
     for (int i = 0; i < 64; i++) mem[longint'((SCRATCH_BASE>>4)+i)] = {4{$urandom}};
     repeat (5) @(negedge clk);
@@ -1272,7 +1538,7 @@ module tb_seq;
     reg_read(18'h030, data, 1);
     reg_read(18'h068, data, 1);
     reg_read(18'h00100, data, 1);
-    reg_read(18'h28000, data, 1);
+    reg_read(18'h2C000, data, 1);
     reg_write(IRQ_ENABLE, 32'h1F, 0, 4'h2);
     reg_expect(IRQ_ENABLE, 0);
     reg_write(IRQ_ENABLE, 32'h1F);
@@ -1298,8 +1564,8 @@ module tb_seq;
     reg_write(18'h10000 + 18'h4000 * 2 + 18'd16, 32'h1, 1, 4'h7);
     reg_read(18'h10000 + 18'h4000 * 3 + 18'd64, data, 1);
     reg_expect(18'h10000 + 18'h4000 * 3 + 18'd60, {13'd0, 3'd3, 5'd0, 11'd15});
-    reg_read(18'h10000 + 18'h4000 * 6, data, 1);
-    reg_expect(18'h0C000 + 18'd20, {13'd0, 3'd6, 5'd0, 11'd5});
+    reg_read(18'h10000 + 18'h4000 * 7, data, 1);
+    reg_expect(18'h0C000 + 18'd20, {13'd0, 3'd7, 5'd0, 11'd5});
     reg_read(18'h0C000 + 18'(4 * LANES * GROUPS_MAX), data, 1);
 
     // basic ring: three events, fetch ahead, fires spaced so captures finish
@@ -2039,6 +2305,290 @@ module tb_seq;
           "abort around the status issue, AW held 400 cycles: first AWVALID %0d cycles after the hand-off",
           issue_at - handoff_at);
     end
+
+    // Transmit model 3 validation, each rule alone at and beyond its limit.
+    // The second round sends every read beat at once, so the last beam's
+    // products are still in flight in the check cycle.
+    comp_pause = 1;
+    for (int round = 0; round < 2; round++) begin
+      $display("[%0t] model 3 validation, %s read beats", $time, round ? "steady" : "random");
+      read_steady = round == 1;
+      d = virtual_desc();
+      validation_case("reference", d, 1);
+      d.lines = 1;
+      validation_case("one line per event", d, 1);
+      d.lines = 32;
+      validation_case("32 lines per event", d, 1);
+      d.lines = 0;
+      validation_case("no lines per event", d, 0);
+      d.lines = 33;
+      validation_case("33 lines per event", d, 0);
+      d = virtual_desc();
+      d.focus = 1;
+      validation_case("focal distance of one step", d, 1);
+      d.focus = 0;
+      validation_case("focal distance zero", d, 0);
+      d.focus = 1 << 20;
+      validation_case("focal distance zero with bit 20 set", d, 0);
+      d = virtual_desc();
+      d.zone = 1;
+      validation_case("zone of one step", d, 1);
+      d.zone = 0;
+      validation_case("zone zero", d, 0);
+      d.zone = 1 << 20;
+      validation_case("zone zero with bit 20 set", d, 0);
+
+      // (0, -32768) has length one exactly and lies on its own axis
+      d = virtual_desc();
+      d.tx_cos = -32768;
+      d.beam_cos = -32768;
+      validation_case("directions of length one", d, 1);
+      d.tx_sin = 1;
+      validation_case("transmit direction longer than one", d, 0);
+      d.tx_sin   = 0;
+      d.odd_beam = d.beams - 1;
+      d.odd_sin  = 1;
+      d.odd_cos  = -32768;
+      validation_case("last beam longer than one", d, 0);
+      d.odd_beam = 0;
+      validation_case("first beam longer than one", d, 0);
+
+      // d.u of 1063283884 exactly and one below it
+      d = virtual_desc();
+      d.tx_sin = 2;
+      d.tx_cos = 32767;
+      d.beam_sin = -2633;
+      d.beam_cos = 32450;
+      validation_case("every beam at 8 degrees", d, 1);
+      d = virtual_desc();
+      d.tx_sin = 3;
+      d.tx_cos = 32766;
+      d.odd_beam = d.beams - 1;
+      d.odd_sin = -1861;
+      d.odd_cos = 32451;
+      validation_case("last beam just past 8 degrees", d, 0);
+      d.odd_beam = UNITS;
+      validation_case("first beam of the second pass just past 8 degrees", d, 0);
+      d.odd_beam = d.beams;
+      validation_case("beam past the beam count just past 8 degrees", d, 1);
+      d = virtual_desc();
+      d.beam_cos = -32767;
+      validation_case("beams against the transmit axis", d, 0);
+
+      // models 0 to 2 take none of these rules
+      d = virtual_desc();
+      d.lines = 0;
+      d.focus = 0;
+      d.zone = 0;
+      d.tx_cos = -32768;
+      d.tx_sin = 5;
+      d.odd_beam = 1;
+      d.odd_sin = 1;
+      d.odd_cos = 1;
+      for (int model = 0; model < 3; model++) begin
+        d.tx_model = model;
+        validation_case($sformatf("model %0d with every model 3 rule broken", model), d, 1);
+      end
+    end
+    read_steady = 0;
+    reg_write(INVALID_EVENTS, 0);
+
+    // dma_line_accumulate: the MODE words with CONTROL bit 19, else the index
+    $display("[%0t] %s", $time, "per-beam write or accumulate");
+    d = good_desc();
+    d.rtb_fields = 1;
+    d.per_beam = 1;
+    d.modes = 32'h5555_5555;
+    single_event(d);
+    d.compound = 7;
+    d.modes = 32'h0000_0001 << (d.beams - 1);
+    single_event(d);
+    d.per_beam = 0;
+    d.compound = 0;
+    d.modes = '1;
+    single_event(d);
+    d = virtual_desc();
+    d.compound = 2;
+    d.modes = 0;
+    single_event(d);
+    d = virtual_desc();
+    d.beams = BEAMS_MAX;
+    d.cycles = 16;
+    d.per_beam = 1;
+    d.set = 3;
+    d.modes = 32'hC3A5_96E1;
+    single_event(d);
+    d.per_beam = 0;
+    d.compound = 0;
+    d.set = 2;
+    single_event(d);
+    check(line_checks > 0, "line addresses checked");
+
+    // Interleaved sets: R is set 1 and P set 0, the compounding index in
+    // parentheses. First R0 fails, so R1 and R2 are broken and P is not.
+    $display("[%0t] %s", $time, "compounding sets, R0(0) fails");
+    d = good_desc();
+    d.set = 1;
+    d.groups = 0;
+    add_to_batch(d);
+    d.groups   = 4;
+    d.compound = 1;
+    add_to_batch(d);
+    d.set = 0;
+    d.compound = 0;
+    add_to_batch(d);
+    d.compound = 1;
+    add_to_batch(d);
+    d.set = 1;
+    add_to_batch(d);
+    run_batch();
+
+    // then R1 fails and P0 has a bus error
+    $display("[%0t] %s", $time, "compounding sets, R1(1) and P0(0) fail");
+    d = good_desc();
+    d.set = 1;
+    add_to_batch(d);
+    d = virtual_desc();
+    d.set = 1;
+    d.compound = 1;
+    d.lines = 0;
+    add_to_batch(d);
+    d = good_desc();
+    add_to_batch(d, 1);
+    d.compound = 1;
+    add_to_batch(d);
+    d.set = 1;
+    add_to_batch(d);
+    run_batch();
+
+    // sets 2 and 3, with a MISSED event in set 2
+    $display("[%0t] %s", $time, "compounding sets, a MISSED event in set 2");
+    d = good_desc();
+    d.set = 2;
+    single_event(d);
+    d.set = 3;
+    single_event(d);
+    fire();
+    fires++;
+    idle(4);
+    reg_expect(FIRE_DEBT, 1);
+    begin
+      int slot;
+      slot = int'(ring_head);
+      d.set = 2;
+      d.compound = 1;
+      put_desc(slot, d);
+      reg_write(RING_TAIL, (slot + 1) % RING_SIZE);
+      wait_head((slot + 1) % RING_SIZE);
+      expect_status(slot, compound_flags(d, F_MISSED), 0, 0, fires);
+      check_status(slot);
+    end
+    d.compound = 2;
+    single_event(d);
+    d.set = 3;
+    single_event(d);
+    d.set = 0;
+    single_event(d);
+    d.set = 1;
+    single_event(d);
+    comp_pause = 0;
+
+    // transmit window table: mapping, busy banks and the unmapped range
+    $display("[%0t] %s", $time, "transmit window table");
+    for (int bank = 0; bank < 2; bank++) begin
+      tx_window_write(bank, 0, 32'h0000_1000 + bank);
+      tx_window_write(bank, 255, 32'h0000_FF00 + bank);
+      tx_window_write(bank, 17, 32'h0000_0170 + bank, 0);
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      tx_window_expect(bank, 0, 32'h0000_1000 + bank);
+      tx_window_expect(bank, 255, 32'h0000_FF00 + bank);
+      tx_window_expect(bank, 17, 32'h0000_0170 + bank);
+      tx_window_refused(bank, 256);
+      tx_window_refused(bank, 2047);
+      reg_write(18'h28000 + 18'(bank) * 18'h2000 + 18'd8, 32'h2222, 1, 4'h3);
+      tx_window_expect(bank, 2, 0);
+    end
+    reg_read(18'h2C000, data, 1);
+    reg_write(18'h2C000, 32'h1, 1);
+    reg_read(18'h2FFFC, data, 1);
+    reg_read(18'h3FFFC, data, 1);
+    reg_write(18'h3FFFC, 32'h1, 1);
+
+    // bank 0 busy with a fetched event, then bank 1 with an invalid one
+    begin
+      int slot;
+      slot = int'(ring_head);
+      d = good_desc();
+      put_desc(slot, d);
+      reg_write(RING_TAIL, (slot + 1) % RING_SIZE);
+      wait_fetched(1);
+      reg_expect(BANK_BUSY, 1);
+      tx_window_refused(0, 0);
+      tx_window_expect(1, 0, 32'h0000_1001);
+      tx_window_write(1, 1, 32'h0000_0011);
+      expect_offer(slot);
+      fire();
+      fires++;
+      expect_status(slot, compound_flags(d, 0), 0, 20, fires);
+      wait_head((slot + 1) % RING_SIZE);
+      check_status(slot);
+      tx_window_expect(0, 0, 32'h0000_1000);
+
+      slot = int'(ring_head);
+      d.bank = 1;
+      d.groups = 0;
+      put_desc(slot, d);
+      reg_write(RING_TAIL, (slot + 1) % RING_SIZE);
+      wait_fetched(1);
+      reg_expect(BANK_BUSY, 2);
+      tx_window_refused(1, 1);
+      tx_window_expect(0, 255, 32'h0000_FF00);
+      fire();
+      fires++;
+      expect_status(slot, compound_flags(d, F_INVALID), 0, 0, fires);
+      wait_head((slot + 1) % RING_SIZE);
+      check_status(slot);
+      tx_window_expect(1, 1, 32'h0000_0011);
+    end
+
+    // every set broken, then a reset clears all four
+    $display("[%0t] %s", $time, "reset clears the broken sets");
+    d = good_desc();
+    d.groups = 0;
+    for (int set = 0; set < 4; set++) begin
+      d.set = set;
+      add_to_batch(d);
+    end
+    run_batch();
+    check(u_seq.u_status.broken_reg == 4'hF, "every set broken before the reset");
+    comp_pause = 1;
+    reg_write(CTRL, 0);
+    wait_live(0);
+    idle(200);
+    rst_n = 0;
+    idle(5);
+    outstanding_reads = 0;
+    outstanding_writes = 0;
+    rst_n = 1;
+    for (int set = 0; set < 4; set++) begin
+      set_broken[set] = 0;
+      set_known[set]  = 1;
+    end
+    reg_write(IRQ_ENABLE, 32'h1F);
+    reg_write(RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(RING_BASE_HI, {24'd0, RING_BASE[39:32]});
+    reg_write(RING_SIZE_REG, RING_SIZE);
+    reg_write(CTRL, 1);
+    fires = 0;
+    d = good_desc();
+    d.compound = 1;
+    for (int set = 0; set < 4; set++) begin
+      d.set = set;
+      add_to_batch(d);
+    end
+    run_batch();
+    comp_pause = 0;
 
     // a new ring size clears head and tail
     reg_write(CTRL, 0);
