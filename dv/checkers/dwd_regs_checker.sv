@@ -84,10 +84,27 @@ module dwd_regs_checker (
   logic [1:0] busy_before;
   always @(posedge clk) busy_before <= bank_busy;
 
+  // Code 7 carries the saturation counters, which are not banked
+  localparam logic [2:0] TABLE_SATURATION = 3'd7;
+
   table_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       tbl_valid
-  ) && (tbl_table < 3'd6) |-> !busy_before[tbl_bank]);
+  ) && (tbl_table != TABLE_SATURATION) |-> !busy_before[tbl_bank]);
+
+  tx_window_word_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_valid && (tbl_table == `DWD_TABLE_TX_WINDOW) |->
+      tbl_addr < 11'(`DWD_APOD_WINDOW_ENTRIES));
+
+  saturation_unbanked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_valid && (tbl_table == TABLE_SATURATION) |-> !tbl_bank);
+
+  // nothing is mapped from 0x2C000
+  unmapped_top_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_pready && (s_apb_paddr >= 18'h2C000) |-> s_apb_pslverr);
 
   // register state
   irq_follows_status :

@@ -2,60 +2,68 @@
 `include "dwd_defs.vh"
 
 module dwd_seq_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ctrl_enable,
-    input logic         ctrl_abort,
-    input logic         ring_clear,
-    input logic [ 39:0] ring_base,
-    input logic [ 11:0] ring_head,
-    input logic         tx_fire,
-    input logic         cap_valid,
-    input logic         cap_start,
-    input logic         cap_drop,
-    input logic [  1:0] cap_tag,
-    input logic         cap_end,
-    input logic [  1:0] cap_report_tag,
-    input logic         fire_bind,
-    input logic         fire_owe,
-    input logic         fire_ignore,
-    input logic         bind_commit,
-    input logic [  1:0] fire_tag,
-    input logic [  3:0] fired,
-    input logic [  3:0] live_mask,
-    input logic [  2:0] alloc_ptr,
-    input logic [  2:0] fire_ptr,
-    input logic [  2:0] evt_ptr,
-    input logic [  2:0] done_ptr,
-    input logic         stat_done,
-    input logic         fetch_idle,
-    input logic         commit,
-    input logic         read_error,
-    input logic         evt_valid,
-    input logic         evt_ready_focus,
-    input logic         evt_ready_apod,
-    input logic [  1:0] evt_tag,
-    input logic         desc_rq_valid,
-    input logic         desc_rq_ready,
-    input logic [ 39:0] desc_rq_addr,
-    input logic [  7:0] desc_rq_len,
-    input logic         stat_wq_valid,
-    input logic         stat_wq_ready,
-    input logic [ 39:0] stat_wq_addr,
-    input logic [  7:0] stat_wq_len,
-    input logic         stat_wd_valid,
-    input logic         stat_wd_ready,
-    input logic [127:0] stat_wd_data,
-    input logic         stat_wd_last,
-    input logic         head_ready,
-    input logic         head_aborted,
-    input logic [ 10:0] head_unit_flags,
-    input logic [ 11:0] head_index,
-    input logic [ 31:0] head_spread,
-    input logic [ 15:0] head_samples,
-    input logic [ 31:0] head_fire_seq,
-    input logic         drop_valid,
-    input logic [  1:0] drop_tag
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  ctrl_enable,
+    input logic                  ctrl_abort,
+    input logic                  ring_clear,
+    input logic [          39:0] ring_base,
+    input logic [          11:0] ring_head,
+    input logic                  tx_fire,
+    input logic                  cap_valid,
+    input logic                  cap_start,
+    input logic                  cap_drop,
+    input logic [           1:0] cap_tag,
+    input logic                  cap_end,
+    input logic [           1:0] cap_report_tag,
+    input logic                  fire_bind,
+    input logic                  fire_owe,
+    input logic                  fire_ignore,
+    input logic                  bind_commit,
+    input logic [           1:0] fire_tag,
+    input logic [           3:0] fired,
+    input logic [           3:0] live_mask,
+    input logic [           2:0] alloc_ptr,
+    input logic [           2:0] fire_ptr,
+    input logic [           2:0] evt_ptr,
+    input logic [           2:0] done_ptr,
+    input logic                  stat_done,
+    input logic                  fetch_idle,
+    input logic                  commit,
+    input logic                  commit_ok,
+    input logic                  read_error,
+    input logic                  evt_valid,
+    input logic                  evt_ready_focus,
+    input logic                  evt_ready_apod,
+    input logic [           1:0] evt_tag,
+    input logic                  desc_rq_valid,
+    input logic                  desc_rq_ready,
+    input logic [          39:0] desc_rq_addr,
+    input logic [           7:0] desc_rq_len,
+    input logic                  stat_wq_valid,
+    input logic                  stat_wq_ready,
+    input logic [          39:0] stat_wq_addr,
+    input logic [           7:0] stat_wq_len,
+    input logic                  stat_wd_valid,
+    input logic                  stat_wd_ready,
+    input logic [         127:0] stat_wd_data,
+    input logic                  stat_wd_last,
+    input logic                  head_ready,
+    input logic                  head_aborted,
+    input logic [          10:0] head_unit_flags,
+    input logic [          11:0] head_index,
+    input logic [          31:0] head_spread,
+    input logic [          15:0] head_samples,
+    input logic [          31:0] head_fire_seq,
+    input logic                  drop_valid,
+    input logic [           1:0] drop_tag,
+    input logic                  head_compound,
+    input logic [           1:0] head_set,
+    input logic [          31:0] line_control,
+    input logic                  dma_line_accumulate,
+    input logic [           4:0] dma_line_beam,
+    input logic [           1:0] dma_line_tag,
+    input logic [`DWD_HDR_W-1:0] alloc_header
 );
 
   wire [2:0] live = alloc_ptr - done_ptr;
@@ -295,61 +303,113 @@ module dwd_seq_checker (
   enable_needs_empty_table :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ctrl_enable) |-> live == 3'd0);
 
+  // Broken bits of the compounding sets, rebuilt from the records written. A
+  // failed record sets its set's bit, and an index-0 record clears it unless
+  // it failed itself.
+  localparam logic [10:0] FAIL_FLAGS = (11'd1 << `DWD_ST_INVALID) | (11'd1 << `DWD_ST_MISSED) |
+      (11'd1 << `DWD_ST_OVERRUN) | (11'd1 << `DWD_ST_BUS_ERROR) | (11'd1 << `DWD_ST_ABORTED);
+
+  logic [3:0] set_broken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) set_broken <= 4'd0;
+    else if (stat_wd_valid && stat_wd_ready) begin
+      set_broken[head_set] <= (head_compound && set_broken[head_set]) ||
+          (|(stat_wd_data[10:0] & FAIL_FLAGS));
+    end
+  end
+
+  record_broken_by_own_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_wd_valid |-> stat_wd_data[`DWD_ST_COMPOUND_BROKEN] == (head_compound && set_broken[head_set]))
+  else $error("COMPOUND_BROKEN differs from the broken bit of the record's set");
+
+  // Without CONTROL bit 19 every line of a live event follows the index
+  wire [5:0] line_beams = line_control[`DWD_CTL_BEAMS];
+
+  line_accumulate_by_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_mask[dma_line_tag] && !line_control[`DWD_CTL_PER_BEAM] &&
+      ({1'b0, dma_line_beam} < line_beams) |->
+      dma_line_accumulate == (line_control[`DWD_CTL_COMPOUND] != 8'd0))
+  else $error("line accumulates against the compounding index");
+
+  // a committed model 3 event has its lines, focus and zone
+  wire [31:0] alloc_control = alloc_header[`DWD_HDR_CONTROL*32+:32];
+  wire [31:0] alloc_tx_aperture = alloc_header[`DWD_HDR_TX_APERTURE*32+:32];
+  wire [ 5:0] alloc_lines = alloc_tx_aperture[`DWD_TXA_LINES];
+
+  virtual_commit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_ok && (alloc_control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL) |->
+      (alloc_lines >= 6'd1) && (alloc_lines <= 6'd32) &&
+      (alloc_header[`DWD_HDR_FOCUS*32+:`DWD_POS_W] != '0) &&
+      (alloc_header[`DWD_HDR_ZONE*32+:`DWD_POS_W] != '0))
+  else $error("model 3 event committed valid with lines, focus or zone out of range");
+
 endmodule
 
 bind dwd_seq dwd_seq_checker u_seq_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ctrl_enable    (ctrl_enable),
-    .ctrl_abort     (ctrl_abort),
-    .ring_clear     (ring_clear),
-    .ring_base      (ring_base),
-    .ring_head      (ring_head),
-    .tx_fire        (tx_fire),
-    .cap_valid      (cap_valid),
-    .cap_start      (cap_start),
-    .cap_drop       (cap_drop),
-    .cap_tag        (cap_tag),
-    .cap_end        (cap_end),
-    .cap_report_tag (cap_report_tag),
-    .fire_bind      (fire_bind),
-    .fire_owe       (fire_owe),
-    .fire_ignore    (fire_ignore),
-    .bind_commit    (bind_commit),
-    .fire_tag       (fire_tag),
-    .fired          (fired_reg),
-    .live_mask      (live_mask),
-    .alloc_ptr      (alloc_ptr_reg),
-    .fire_ptr       (fire_ptr_reg),
-    .evt_ptr        (evt_ptr_reg),
-    .done_ptr       (done_ptr_reg),
-    .stat_done      (stat_done),
-    .fetch_idle     (fetch_idle),
-    .commit         (commit),
-    .read_error     (read_error),
-    .evt_valid      (evt_valid),
-    .evt_ready_focus(evt_ready_focus),
-    .evt_ready_apod (evt_ready_apod),
-    .evt_tag        (evt_tag),
-    .desc_rq_valid  (desc_rq_valid),
-    .desc_rq_ready  (desc_rq_ready),
-    .desc_rq_addr   (desc_rq_addr),
-    .desc_rq_len    (desc_rq_len),
-    .stat_wq_valid  (stat_wq_valid),
-    .stat_wq_ready  (stat_wq_ready),
-    .stat_wq_addr   (stat_wq_addr),
-    .stat_wq_len    (stat_wq_len),
-    .stat_wd_valid  (stat_wd_valid),
-    .stat_wd_ready  (stat_wd_ready),
-    .stat_wd_data   (stat_wd_data),
-    .stat_wd_last   (stat_wd_last),
-    .head_ready     (head_ready),
-    .head_aborted   (aborted_reg[head_tag]),
-    .head_unit_flags(flags_reg[head_tag]),
-    .head_index     (index_reg[head_tag]),
-    .head_spread    (spread_reg[head_tag]),
-    .head_samples   (samples_reg[head_tag]),
-    .head_fire_seq  (fire_seq_reg[head_tag]),
-    .drop_valid     (drop_valid),
-    .drop_tag       (drop_tag)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_enable        (ctrl_enable),
+    .ctrl_abort         (ctrl_abort),
+    .ring_clear         (ring_clear),
+    .ring_base          (ring_base),
+    .ring_head          (ring_head),
+    .tx_fire            (tx_fire),
+    .cap_valid          (cap_valid),
+    .cap_start          (cap_start),
+    .cap_drop           (cap_drop),
+    .cap_tag            (cap_tag),
+    .cap_end            (cap_end),
+    .cap_report_tag     (cap_report_tag),
+    .fire_bind          (fire_bind),
+    .fire_owe           (fire_owe),
+    .fire_ignore        (fire_ignore),
+    .bind_commit        (bind_commit),
+    .fire_tag           (fire_tag),
+    .fired              (fired_reg),
+    .live_mask          (live_mask),
+    .alloc_ptr          (alloc_ptr_reg),
+    .fire_ptr           (fire_ptr_reg),
+    .evt_ptr            (evt_ptr_reg),
+    .done_ptr           (done_ptr_reg),
+    .stat_done          (stat_done),
+    .fetch_idle         (fetch_idle),
+    .commit             (commit),
+    .read_error         (read_error),
+    .evt_valid          (evt_valid),
+    .evt_ready_focus    (evt_ready_focus),
+    .evt_ready_apod     (evt_ready_apod),
+    .evt_tag            (evt_tag),
+    .desc_rq_valid      (desc_rq_valid),
+    .desc_rq_ready      (desc_rq_ready),
+    .desc_rq_addr       (desc_rq_addr),
+    .desc_rq_len        (desc_rq_len),
+    .stat_wq_valid      (stat_wq_valid),
+    .stat_wq_ready      (stat_wq_ready),
+    .stat_wq_addr       (stat_wq_addr),
+    .stat_wq_len        (stat_wq_len),
+    .stat_wd_valid      (stat_wd_valid),
+    .stat_wd_ready      (stat_wd_ready),
+    .stat_wd_data       (stat_wd_data),
+    .stat_wd_last       (stat_wd_last),
+    .head_ready         (head_ready),
+    .head_aborted       (aborted_reg[head_tag]),
+    .head_unit_flags    (flags_reg[head_tag]),
+    .head_index         (index_reg[head_tag]),
+    .head_spread        (spread_reg[head_tag]),
+    .head_samples       (samples_reg[head_tag]),
+    .head_fire_seq      (fire_seq_reg[head_tag]),
+    .drop_valid         (drop_valid),
+    .drop_tag           (drop_tag),
+    .head_compound      (entry_compound[head_tag]),
+    .head_set           (entry_set[2*head_tag+:2]),
+    .line_control       (hdr_table[dma_line_tag*`DWD_HDR_W+`DWD_HDR_CONTROL*32+:32]),
+    .dma_line_accumulate(dma_line_accumulate),
+    .dma_line_beam      (5'(dma_line_beam)),
+    .dma_line_tag       (dma_line_tag),
+    .alloc_header       (hdr_table[alloc_tag*`DWD_HDR_W+:`DWD_HDR_W]),
+    .commit_ok          (commit_ok)
 );
