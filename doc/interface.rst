@@ -735,7 +735,6 @@ A fetched descriptor is INVALID when any of these checks fails:
 
 * ``B`` is 1 to ``BEAMS_MAX``,
 * ``G`` is 1 to ``GROUPS_MAX``,
-* the transmit model is 0, 1 or 2,
 * ``L`` is at least 1,
 * ``C`` is 8 to 48,
 * the cost rule ``G * ceil(B/UNITS) <= C`` holds,
@@ -744,6 +743,24 @@ A fetched descriptor is INVALID when any of these checks fails:
 * every line address of beams 0 to ``B-1`` has bits 3:0 zero,
 * ``|sin|`` of TX_DIRECTION is at most 23170 (45 degrees),
 * ``|sin|`` of the direction of every beam 0 to ``B-1`` is at most 23170.
+
+An event of transmit model 3 must also pass these checks, where ``(us, uc)``
+is TX_DIRECTION, ``(ds, dc)`` the direction of a beam, and the products are
+exact products of the signed Q1.15 fields:
+
+* ``M`` (TX_APERTURE bits 21:16) is 1 to 32,
+* ``z_f`` (FOCUS bits 19:0) is not zero,
+* ``Z`` (ZONE bits 19:0) is not zero,
+* ``us*us + uc*uc`` is at most ``2^30``,
+* ``ds*ds + dc*dc`` is at most ``2^30`` for every beam 0 to ``B-1``,
+* ``ds*us + dc*uc`` is at least 1,063,283,884 for every beam 0 to ``B-1``.
+
+The last two keep every beam no longer than one and within 8 degrees of the
+transmit axis (the bound is cos 8 degrees in Q30, rounded down a little). For example, with
+``u = (2, 32767)`` a beam of direction ``(-2633, 32450)`` gives exactly
+1,063,283,884 and passes. Note that ``(0, -32768)`` has length one exactly.
+Models 0 to 2 do not read FOCUS, ZONE, TX_APERTURE or the cosines for
+validation, so these words may hold anything for them.
 
 ``N`` (1 to 16,384) and ``D`` (1 to 8) cannot be out of range. An INVALID
 event binds to a fire like any other, captures nothing, writes no line and
@@ -829,12 +846,32 @@ captured sample count and spread count are exact only for the work it did.
 Compounding sets
 ~~~~~~~~~~~~~~~~
 
-A set starts with an index-0 event and continues with the following events of
-index above 0 in ring order. An event *fails* when it completes with INVALID,
-MISSED, OVERRUN, BUS_ERROR or ABORTED. Every later event of the set, up to the
-next index-0 event, is flagged COMPOUND_BROKEN and is still processed. The
-lines of a failed event are undefined. The state carries over a ring stop and
-restart, and only reset or an index-0 event clears it.
+Every event belongs to the compounding set named by CONTROL bits 21:20, so up
+to four sets can be interleaved in the ring, for example the frames of two
+transmit sequences. A set starts with an index-0 event of that identifier and
+continues with the later events of the same identifier and an index above 0,
+in ring order. Events of other identifiers in between do not end it.
+
+An event *fails* when it completes with INVALID, MISSED, OVERRUN, BUS_ERROR or
+ABORTED. The block keeps one broken bit per identifier, which it updates when
+an event's status write has its response:
+
+* a failed event sets the bit of its own set,
+* an index-0 event that does not fail clears the bit of its own set,
+* other events leave every bit as it is.
+
+An event of index above 0 is flagged COMPOUND_BROKEN when the bit of its own
+set is set at its completion, and it is still processed. The lines of a
+failed event are undefined. The bits carry over a ring stop and restart, and
+reset clears all four. Whether an event writes or accumulates its lines does
+not change any of this, so CONTROL bit 19 and the MODE words play no part.
+
+For example, take five events in ring order with set 1 called R and set 0
+called P, and the compounding index in parentheses: R0 (0), R1 (1), P0 (0),
+P1 (1), R2 (1). If R0 is INVALID, R1 and R2 are flagged COMPOUND_BROKEN and
+P1 is not, because P0 clears only the bit of set 0. If instead R1 fails, only
+R2 is flagged. With every event in set 0 the behaviour is that of release
+1.0.
 
 Output lines
 ------------
@@ -1084,9 +1121,11 @@ Tables
 
 Each table has two banks. Bank ``b`` of table ``t`` starts at
 ``0x10000 + 0x4000*t + 0x2000*b`` and word ``w`` sits at 4 bytes per word
-from there. The descriptor names the bank that its event uses for every table.
-Tables are written and read only as whole words. Bits outside the fields
-below are not stored and read as zero.
+from there. The transmit window (table 6) is the last, at ``0x28000 +
+0x2000*b + 4*w``, and nothing is mapped from 0x2C000. The descriptor names
+the bank that its event uses for every table. Tables are written and read
+only as whole words. Bits outside the fields below are not stored and read as
+zero.
 
 .. list-table::
    :header-rows: 1
@@ -1190,8 +1229,9 @@ Errors
    * - fire while the ring is disabled, or halted with no fetched event
      - Ignored, counted in ``IGNORED_FIRES``.
    * - failed event in a compounding set
-     - Later events of the set flagged COMPOUND_BROKEN, lines of the failed
-       event undefined.
+     - Later events of index above 0 with the same set identifier flagged
+       COMPOUND_BROKEN, up to that set's next index-0 event. Lines of the
+       failed event undefined.
    * - invalid descriptor
      - Consumes its fire, captures nothing, status INVALID,
        ``INVALID_EVENTS`` counts it.
