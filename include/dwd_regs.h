@@ -94,6 +94,8 @@
 #define DWD_TABLE_IQ_FIR          3u
 #define DWD_TABLE_TRIM            4u
 #define DWD_TABLE_MUTE            5u
+#define DWD_TABLE_TX_WINDOW       6u
+#define DWD_TABLE_END             0x2C000u
 
 /* Table sizes in words per bank */
 #define DWD_ELEMENT_WORDS(channels)  (4u * (uint32_t)(channels))
@@ -104,6 +106,7 @@
 #define DWD_IQ_TAPS               16u
 #define DWD_TRIM_WORDS(channels)  ((uint32_t)(channels))
 #define DWD_MUTE_WORDS(channels)  ((uint32_t)(channels) / 32u)
+#define DWD_TX_WINDOW_WORDS       256u
 
 /* Element table, four words per element */
 #define DWD_ELEMENT_X             0u
@@ -156,6 +159,12 @@
 #define DWD_HDR_APERTURE_MIN      12
 #define DWD_HDR_NCO               13
 #define DWD_HDR_GAIN              14
+#define DWD_HDR_FOCUS             15
+#define DWD_HDR_ZONE              16
+#define DWD_HDR_TX_APERTURE       17
+#define DWD_HDR_FOCAL_WIDTH       18
+#define DWD_HDR_LINE_SPACING      19
+#define DWD_HDR_SPACING_GROWTH    20
 #define DWD_HDR_STATUS            28
 
 /* CONTROL */
@@ -173,12 +182,18 @@
 #define DWD_CTL_IRQ_MASK          0x00008000u
 #define DWD_CTL_DECIMATION_SHIFT  16
 #define DWD_CTL_DECIMATION_MASK   0x00070000u
+#define DWD_CTL_PER_BEAM          19
+#define DWD_CTL_PER_BEAM_MASK     0x00080000u
+#define DWD_CTL_SET_SHIFT         20
+#define DWD_CTL_SET_MASK          0x00300000u
+#define DWD_CTL_SETS              4u
 #define DWD_CTL_COMPOUND_SHIFT    24
 #define DWD_CTL_COMPOUND_MASK     0xFF000000u
 
 #define DWD_TX_PLANE              0u
 #define DWD_TX_FOCUSED            1u
 #define DWD_TX_DIVERGING          2u
+#define DWD_TX_VIRTUAL            3u
 
 /* CAPTURE */
 #define DWD_CAP_OFFSET_SHIFT      0
@@ -216,6 +231,16 @@
 #define DWD_AP_ACCEPT_COS_SHIFT   16
 #define DWD_AP_ACCEPT_COS_MASK    0xFFFF0000u
 
+/* TX_APERTURE, SPACING_GROWTH and the limits of transmit model 3 */
+#define DWD_TXA_SLOPE_SHIFT       0
+#define DWD_TXA_SLOPE_MASK        0x0000FFFFu
+#define DWD_TXA_LINES_SHIFT       16
+#define DWD_TXA_LINES_MASK        0x003F0000u
+#define DWD_TXA_LINES_MAX         32u
+#define DWD_SPACING_GROWTH_MASK   0x000FFFFFu
+#define DWD_DIR_NORM_MAX          0x40000000u
+#define DWD_AXIS_COS_MIN          1063283884
+
 /* GAIN */
 #define DWD_GAIN_RF_SHIFT         0
 #define DWD_GAIN_RF_MASK          0x0000FFFFu
@@ -230,10 +255,12 @@
 #define DWD_BEAM_AP_DRIFT         4
 #define DWD_BEAM_LINE_LO          5
 #define DWD_BEAM_LINE_HI          6
+#define DWD_BEAM_MODE             7
 #define DWD_BEAM_WORDS            8
 
 #define DWD_BEAM_AP_DRIFT_MASK    0x0000FFFFu
 #define DWD_BEAM_LINE_HI_MASK     0x000000FFu
+#define DWD_BEAM_ACCUMULATE       0x00000001u
 #define DWD_LINE_ALIGN            16u
 
 /* Status record, word indices from slot offset 0x70 */
