@@ -953,8 +953,8 @@ register, a byte whose strobe is low keeps its value.
    * - 0x000
      - ID
      - RO
-     - 0x44570100
-     - ``[7:0]`` MINOR version (0), ``[15:8]`` MAJOR version (1),
+     - 0x44570101
+     - ``[7:0]`` MINOR version (1), ``[15:8]`` MAJOR version (1),
        ``[31:16]`` block code 0x4457
    * - 0x004
      - BUILD

@@ -38,7 +38,7 @@
 #define DWD_ID_CODE_SHIFT         16
 #define DWD_ID_CODE_MASK          0xFFFF0000u
 #define DWD_ID_CODE               0x4457u
-#define DWD_ID_VALUE              0x44570100u
+#define DWD_ID_VALUE              0x44570101u
 
 /* BUILD */
 #define DWD_BUILD_LANES_SHIFT     0

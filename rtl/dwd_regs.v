@@ -114,7 +114,7 @@ module dwd_regs #(
 
   localparam [15:0] ID_CODE = 16'h4457;
   localparam [7:0] VERSION_MAJOR = 8'd1;
-  localparam [7:0] VERSION_MINOR = 8'd0;
+  localparam [7:0] VERSION_MINOR = 8'd1;
   localparam [31:0] ID_VALUE = {ID_CODE, VERSION_MAJOR, VERSION_MINOR};
   localparam [7:0] BUILD_LANES = LANES[7:0];
   localparam [7:0] BUILD_UNITS = UNITS[7:0];

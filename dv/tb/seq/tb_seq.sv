@@ -1525,7 +1525,7 @@ module tb_seq;
     rst_n = 1;
 
     // registers after reset
-    reg_expect(ID, 32'h44570100);
+    reg_expect(ID, 32'h44570101);
     reg_expect(BUILD, {8'(BEAMS_MAX), 8'(GROUPS_MAX), 8'(UNITS), 8'(LANES)});
     reg_expect(RING_SIZE_REG, 1);
     reg_expect(STATUS, 0);
