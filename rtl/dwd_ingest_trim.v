@@ -66,7 +66,7 @@ module dwd_ingest_trim #(
 
   localparam [2:0] TABLE_TRIM = `DWD_TABLE_TRIM;
   localparam [2:0] TABLE_MUTE = `DWD_TABLE_MUTE;
-  localparam [2:0] TABLE_SATURATION = 3'd6;
+  localparam [2:0] TABLE_SATURATION = `DWD_TABLE_SATURATION;
 
   integer g;
   integer c;

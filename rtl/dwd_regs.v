@@ -139,7 +139,7 @@ module dwd_regs #(
   localparam [15:0] TABLE_LAST = 16'hAFFF;
 
   // The saturation counters ride the table bus on the one code no table uses.
-  localparam [2:0] TABLE_SATURATION = 3'd7;
+  localparam [2:0] TABLE_SATURATION = `DWD_TABLE_SATURATION;
 
   // register state
   reg [31:11] ring_base_lo_reg;

@@ -166,6 +166,7 @@
 `define DWD_TABLE_TRIM         3'd4
 `define DWD_TABLE_MUTE         3'd5
 `define DWD_TABLE_TX_WINDOW    3'd6
+`define DWD_TABLE_SATURATION   3'd7
 `define DWD_TABLE_ADDR_W       11
 `define DWD_APOD_WINDOW_ENTRIES 256
 `define DWD_IQ_TAPS            16
