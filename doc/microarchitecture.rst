@@ -279,20 +279,20 @@ signal                 width   dir   meaning
 =========================  =============================================  =====================
 owner                      tables (code)                                  answer after
 =========================  =============================================  =====================
-``ingest``                 trim (4), mute (5), saturation counters (6)    1 cycle or more
+``ingest``                 trim (4), mute (5), saturation counters (7)    1 cycle or more
 ``focus``                  element words 0 and 1 (0, ``tbl_addr[1]=0``)   1 cycle
 ``apod``                   element words 2 and 3 (0, ``tbl_addr[1]=1``),  1 cycle or more
-                           window (1)
+                           window (1), transmit window (6)
 ``coef``                   FIR coefficients (2)                           1 cycle
 ``iq``                     IQ FIR coefficients (3)                        1 cycle
 =========================  =============================================  =====================
 
 Element ``e`` word ``k`` is at ``tbl_addr = 4*e + k``. The apod generator also
 stores writes of words 0 and 1 for its own copy but never answers them, and
-its element reads wait while its planner streams pairs. Code 6 has no
-``DWD_TABLE_*`` name. The register file maps the saturation counter of channel
-``c`` to ``tbl_table = 6``, bank 0, ``tbl_addr = c``, and a write clears the
-counter.
+its element reads wait while its planner streams pairs. Code 7 is not an APB
+table. The register file maps the saturation counter of channel ``c`` to
+``tbl_table = 7`` (``DWD_TABLE_SATURATION``), bank 0, ``tbl_addr = c``, and a
+write clears the counter.
 
 Capture control (sequencer to ingest, channel memory and window bank)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
