@@ -50,6 +50,7 @@ dwd_coef_table.v
 dwd_lane.v
 dwd_lane_sum.v
 dwd_tile_acc.v
+dwd_drain_weight.v
 dwd_beam_unit.v
 dwd_iq_saturate.v
 dwd_sine_table.v

@@ -1,7 +1,8 @@
 // One beam unit: L lanes on the pairs j*UNITS + UNIT, the lane sum and the tile
 // accumulator. A control pipeline runs beside the lanes with the block context
 // of every beat, so a drop can remove the beats of its tag at any stage and
-// hand back the buffer claims they held.
+// hand back the buffer claims they held. The transmit weight of each output
+// follows its beat to the accumulator and is applied as the tile drains.
 
 `include "dwd_defs.vh"
 
@@ -32,6 +33,7 @@ module dwd_beam_unit #(
     input wire [                              LANES*UNITS-1:0] ln_zero,
     // verilator lint_on UNUSEDSIGNAL
     input wire [`DWD_FIR_PHASES*`DWD_FIR_TAPS*`DWD_COEF_W-1:0] coef_rows,
+    input wire [                            `DWD_WEIGHT_W-1:0] tx_weight,
 
     input wire                  drop_valid,
     input wire [`DWD_TAG_W-1:0] drop_tag,
@@ -40,6 +42,7 @@ module dwd_beam_unit #(
 
     // Last output index of each event
     input wire [`DWD_OUTPUT_INDEX_W*`DWD_EVENTS-1:0] count_by_tag,
+    input wire [                    `DWD_EVENTS-1:0] virtual_by_tag,
 
     // Drain to the IQ demodulator
     output wire                           m_sm_valid,
@@ -75,6 +78,8 @@ module dwd_beam_unit #(
   localparam integer WINDOW_W = `DWD_WINDOW_SAMPLES * `DWD_SAMPLE_W;
   localparam integer PRODUCT_W = `DWD_PRODUCT_W;
   localparam integer WEIGHT_W = `DWD_WEIGHT_W;
+  localparam integer SAMPLE_W = `DWD_OUTPUT_INDEX_W;
+  localparam integer SUM_W = `DWD_SUM_W;
 
   // Control word of one stage
   localparam integer C_VALID = 0;
@@ -90,6 +95,7 @@ module dwd_beam_unit #(
   localparam integer CONTROL_W = C_LAST + 1;
 
   reg  [      CONTROL_W-1:0] control_reg    [1:STAGES];
+  reg  [       WEIGHT_W-1:0] tx_weight_reg  [1:STAGES];
   reg  [           LANE_W:0] over_count_reg;
 
   wire [          TAG_W-1:0] ln_tag;
@@ -108,6 +114,16 @@ module dwd_beam_unit #(
   wire                       range_any;
   wire [          TAG_W-1:0] drain_tag;
   reg  [          `DWD_HDR_W-1:0] drain_hdr;
+
+  // Drain from the accumulator to the weight stages
+  wire                       acc_valid;
+  wire                       acc_ready;
+  wire [          TAG_W-1:0] acc_tag;
+  wire [         BEAM_W-1:0] acc_beam;
+  wire [       SAMPLE_W-1:0] acc_sample;
+  wire                       acc_line_last;
+  wire [          SUM_W-1:0] acc_data;
+  wire [       WEIGHT_W-1:0] acc_tx_weight;
 
   assign ln_tag = ln_context[CTX_TAG+:TAG_W];
   assign unit_valid = ln_valid && ln_context[CTX_BEAM_MASK+UNIT] &&
@@ -192,6 +208,17 @@ module dwd_beam_unit #(
     end
   endgenerate
 
+  // Transmit weight beside the control word. It is data only and needs no
+  // clear on a drop.
+  always @(posedge clk) begin : weight_pipeline
+    integer stage_index;
+
+    tx_weight_reg[1] <= tx_weight;
+    for (stage_index = 2; stage_index <= STAGES; stage_index = stage_index + 1) begin
+      tx_weight_reg[stage_index] <= tx_weight_reg[stage_index-1];
+    end
+  end
+
   integer index;
   always @(*) begin
     claim_cancel = 4'd0;
@@ -248,10 +275,38 @@ module dwd_beam_unit #(
       .in_index      (last_control[C_INDEX+:6]),
       .in_last       (last_control[C_LAST]),
       .in_data       (group_sum),
+      .in_tx_weight  (tx_weight_reg[STAGES]),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag),
       .hdr_tag       (drain_tag),
       .hdr           (drain_hdr),
+      .m_sm_valid    (acc_valid),
+      .m_sm_ready    (acc_ready),
+      .m_sm_tag      (acc_tag),
+      .m_sm_beam     (acc_beam),
+      .m_sm_sample   (acc_sample),
+      .m_sm_line_last(acc_line_last),
+      .m_sm_data     (acc_data),
+      .m_sm_tx_weight(acc_tx_weight)
+  );
+
+  // Transmit weight at the drain
+  dwd_drain_weight #(
+      .UNITS(UNITS)
+  ) u_drain_weight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drop_valid    (drop_valid),
+      .drop_tag      (drop_tag),
+      .s_sm_valid    (acc_valid),
+      .s_sm_ready    (acc_ready),
+      .s_sm_tag      (acc_tag),
+      .s_sm_beam     (acc_beam),
+      .s_sm_sample   (acc_sample),
+      .s_sm_line_last(acc_line_last),
+      .s_sm_data     (acc_data),
+      .s_sm_tx_weight(acc_tx_weight),
+      .s_sm_virtual  (virtual_by_tag[acc_tag]),
       .m_sm_valid    (m_sm_valid),
       .m_sm_ready    (m_sm_ready),
       .m_sm_tag      (m_sm_tag),

@@ -22,6 +22,7 @@ module dwd_event_fields (
     output wire [`DWD_OUTPUT_INDEX_W*`DWD_EVENTS-1:0] count_by_tag,
     output wire [                 32*`DWD_EVENTS-1:0] nco_by_tag,
     output wire [                 16*`DWD_EVENTS-1:0] gain_by_tag,
+    output wire [                    `DWD_EVENTS-1:0] virtual_by_tag,
 
     // Header of the apodization generator's event, in the cycle it names it
     input  wire [`DWD_TAG_W-1:0] apod_tag,
@@ -56,6 +57,7 @@ module dwd_event_fields (
   wire [       COUNT_W*EVENTS-1:0] count_all;
   wire [            32*EVENTS-1:0] nco_all;
   wire [            16*EVENTS-1:0] gain_all;
+  wire [               EVENTS-1:0] virtual_all;
   wire [       BEAMS_W*EVENTS-1:0] beams_all;
   wire [      GROUPS_W*EVENTS-1:0] groups_all;
   wire [    COMPOUND_W*EVENTS-1:0] compound_all;
@@ -92,6 +94,7 @@ module dwd_event_fields (
       reg [APERTURE_MIN_W-1:0] aperture_min_reg;
       reg [31:0] nco_reg;
       reg [15:0] gain_reg;
+      reg virtual_reg;
 
       always @(posedge clk) begin
         bank_reg         <= control[`DWD_CTL_BANK];
@@ -106,6 +109,7 @@ module dwd_event_fields (
         aperture_reg     <= aperture;
         aperture_min_reg <= aperture_min[APERTURE_MIN_W-1:0];
         nco_reg          <= nco;
+        virtual_reg      <= (control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL);
 
         // The IQ demodulator only needs the gain of the event's own mode
         gain_reg         <= control[`DWD_CTL_IQ] ? gain[`DWD_GAIN_IQ] : gain[`DWD_GAIN_RF];
@@ -124,6 +128,7 @@ module dwd_event_fields (
       assign aperture_min_all[APERTURE_MIN_W*tag+:APERTURE_MIN_W] = aperture_min_reg;
       assign nco_all[32*tag+:32] = nco_reg;
       assign gain_all[16*tag+:16] = gain_reg;
+      assign virtual_all[tag] = virtual_reg;
     end
   endgenerate
 
@@ -133,6 +138,7 @@ module dwd_event_fields (
   assign count_by_tag      = count_all;
   assign nco_by_tag        = nco_all;
   assign gain_by_tag       = gain_all;
+  assign virtual_by_tag    = virtual_all;
 
   // Apodization header, with only the fields that the generator reads
   reg [HDR_W-1:0] apod_words;

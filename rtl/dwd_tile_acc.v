@@ -2,7 +2,9 @@
 // writes its sums into a free buffer and later groups add to them by
 // read-modify-write, with the add result forwarded to a read of the same entry
 // in the cycle it is written. A buffer that has taken its last group drains in
-// output order to the IQ demodulator and is freed after its last entry.
+// output order to the IQ demodulator and is freed after its last entry. The
+// first group also stores the transmit weight of each output, which drains
+// beside its sum.
 
 `include "dwd_defs.vh"
 
@@ -29,6 +31,7 @@ module dwd_tile_acc #(
     input wire [                  5:0] in_index,
     input wire                         in_last,
     input wire [       `DWD_SUM_W-1:0] in_data,
+    input wire [    `DWD_WEIGHT_W-1:0] in_tx_weight,
 
     input wire                  drop_valid,
     input wire [`DWD_TAG_W-1:0] drop_tag,
@@ -47,11 +50,13 @@ module dwd_tile_acc #(
     output wire [ `DWD_BEAM_W(UNITS)-1:0] m_sm_beam,
     output wire [`DWD_OUTPUT_INDEX_W-1:0] m_sm_sample,
     output wire                           m_sm_line_last,
-    output wire [         `DWD_SUM_W-1:0] m_sm_data
+    output wire [         `DWD_SUM_W-1:0] m_sm_data,
+    output wire [      `DWD_WEIGHT_W-1:0] m_sm_tx_weight
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
   localparam integer SUM_W = `DWD_SUM_W;
+  localparam integer WEIGHT_W = `DWD_WEIGHT_W;
   localparam integer TAG_W = `DWD_TAG_W;
   localparam integer TILE_W = `DWD_TILE_INDEX_W;
   localparam integer SAMPLE_W = `DWD_OUTPUT_INDEX_W;
@@ -61,6 +66,7 @@ module dwd_tile_acc #(
   localparam [1:0] STATE_DONE = 2'd2;
 
   reg  [      SUM_W-1:0] entry_mem        [0:127];
+  reg  [   WEIGHT_W-1:0] weight_mem       [0:127];
 
   // Buffer state and the block context it holds
   reg  [            1:0] state_reg        [  0:1];
@@ -81,6 +87,7 @@ module dwd_tile_acc #(
   reg  [      TAG_W-1:0] add_tag_reg;
   reg  [      SUM_W-1:0] add_old_reg;
   reg  [      SUM_W-1:0] add_data_reg;
+  reg  [   WEIGHT_W-1:0] add_weight_reg;
 
   // Drain
   reg  [            5:0] drain_index_reg;
@@ -90,6 +97,7 @@ module dwd_tile_acc #(
   reg  [   SAMPLE_W-1:0] sm_sample_reg;
   reg                    sm_line_last_reg;
   reg  [      SUM_W-1:0] sm_data_reg;
+  reg  [   WEIGHT_W-1:0] sm_weight_reg;
 
 
   wire                   in_live;
@@ -141,11 +149,19 @@ module dwd_tile_acc #(
     add_tag_reg      <= in_tag;
     add_old_reg      <= read_value;
     add_data_reg     <= in_data;
+    add_weight_reg   <= in_tx_weight;
   end
 
   always @(posedge clk) begin
     if (add_live) begin
       entry_mem[add_entry_reg] <= add_result;
+    end
+  end
+
+  // Later groups carry the same weight, so only the first one writes it
+  always @(posedge clk) begin
+    if (add_live && add_first_reg) begin
+      weight_mem[add_entry_reg] <= add_weight_reg;
     end
   end
 
@@ -167,6 +183,7 @@ module dwd_tile_acc #(
       sm_sample_reg    <= drain_sample;
       sm_line_last_reg <= (drain_sample == line_last_sample);
       sm_data_reg      <= drain_value;
+      sm_weight_reg    <= weight_mem[{drain_buffer, drain_index_reg}];
     end
   end
 
@@ -267,5 +284,6 @@ module dwd_tile_acc #(
   assign m_sm_sample    = sm_sample_reg;
   assign m_sm_line_last = sm_line_last_reg;
   assign m_sm_data      = sm_data_reg;
+  assign m_sm_tx_weight = sm_weight_reg;
 
 endmodule

@@ -203,6 +203,7 @@ module dwd_top #(
   wire [            COUNTS_W-1:0] count_by_tag;
   wire [           32*EVENTS-1:0] nco_by_tag;
   wire [           16*EVENTS-1:0] gain_by_tag;
+  wire [              EVENTS-1:0] virtual_by_tag;
 
   wire                            focus_beam_rd;
   wire [               TAG_W-1:0] focus_beam_tag;
@@ -237,6 +238,7 @@ module dwd_top #(
   wire [               PAIRS-1:0] ac_zero;
   wire                            ac_last;
   wire [                     1:0] ac_tag;
+  wire [ `DWD_WEIGHT_W*UNITS-1:0] ac_tx_weight;
 
   // Window bank beat
   wire                            ln_valid;
@@ -250,6 +252,7 @@ module dwd_top #(
   wire [             4*PAIRS-1:0] ln_phase;
   wire [           WEIGHTS_W-1:0] ln_weight;
   wire [               PAIRS-1:0] ln_zero;
+  wire [ `DWD_WEIGHT_W*UNITS-1:0] ln_tx_weight;
   wire [               UNITS-1:0] acc_free;
 
   wire                            flag_valid_window;
@@ -485,6 +488,7 @@ module dwd_top #(
       .count_by_tag     (count_by_tag),
       .nco_by_tag       (nco_by_tag),
       .gain_by_tag      (gain_by_tag),
+      .virtual_by_tag   (virtual_by_tag),
       .apod_tag         (apod_hdr_tag),
       .apod_hdr         (apod_hdr),
       .evt_tag          (evt_tag),
@@ -646,6 +650,9 @@ module dwd_top #(
       .ac_tag         (ac_tag)
   );
 
+  // The apodization generator does not drive the transmit weight yet
+  assign ac_tx_weight = {(`DWD_WEIGHT_W * UNITS) {1'b0}};
+
   // Window bank
   dwd_window_bank #(
       .LANES(LANES),
@@ -673,6 +680,7 @@ module dwd_top #(
       .ac_zero          (ac_zero),
       .ac_last          (ac_last),
       .ac_tag           (ac_tag),
+      .ac_tx_weight     (ac_tx_weight),
       .rq_valid         (rq_valid),
       .rq_ready         (rq_ready),
       .rq_tag           (rq_tag),
@@ -701,6 +709,7 @@ module dwd_top #(
       .ln_phase         (ln_phase),
       .ln_weight        (ln_weight),
       .ln_zero          (ln_zero),
+      .ln_tx_weight     (ln_tx_weight),
       .drop_valid       (drop_valid),
       .drop_tag         (drop_tag),
       .flag_valid_window(flag_valid_window),
@@ -770,10 +779,12 @@ module dwd_top #(
           .ln_weight     (ln_weight),
           .ln_zero       (ln_zero),
           .coef_rows     (coef_rows),
+          .tx_weight     (ln_tx_weight[`DWD_WEIGHT_W*u+:`DWD_WEIGHT_W]),
           .drop_valid    (drop_valid),
           .drop_tag      (drop_tag),
           .acc_free      (acc_free[u]),
           .count_by_tag  (count_by_tag),
+          .virtual_by_tag(virtual_by_tag),
           .m_sm_valid    (sm_valid),
           .m_sm_ready    (sm_ready),
           .m_sm_tag      (sm_tag),

@@ -46,6 +46,7 @@ module dwd_window_bank #(
     output wire                                 ac_ready,
     input  wire [`DWD_WEIGHT_W*LANES*UNITS-1:0] ac_weight,
     input  wire [              LANES*UNITS-1:0] ac_zero,
+    input  wire [      `DWD_WEIGHT_W*UNITS-1:0] ac_tx_weight,
     // verilator lint_off UNUSEDSIGNAL
     input  wire                                 ac_last,
     // verilator lint_on UNUSEDSIGNAL
@@ -85,6 +86,7 @@ module dwd_window_bank #(
     output wire [                          4*LANES*UNITS-1:0] ln_phase,
     output wire [              `DWD_WEIGHT_W*LANES*UNITS-1:0] ln_weight,
     output wire [                            LANES*UNITS-1:0] ln_zero,
+    output wire [                    `DWD_WEIGHT_W*UNITS-1:0] ln_tx_weight,
 
     input wire                  drop_valid,
     input wire [`DWD_TAG_W-1:0] drop_tag,
@@ -111,6 +113,7 @@ module dwd_window_bank #(
   localparam integer FRAC_W = `DWD_DELAY_FRAC_W;
   localparam integer INT_W = `DWD_DELAY_INT_W;
   localparam integer WEIGHT_W = `DWD_WEIGHT_W;
+  localparam integer TX_WEIGHT_W = `DWD_WEIGHT_W * UNITS;
   localparam integer WINDOW_W = `DWD_WINDOW_SAMPLES * `DWD_SAMPLE_W;
   localparam integer WINDOW = `DWD_WINDOW_SAMPLES;
   localparam integer WORD_W = `DWD_WORD_W;
@@ -191,6 +194,10 @@ module dwd_window_bank #(
   reg  [      CTX_W-1:0] ln_context_reg;
   reg  [            5:0] ln_index_reg;
   reg                    ln_last_reg;
+
+  // Transmit weight of each beam unit's output, beside the lane weights
+  reg  [TX_WEIGHT_W-1:0] c_tx_weight_reg;
+  reg  [TX_WEIGHT_W-1:0] ln_tx_weight_reg;
 
   // Lane outputs
   wire [      LANES-1:0] r3_step;
@@ -565,10 +572,14 @@ module dwd_window_bank #(
   end
 
   always @(posedge clk) begin
+    if (r3_move) begin
+      c_tx_weight_reg <= ac_tx_weight;
+    end
     if (go_reg) begin
-      ln_context_reg <= c_context;
-      ln_index_reg   <= c_index_reg;
-      ln_last_reg    <= c_last_reg;
+      ln_context_reg   <= c_context;
+      ln_index_reg     <= c_index_reg;
+      ln_last_reg      <= c_last_reg;
+      ln_tx_weight_reg <= c_tx_weight_reg;
     end
   end
 
@@ -717,6 +728,7 @@ module dwd_window_bank #(
   assign ln_context        = ln_context_reg;
   assign ln_index          = ln_index_reg;
   assign ln_last           = ln_last_reg;
+  assign ln_tx_weight      = ln_tx_weight_reg;
   assign flag_valid_window = flag_valid_reg;
   assign flag_tag_window   = flag_tag_reg;
   assign flag_bits_window  = {{(`DWD_ST_FLAGS_W - 1) {1'b0}}, 1'b1} << `DWD_ST_OVERRUN;
