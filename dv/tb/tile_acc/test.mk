@@ -1,8 +1,8 @@
-# Tile accumulator testbench, one run per build
+# Tile accumulator and drain weight testbench, one run per build
 
 RTL_DIR ?= rtl
-TILE_ACC_SOURCES = $(RTL_DIR)/dwd_tile_acc.v dv/checkers/dwd_tile_acc_checker.sv \
-  dv/checkers/dwd_tile_acc_properties.sv \
+TILE_ACC_SOURCES = $(RTL_DIR)/dwd_tile_acc.v $(RTL_DIR)/dwd_drain_weight.v \
+  dv/checkers/dwd_tile_acc_checker.sv dv/checkers/dwd_tile_acc_properties.sv \
   dv/tb/tile_acc/tb_tile_acc.sv
 
 UNIT_TESTS += tile_acc_large tile_acc_small
