@@ -11,6 +11,7 @@ checkers/dwd_window_bank_checker.sv
 checkers/dwd_lane_checker.sv
 checkers/dwd_tile_acc_checker.sv
 checkers/dwd_tile_acc_properties.sv
+checkers/dwd_drain_weight_checker.sv
 checkers/dwd_tracker_properties.sv
 checkers/dwd_iq_demod_checker.sv
 checkers/dwd_axi_master_checker.sv

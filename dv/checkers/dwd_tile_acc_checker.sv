@@ -34,7 +34,8 @@ module dwd_tile_acc_checker #(
     input logic [`DWD_BEAM_W(UNITS)-1:0] m_sm_beam,
     input logic [                  13:0] m_sm_sample,
     input logic                          m_sm_line_last,
-    input logic [                  27:0] m_sm_data
+    input logic [                  27:0] m_sm_data,
+    input logic [                  15:0] m_sm_tx_weight
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -101,7 +102,7 @@ module dwd_tile_acc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_sm_valid && !m_sm_ready && !sm_dropped |=>
       $stable(
-      {m_sm_tag, m_sm_beam, m_sm_sample, m_sm_line_last, m_sm_data}
+      {m_sm_tag, m_sm_beam, m_sm_sample, m_sm_line_last, m_sm_data, m_sm_tx_weight}
   ));
 
   // Every complete buffer loads exactly its count of outputs, is freed only
@@ -208,5 +209,6 @@ bind dwd_tile_acc dwd_tile_acc_checker #(
     .m_sm_beam     (m_sm_beam),
     .m_sm_sample   (m_sm_sample),
     .m_sm_line_last(m_sm_line_last),
-    .m_sm_data     (m_sm_data)
+    .m_sm_data     (m_sm_data),
+    .m_sm_tx_weight(m_sm_tx_weight)
 );

@@ -20,6 +20,7 @@ module dwd_tile_acc_properties #(
     input logic [                   5:0] in_index,
     input logic                          in_last,
     input logic [                  27:0] in_data,
+    input logic [                  15:0] in_tx_weight,
     input logic                          drop_valid,
     input logic [                   1:0] drop_tag,
     input logic [                   1:0] state0,
@@ -50,7 +51,8 @@ module dwd_tile_acc_properties #(
     input logic [                   1:0] m_sm_tag,
     input logic [`DWD_BEAM_W(UNITS)-1:0] m_sm_beam,
     input logic [                  13:0] m_sm_sample,
-    input logic [                  27:0] m_sm_data
+    input logic [                  27:0] m_sm_data,
+    input logic [                  15:0] m_sm_tx_weight
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -65,6 +67,7 @@ module dwd_tile_acc_properties #(
 
   // The pass filling and the complete passes waiting to drain
   logic [27:0] fill_sum[0:63];
+  logic [15:0] fill_weight[0:63];
   logic [1:0] fill_tag;
   logic [7:0] fill_tile;
   logic [1:0] fill_pass;
@@ -76,6 +79,7 @@ module dwd_tile_acc_properties #(
   logic [1:0] queue_pass[0:QUEUE-1];
   logic [6:0] queue_count[0:QUEUE-1];
   logic [27:0] queue_sum[0:QUEUE-1][0:63];
+  logic [15:0] queue_weight[0:QUEUE-1][0:63];
   logic [5:0] out_index;
 
   wire out_take = m_sm_valid && m_sm_ready;
@@ -96,27 +100,30 @@ module dwd_tile_acc_properties #(
       logic [ 1:0] pass   [0:QUEUE-1];
       logic [ 6:0] count  [0:QUEUE-1];
       logic [27:0] sums   [0:QUEUE-1] [0:63];
+      logic [15:0] weights[0:QUEUE-1] [0:63];
       logic [ 5:0] index;
       logic        placed;
 
       for (int slot = 0; slot < QUEUE; slot++) begin
-        valid[slot] = queue_valid[slot];
-        tag[slot]   = queue_tag[slot];
-        tile[slot]  = queue_tile[slot];
-        pass[slot]  = queue_pass[slot];
-        count[slot] = queue_count[slot];
-        sums[slot]  = queue_sum[slot];
+        valid[slot]   = queue_valid[slot];
+        tag[slot]     = queue_tag[slot];
+        tile[slot]    = queue_tile[slot];
+        pass[slot]    = queue_pass[slot];
+        count[slot]   = queue_count[slot];
+        sums[slot]    = queue_sum[slot];
+        weights[slot] = queue_weight[slot];
       end
       index = out_take ? out_index + 6'd1 : out_index;
 
       if (head_done) begin
         for (int slot = 0; slot < QUEUE - 1; slot++) begin
-          valid[slot] = valid[slot+1];
-          tag[slot]   = tag[slot+1];
-          tile[slot]  = tile[slot+1];
-          pass[slot]  = pass[slot+1];
-          count[slot] = count[slot+1];
-          sums[slot]  = sums[slot+1];
+          valid[slot]   = valid[slot+1];
+          tag[slot]     = tag[slot+1];
+          tile[slot]    = tile[slot+1];
+          pass[slot]    = pass[slot+1];
+          count[slot]   = count[slot+1];
+          sums[slot]    = sums[slot+1];
+          weights[slot] = weights[slot+1];
         end
         valid[QUEUE-1] = 1'b0;
         index = 6'd0;
@@ -133,6 +140,8 @@ module dwd_tile_acc_properties #(
           count[slot]          = in_opening ? in_count : fill_count;
           sums[slot]           = fill_sum;
           sums[slot][in_index] = in_sum;
+          weights[slot]        = fill_weight;
+          if (in_first_group) weights[slot][in_index] = in_tx_weight;
         end
       end
 
@@ -150,6 +159,7 @@ module dwd_tile_acc_properties #(
               pass[slot]    = pass[slot+1];
               count[slot]   = count[slot+1];
               sums[slot]    = sums[slot+1];
+              weights[slot] = weights[slot+1];
               valid[slot+1] = 1'b0;
             end
           end
@@ -157,12 +167,13 @@ module dwd_tile_acc_properties #(
       end
 
       for (int slot = 0; slot < QUEUE; slot++) begin
-        queue_valid[slot] <= valid[slot];
-        queue_tag[slot]   <= tag[slot];
-        queue_tile[slot]  <= tile[slot];
-        queue_pass[slot]  <= pass[slot];
-        queue_count[slot] <= count[slot];
-        queue_sum[slot]   <= sums[slot];
+        queue_valid[slot]  <= valid[slot];
+        queue_tag[slot]    <= tag[slot];
+        queue_tile[slot]   <= tile[slot];
+        queue_pass[slot]   <= pass[slot];
+        queue_count[slot]  <= count[slot];
+        queue_sum[slot]    <= sums[slot];
+        queue_weight[slot] <= weights[slot];
       end
       out_index <= index;
     end
@@ -171,6 +182,7 @@ module dwd_tile_acc_properties #(
   always_ff @(posedge clk) begin
     if (in_live) begin
       fill_sum[in_index] <= in_sum;
+      if (in_first_group) fill_weight[in_index] <= in_tx_weight;
       if (in_opening) begin
         fill_tag   <= in_tag;
         fill_tile  <= in_tile;
@@ -209,6 +221,19 @@ module dwd_tile_acc_properties #(
         m_sm_sample,
         m_sm_data,
         queue_sum[0][out_index]
+    );
+
+  // The weight drained is the one the first group brought
+  drain_tx_weight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take |-> m_sm_tx_weight == queue_weight[0][out_index])
+  else
+    $error(
+        "tile_acc unit %0d: sample %0d weight %0d, first group brought %0d",
+        UNIT,
+        $sampled(m_sm_sample),
+        $sampled(m_sm_tx_weight),
+        $sampled(queue_weight[0][out_index])
     );
 
   complete_has_room :
@@ -533,6 +558,7 @@ bind dwd_tile_acc dwd_tile_acc_properties #(
     .in_index        (in_index),
     .in_last         (in_last),
     .in_data         (in_data),
+    .in_tx_weight    (in_tx_weight),
     .drop_valid      (drop_valid),
     .drop_tag        (drop_tag),
     .state0          (state_reg[0]),
@@ -563,5 +589,6 @@ bind dwd_tile_acc dwd_tile_acc_properties #(
     .m_sm_tag        (m_sm_tag),
     .m_sm_beam       (m_sm_beam),
     .m_sm_sample     (m_sm_sample),
-    .m_sm_data       (m_sm_data)
+    .m_sm_data       (m_sm_data),
+    .m_sm_tx_weight  (m_sm_tx_weight)
 );

@@ -3,6 +3,7 @@
 RTL_DIR ?= rtl
 TILE_ACC_SOURCES = $(RTL_DIR)/dwd_tile_acc.v $(RTL_DIR)/dwd_drain_weight.v \
   dv/checkers/dwd_tile_acc_checker.sv dv/checkers/dwd_tile_acc_properties.sv \
+  dv/checkers/dwd_drain_weight_checker.sv \
   dv/tb/tile_acc/tb_tile_acc.sv
 
 UNIT_TESTS += tile_acc_large tile_acc_small
