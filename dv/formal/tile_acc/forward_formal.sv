@@ -19,6 +19,7 @@ module forward_formal (
     input logic [           5:0] in_index,
     input logic                  in_last,
     input logic [`DWD_SUM_W-1:0] in_data,
+    input logic [          15:0] in_tx_weight,
     input logic                  drop_valid,
     input logic [           1:0] drop_tag,
     input logic                  sm_ready,
@@ -41,6 +42,7 @@ module forward_formal (
   logic [          13:0] sm_sample;
   logic                  sm_line_last;
   logic [`DWD_SUM_W-1:0] sm_data;
+  logic [          15:0] sm_tx_weight;
 
   dwd_tile_acc #(
       .UNITS(4),
@@ -61,6 +63,7 @@ module forward_formal (
       .in_index      (in_index),
       .in_last       (in_last),
       .in_data       (in_data),
+      .in_tx_weight  (in_tx_weight),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag),
       .hdr_tag       (hdr_tag),
@@ -71,7 +74,8 @@ module forward_formal (
       .m_sm_beam     (sm_beam),
       .m_sm_sample   (sm_sample),
       .m_sm_line_last(sm_line_last),
-      .m_sm_data     (sm_data)
+      .m_sm_data     (sm_data),
+      .m_sm_tx_weight(sm_tx_weight)
   );
 
   wire in_live = in_valid && !(drop_valid && (drop_tag == in_tag));

@@ -123,6 +123,7 @@ module tile_acc_formal (
     input logic                  front_last_group,
     input logic [           5:0] front_index,
     input logic [`DWD_SUM_W-1:0] front_data,
+    input logic [          15:0] front_weight,
     input logic                  drop_valid,
     input logic [           1:0] drop_tag,
     input logic                  sm_ready,
@@ -131,7 +132,7 @@ module tile_acc_formal (
 
   localparam integer UNITS = 4;
   localparam integer STAGES = 2;
-  localparam integer BEAT_W = 2 + 8 + 2 + 7 + 1 + 1 + 6 + `DWD_SUM_W;
+  localparam integer BEAT_W = 2 + 8 + 2 + 7 + 1 + 1 + 6 + `DWD_SUM_W + 16;
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -231,6 +232,7 @@ module tile_acc_formal (
   logic [3:0] claim_cancel;
 
   wire [BEAT_W-1:0] front_beat = {
+    front_weight,
     front_data,
     front_index,
     front_last_group,
@@ -274,7 +276,8 @@ module tile_acc_formal (
   wire                   in_first_group = in_beat[19];
   wire                   in_last_group = in_beat[20];
   wire  [           5:0] in_index = in_beat[26:21];
-  wire  [`DWD_SUM_W-1:0] in_data = in_beat[BEAT_W-1:27];
+  wire  [`DWD_SUM_W-1:0] in_data = in_beat[27+:`DWD_SUM_W];
+  wire  [          15:0] in_weight = in_beat[BEAT_W-1-:16];
   wire                   in_last = ({1'b0, in_index} == in_count - 7'd1);
 
   logic                  sm_valid;
@@ -283,6 +286,7 @@ module tile_acc_formal (
   logic [          13:0] sm_sample;
   logic                  sm_line_last;
   logic [`DWD_SUM_W-1:0] sm_data;
+  logic [          15:0] sm_weight;
   logic [           1:0] hdr_tag;
 
   dwd_tile_acc #(
@@ -304,6 +308,7 @@ module tile_acc_formal (
       .in_index      (in_index),
       .in_last       (in_last),
       .in_data       (in_data),
+      .in_tx_weight  (in_weight),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag),
       .hdr_tag       (hdr_tag),
@@ -314,7 +319,8 @@ module tile_acc_formal (
       .m_sm_beam     (sm_beam),
       .m_sm_sample   (sm_sample),
       .m_sm_line_last(sm_line_last),
-      .m_sm_data     (sm_data)
+      .m_sm_data     (sm_data),
+      .m_sm_tx_weight(sm_weight)
   );
 
   // Reference passes: the one filling and the complete ones. A pass can have
@@ -335,6 +341,7 @@ module tile_acc_formal (
   wire in_opening = in_first_group && (in_index == 6'd0);
 
   logic [`DWD_SUM_W-1:0] fill_sum;
+  logic [15:0] fill_weight;
   logic [1:0] fill_tag;
   logic [7:0] fill_tile;
   logic [1:0] fill_pass;
@@ -345,9 +352,11 @@ module tile_acc_formal (
   logic [1:0] queue_pass[0:QUEUE-1];
   logic [6:0] queue_count[0:QUEUE-1];
   logic [`DWD_SUM_W-1:0] queue_sum[0:QUEUE-1];
+  logic [15:0] queue_weight[0:QUEUE-1];
   logic [5:0] out_index;
 
   wire [`DWD_SUM_W-1:0] sum_now = !in_watched ? fill_sum : in_first_group ? in_data : fill_sum + in_data;
+  wire [15:0] weight_now = (in_watched && in_first_group) ? in_weight : fill_weight;
   wire [1:0] tag_now = in_opening ? in_tag : fill_tag;
   wire [7:0] tile_now = in_opening ? in_tile : fill_tile;
   wire [1:0] pass_now = in_opening ? in_pass : fill_pass;
@@ -365,6 +374,7 @@ module tile_acc_formal (
       drain_sample_in_order : assert (sm_sample == {queue_tile[0], out_index});
       if (out_index == watched_index) begin
         drain_sum : assert (sm_data == queue_sum[0]);
+        drain_weight : assert (sm_weight == queue_weight[0]);
       end
     end
     if (rst_n && in_complete) begin
@@ -378,29 +388,32 @@ module tile_acc_formal (
   logic [           1:0] next_pass      [0:QUEUE-1];
   logic [           6:0] next_count     [0:QUEUE-1];
   logic [`DWD_SUM_W-1:0] next_sum       [0:QUEUE-1];
+  logic [          15:0] next_weight    [0:QUEUE-1];
   logic [           5:0] next_out_index;
   logic                  placed;
 
   always_comb begin
     for (int slot = 0; slot < QUEUE; slot++) begin
-      next_valid[slot] = queue_valid[slot];
-      next_tag[slot]   = queue_tag[slot];
-      next_tile[slot]  = queue_tile[slot];
-      next_pass[slot]  = queue_pass[slot];
-      next_count[slot] = queue_count[slot];
-      next_sum[slot]   = queue_sum[slot];
+      next_valid[slot]  = queue_valid[slot];
+      next_tag[slot]    = queue_tag[slot];
+      next_tile[slot]   = queue_tile[slot];
+      next_pass[slot]   = queue_pass[slot];
+      next_count[slot]  = queue_count[slot];
+      next_sum[slot]    = queue_sum[slot];
+      next_weight[slot] = queue_weight[slot];
     end
     next_out_index = out_take ? out_index + 6'd1 : out_index;
 
     // pop
     if (head_done) begin
       for (int slot = 0; slot < QUEUE - 1; slot++) begin
-        next_valid[slot] = next_valid[slot+1];
-        next_tag[slot]   = next_tag[slot+1];
-        next_tile[slot]  = next_tile[slot+1];
-        next_pass[slot]  = next_pass[slot+1];
-        next_count[slot] = next_count[slot+1];
-        next_sum[slot]   = next_sum[slot+1];
+        next_valid[slot]  = next_valid[slot+1];
+        next_tag[slot]    = next_tag[slot+1];
+        next_tile[slot]   = next_tile[slot+1];
+        next_pass[slot]   = next_pass[slot+1];
+        next_count[slot]  = next_count[slot+1];
+        next_sum[slot]    = next_sum[slot+1];
+        next_weight[slot] = next_weight[slot+1];
       end
       next_valid[QUEUE-1] = 1'b0;
       next_out_index = 6'd0;
@@ -410,13 +423,14 @@ module tile_acc_formal (
     placed = 1'b0;
     for (int slot = 0; slot < QUEUE; slot++) begin
       if (in_complete && !placed && !next_valid[slot]) begin
-        placed           = 1'b1;
-        next_valid[slot] = 1'b1;
-        next_tag[slot]   = tag_now;
-        next_tile[slot]  = tile_now;
-        next_pass[slot]  = pass_now;
-        next_count[slot] = count_now;
-        next_sum[slot]   = sum_now;
+        placed            = 1'b1;
+        next_valid[slot]  = 1'b1;
+        next_tag[slot]    = tag_now;
+        next_tile[slot]   = tile_now;
+        next_pass[slot]   = pass_now;
+        next_count[slot]  = count_now;
+        next_sum[slot]    = sum_now;
+        next_weight[slot] = weight_now;
       end
     end
 
@@ -439,6 +453,7 @@ module tile_acc_formal (
             next_pass[slot]    = next_pass[slot+1];
             next_count[slot]   = next_count[slot+1];
             next_sum[slot]     = next_sum[slot+1];
+            next_weight[slot]  = next_weight[slot+1];
             next_valid[slot+1] = 1'b0;
           end
         end
@@ -452,21 +467,23 @@ module tile_acc_formal (
       out_index <= 6'd0;
     end else begin
       for (int slot = 0; slot < QUEUE; slot++) begin
-        queue_valid[slot] <= next_valid[slot];
-        queue_tag[slot]   <= next_tag[slot];
-        queue_tile[slot]  <= next_tile[slot];
-        queue_pass[slot]  <= next_pass[slot];
-        queue_count[slot] <= next_count[slot];
-        queue_sum[slot]   <= next_sum[slot];
+        queue_valid[slot]  <= next_valid[slot];
+        queue_tag[slot]    <= next_tag[slot];
+        queue_tile[slot]   <= next_tile[slot];
+        queue_pass[slot]   <= next_pass[slot];
+        queue_count[slot]  <= next_count[slot];
+        queue_sum[slot]    <= next_sum[slot];
+        queue_weight[slot] <= next_weight[slot];
       end
       out_index <= next_out_index;
     end
     if (in_live) begin
-      fill_sum   <= sum_now;
-      fill_tag   <= tag_now;
-      fill_tile  <= tile_now;
-      fill_pass  <= pass_now;
-      fill_count <= count_now;
+      fill_sum    <= sum_now;
+      fill_weight <= weight_now;
+      fill_tag    <= tag_now;
+      fill_tile   <= tile_now;
+      fill_pass   <= pass_now;
+      fill_count  <= count_now;
     end
   end
 
@@ -716,6 +733,16 @@ module tile_acc_formal (
   wire [1:0] queued = {1'b0, queue_valid[0]} + {1'b0, queue_valid[1]} + {1'b0, queue_valid[2]};
   wire tail = sm_valid && queue_valid[0] && ({1'b0, out_index} == queue_count[0] - 7'd1);
 
+  // The weight store is written by first groups only
+  function automatic logic [15:0] committed_weight(input logic buffer);
+    if (dut.add_valid_reg && dut.add_first_reg &&
+        (dut.add_entry_reg == {buffer, watched_index})) begin
+      committed_weight = dut.add_weight_reg;
+    end else begin
+      committed_weight = dut.weight_mem[{buffer, watched_index}];
+    end
+  endfunction
+
   function automatic logic [`DWD_SUM_W-1:0] committed(input logic buffer);
     if (dut.add_valid_reg && (dut.add_entry_reg == {buffer, watched_index})) begin
       committed = dut.add_result;
@@ -742,11 +769,13 @@ module tile_acc_formal (
         assert (
             (sm_tag == queue_tag[0]) && (sm_beam == {queue_pass[0], 2'b00}) &&
             (sm_sample == {queue_tile[0], out_index}) &&
-            ((out_index != watched_index) || (sm_data == queue_sum[0])));
+            ((out_index != watched_index) ||
+             ((sm_data == queue_sum[0]) && (sm_weight == queue_weight[0]))));
       end
       // The filling pass's sum once its first group has passed the index
       if (filling && written_with_last) begin
         fill_sum_matches : assert (fill_sum == committed(dut.fill_buffer_reg));
+        fill_weight_matches : assert (fill_weight == committed_weight(dut.fill_buffer_reg));
       end
     end
   end
@@ -766,6 +795,7 @@ module tile_acc_formal (
                  ((dut.state_reg[buffer] == STATE_FILL) && add_complete)));
         if ({1'b0, watched_index} < queue_count[slot]) begin
           queued_sum : assert (queue_sum[slot] == committed(buffer));
+          queued_weight : assert (queue_weight[slot] == committed_weight(buffer));
         end
       end
     end
@@ -789,10 +819,10 @@ module tile_acc_formal (
 
   // Drain handshake
   logic past_stall;
-  localparam integer PAYLOAD_W = 2 + 4 + 14 + 1 + `DWD_SUM_W;
+  localparam integer PAYLOAD_W = 2 + 4 + 14 + 1 + `DWD_SUM_W + 16;
 
   logic [PAYLOAD_W-1:0] past_payload;
-  wire  [PAYLOAD_W-1:0] payload = {sm_tag, sm_beam, sm_sample, sm_line_last, sm_data};
+  wire  [PAYLOAD_W-1:0] payload = {sm_tag, sm_beam, sm_sample, sm_line_last, sm_data, sm_weight};
 
   always_ff @(posedge clk) begin
     past_stall   <= rst_n && sm_valid && !sm_ready && !(drop_valid && (drop_tag == sm_tag));
@@ -829,6 +859,8 @@ module tile_acc_formal (
       cover_open_pass : cover (pass_open && !pass_opening_queued);
       cover_fill_state1 : cover (dut.state_reg[1] == 2'd1);
       cover_later_beat : cover (in_valid && !in_opening);
+      cover_later_group_other_weight :
+      cover (in_watched && !in_first_group && (in_weight != fill_weight));
 
       // and those of the induction invariants
       cover_tail_waits : cover (tail && queue_valid[1]);
