@@ -137,6 +137,37 @@ With at most 256 channels and ``|p| < 2^19``, the sum stays within
 ``2^27``, so 28 bits cannot overflow. Muted channels take part with zero
 samples. The order of summation does not matter because the sum is exact.
 
+Transmit weight
+---------------
+
+An event with transmit model 3 weights each beam sum once, after channel
+summation, with the transmit weight ``wt`` of its beam and output (16-bit
+unsigned Q0.16, defined in ``apodization.rst``):
+
+.. code-block:: text
+
+   a' = (a * wt + 2^15) >>> 16          44-bit product, a' 28 bits
+
+``a'`` fits 28 bits because ``wt`` is below one, and the RF and IQ steps
+below take it in place of ``a``. Events with transmit models 0 to 2 skip the
+step and keep ``a`` as it is. Note that ``wt = 65535`` is not a bypass, since
+it scales by 65535/65536.
+
+For example, ``a = 1,000,000`` and ``wt = 49152`` (0.75) give ``a' =
+750,000``. ``a = -3`` with ``wt = 32768`` (0.5) gives ``(-98,304 + 32,768)
+>>> 16 = -1``, a tie rounded toward plus infinity. The most negative sum,
+``a = -2^27``, with ``wt = 65535`` gives ``-134,215,680``.
+
+The step is placed in each beam unit between the tile accumulator and the IQ
+demodulator. The tile accumulator drains the sum together with the weight it
+stored for that output, which the first group of the pass brought. Two
+pipeline stages follow. The first multiplies the upper 14 bits of ``a``
+(signed) and the lower 14 bits (unsigned) by ``wt`` separately, and the
+second adds the two partial products with the rounding constant and picks
+``a'`` or ``a``. Every event passes both stages, so the drain keeps its
+order and its rate of one output per cycle, and only the weighted events
+change value.
+
 RF output
 ---------
 
@@ -248,7 +279,10 @@ Widths
    * - FIR output ``f``, product ``p``
      - 20
      - signed
-   * - beam sum ``a``, mixed ``i`` and ``q``
+   * - transmit weight ``wt``
+     - 16
+     - unsigned Q0.16
+   * - beam sum ``a``, weighted sum ``a'``, mixed ``i`` and ``q``
      - 28
      - signed
    * - RF, I and Q outputs
