@@ -27,6 +27,7 @@ module dwd_window_bank_checker #(
     input logic                      ac_ready,
     input logic [16*LANES*UNITS-1:0] ac_weight,
     input logic [   LANES*UNITS-1:0] ac_zero,
+    input logic [      16*UNITS-1:0] ac_tx_weight,
     input logic                      ac_last,
     input logic [               1:0] ac_tag,
 
@@ -136,7 +137,7 @@ module dwd_window_bank_checker #(
   ac_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       ac_valid && !ac_ready |=> (ac_valid && $stable(
-      {ac_weight, ac_zero, ac_last, ac_tag}
+      {ac_weight, ac_zero, ac_tx_weight, ac_last, ac_tag}
   )) || dropping[$past(
       ac_tag
   )]);
@@ -415,6 +416,7 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .ac_ready        (ac_ready),
     .ac_weight       (ac_weight),
     .ac_zero         (ac_zero),
+    .ac_tx_weight    (ac_tx_weight),
     .ac_last         (ac_last),
     .ac_tag          (ac_tag),
     .rq_valid        (rq_valid),

@@ -47,6 +47,7 @@ module tb_window_bank #(
   logic                     ac_ready;
   logic [     16*PAIRS-1:0] ac_weight;
   logic [        PAIRS-1:0] ac_zero;
+  logic [     16*UNITS-1:0] ac_tx_weight;
   logic                     ac_last;
   logic [              1:0] ac_tag;
   logic [        LANES-1:0] rq_valid;
@@ -77,6 +78,7 @@ module tb_window_bank #(
   logic [      4*PAIRS-1:0] ln_phase;
   logic [     16*PAIRS-1:0] ln_weight;
   logic [        PAIRS-1:0] ln_zero;
+  logic [     16*UNITS-1:0] ln_tx_weight;
   logic                     drop_valid;
   logic [              1:0] drop_tag;
   logic                     flag_valid_window;
@@ -107,6 +109,7 @@ module tb_window_bank #(
       .ac_ready         (ac_ready),
       .ac_weight        (ac_weight),
       .ac_zero          (ac_zero),
+      .ac_tx_weight     (ac_tx_weight),
       .ac_last          (ac_last),
       .ac_tag           (ac_tag),
       .rq_valid         (rq_valid),
@@ -137,6 +140,7 @@ module tb_window_bank #(
       .ln_phase         (ln_phase),
       .ln_weight        (ln_weight),
       .ln_zero          (ln_zero),
+      .ln_tx_weight     (ln_tx_weight),
       .drop_valid       (drop_valid),
       .drop_tag         (drop_tag),
       .flag_valid_window(flag_valid_window),
@@ -196,6 +200,13 @@ module tb_window_bank #(
     h = (h ^ (h >> 16)) * 32'h27D4EB2F + d;
     h = (h ^ (h >> 15)) * 32'h165667B1;
     return h ^ (h >> 16);
+  endfunction
+
+  // Transmit weight of one beam unit's output, different in every group
+  function automatic logic [15:0] tx_weight_of(int e, int b, int u, int n);
+    int unsigned h;
+    h = mix(e + 300, n, u, 64 * group_of(e, b) + pass_of(e, b));
+    return h[15:0];
   endfunction
 
   function automatic int blocks_of(int e);
@@ -470,6 +481,7 @@ module tb_window_bank #(
   logic                fc_last_n;
   logic [16*PAIRS-1:0] ac_weight_n;
   logic [   PAIRS-1:0] ac_zero_n;
+  logic [16*UNITS-1:0] ac_tx_weight_n;
   logic                ac_last_n;
 
   // Focus and apod headers
@@ -588,6 +600,9 @@ module tb_window_bank #(
         ac_weight_n[(j*UNITS+u)*16+:16] = h[15:0];
         ac_zero_n[j*UNITS+u] = !act || (h[31:29] == 0);
       end
+    for (int u = 0; u < UNITS; u++) begin
+      ac_tx_weight_n[u*16+:16] = tx_weight_of(e, b, u, n);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -651,11 +666,12 @@ module tb_window_bank #(
       if (!ac_valid || ac_ready || ac_withdraw) begin
         if (fired(ac_event) && (!gaps || $urandom % 3 != 0)) begin
           fill_ac(ac_event, ac_block, ac_index);
-          ac_weight <= ac_weight_n;
-          ac_zero   <= ac_zero_n;
-          ac_last   <= ac_last_n;
-          ac_tag    <= 2'(ev_tag[ac_event]);
-          ac_valid  <= 1'b1;
+          ac_weight    <= ac_weight_n;
+          ac_zero      <= ac_zero_n;
+          ac_tx_weight <= ac_tx_weight_n;
+          ac_last      <= ac_last_n;
+          ac_tag       <= 2'(ev_tag[ac_event]);
+          ac_valid     <= 1'b1;
         end else begin
           ac_valid <= 1'b0;
         end
@@ -989,6 +1005,15 @@ module tb_window_bank #(
               offset, over, zero, d[3:0]);
           errors++;
         end
+      end
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      logic [15:0] tx_weight;
+      tx_weight = tx_weight_of(e, b, u, n);
+      if (ln_tx_weight[u*16+:16] !== tx_weight) begin
+        $error("event %0d block %0d index %0d unit %0d: transmit weight %0d, expected %0d", e, b,
+               expect_index, u, ln_tx_weight[u*16+:16], tx_weight);
+        errors++;
       end
     end
     checked++;
