@@ -2,7 +2,8 @@
 // to the IQ demodulator. Events with transmit model 3 leave as
 // (s * weight + 2^15) >>> 16, and all others pass with their sum unchanged
 // through the same two stages, so the order and rate of the stream stay as
-// they were.
+// they were. A skid register at the input keeps the accumulator's ready off
+// the IQ demodulator's.
 
 `include "dwd_defs.vh"
 
@@ -42,6 +43,16 @@ module dwd_drain_weight #(
   localparam integer SUM_W = `DWD_SUM_W;
   localparam integer WEIGHT_W = `DWD_WEIGHT_W;
 
+  // Input entry fields
+  localparam integer E_WEIGHT = 0;
+  localparam integer E_SUM = E_WEIGHT + WEIGHT_W;
+  localparam integer E_VIRTUAL = E_SUM + SUM_W;
+  localparam integer E_LINE_LAST = E_VIRTUAL + 1;
+  localparam integer E_SAMPLE = E_LINE_LAST + 1;
+  localparam integer E_BEAM = E_SAMPLE + SAMPLE_W;
+  localparam integer E_TAG = E_BEAM + BEAM_W;
+  localparam integer ENTRY_W = E_TAG + TAG_W;
+
   // The sum is split into a signed upper and an unsigned lower half, so that
   // each partial product is about the size of a 16 x 16 multiply
   localparam integer LOW_W = SUM_W / 2;
@@ -49,6 +60,10 @@ module dwd_drain_weight #(
   localparam integer PART_W = HIGH_W + WEIGHT_W;
   localparam integer FULL_W = SUM_W + WEIGHT_W + 1;
   localparam [FULL_W-1:0] ROUND = {{(FULL_W - WEIGHT_W) {1'b0}}, 1'b1, {(WEIGHT_W - 1) {1'b0}}};
+
+  // Skid register
+  reg                        skid_valid_reg;
+  reg         [ ENTRY_W-1:0] skid_entry_reg;
 
   // Product stage
   reg                        product_valid_reg;
@@ -69,7 +84,14 @@ module dwd_drain_weight #(
   reg                        out_line_last_reg;
   reg         [   SUM_W-1:0] out_data_reg;
 
+  wire        [ ENTRY_W-1:0] in_entry;
   wire                       in_live;
+  wire                       skid_live;
+  wire        [ ENTRY_W-1:0] source;
+  wire                       source_live;
+  wire        [   TAG_W-1:0] source_tag;
+  wire        [   SUM_W-1:0] source_sum;
+  wire        [WEIGHT_W-1:0] source_weight;
   wire                       product_killed;
   wire                       out_killed;
   wire                       out_take;
@@ -85,28 +107,45 @@ module dwd_drain_weight #(
   // verilator lint_on UNUSEDSIGNAL
   wire        [   SUM_W-1:0] weighted;
 
-  assign in_live = s_sm_valid && !(drop_valid && (drop_tag == s_sm_tag));
+  assign in_entry = {
+    s_sm_tag, s_sm_beam, s_sm_sample, s_sm_line_last, s_sm_virtual, s_sm_data, s_sm_tx_weight
+  };
+  assign in_live = s_sm_valid && !skid_valid_reg && !(drop_valid && (drop_tag == s_sm_tag));
+  assign skid_live = skid_valid_reg && !(drop_valid && (drop_tag == skid_entry_reg[E_TAG+:TAG_W]));
   assign product_killed = drop_valid && (drop_tag == product_tag_reg);
   assign out_killed = drop_valid && (drop_tag == out_tag_reg);
   assign out_take = !out_valid_reg || m_sm_ready;
   assign product_take = !product_valid_reg || out_take;
 
-  // Stage 1: partial products of both halves, from the accumulator's
-  // output register
-  assign sum_high = {{(PART_W - HIGH_W) {s_sm_data[SUM_W-1]}}, s_sm_data[SUM_W-1:LOW_W]};
-  assign sum_low = s_sm_data[LOW_W-1:0];
-  assign weight = {{(PART_W - WEIGHT_W) {1'b0}}, s_sm_tx_weight};
+  // A beat waiting in the skid register goes first, and no new beat is taken
+  // while it waits
+  assign source = skid_valid_reg ? skid_entry_reg : in_entry;
+  assign source_live = skid_valid_reg ? skid_live : in_live;
+  assign source_tag = source[E_TAG+:TAG_W];
+  assign source_sum = source[E_SUM+:SUM_W];
+  assign source_weight = source[E_WEIGHT+:WEIGHT_W];
+
+  always @(posedge clk) begin
+    if (!skid_valid_reg) begin
+      skid_entry_reg <= in_entry;
+    end
+  end
+
+  // Stage 1: partial products of both halves
+  assign sum_high = {{(PART_W - HIGH_W) {source_sum[SUM_W-1]}}, source_sum[SUM_W-1:LOW_W]};
+  assign sum_low = source_sum[LOW_W-1:0];
+  assign weight = {{(PART_W - WEIGHT_W) {1'b0}}, source_weight};
   assign high_next = sum_high * weight;
-  assign low_next  = {{(PART_W - LOW_W) {1'b0}}, sum_low} * {{(PART_W - WEIGHT_W) {1'b0}}, s_sm_tx_weight};
+  assign low_next = {{(PART_W - LOW_W) {1'b0}}, sum_low} * weight;
 
   always @(posedge clk) begin
     if (product_take) begin
-      product_tag_reg       <= s_sm_tag;
-      product_beam_reg      <= s_sm_beam;
-      product_sample_reg    <= s_sm_sample;
-      product_line_last_reg <= s_sm_line_last;
-      product_virtual_reg   <= s_sm_virtual;
-      product_sum_reg       <= s_sm_data;
+      product_tag_reg       <= source_tag;
+      product_beam_reg      <= source[E_BEAM+:BEAM_W];
+      product_sample_reg    <= source[E_SAMPLE+:SAMPLE_W];
+      product_line_last_reg <= source[E_LINE_LAST];
+      product_virtual_reg   <= source[E_VIRTUAL];
+      product_sum_reg       <= source_sum;
       product_high_reg      <= high_next;
       product_low_reg       <= low_next;
     end
@@ -130,11 +169,14 @@ module dwd_drain_weight #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      skid_valid_reg    <= 1'b0;
       product_valid_reg <= 1'b0;
       out_valid_reg     <= 1'b0;
     end else begin
+      skid_valid_reg <= !product_take && source_live;
+
       if (product_take) begin
-        product_valid_reg <= in_live;
+        product_valid_reg <= source_live;
       end else if (product_killed) begin
         product_valid_reg <= 1'b0;
       end
@@ -147,7 +189,7 @@ module dwd_drain_weight #(
     end
   end
 
-  assign s_sm_ready     = product_take;
+  assign s_sm_ready     = !skid_valid_reg;
   assign m_sm_valid     = out_valid_reg;
   assign m_sm_tag       = out_tag_reg;
   assign m_sm_beam      = out_beam_reg;

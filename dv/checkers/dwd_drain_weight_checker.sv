@@ -106,14 +106,15 @@ module dwd_drain_weight_checker #(
     end
   end
 
-  // The stage holds at most its two registers
+  // The stage holds at most its skid and two pipeline registers
   stage_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight.size() <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight.size() <= 3);
 
-  // An output taken frees the input in the same cycle, so the rate is that
-  // of the accumulator alone
-  ready_through :
-  assert property (@(posedge clk) disable iff (!rst_n) m_sm_ready |-> s_sm_ready);
+  // The input is refused only after the output was held, so the drain keeps
+  // the rate of the accumulator alone
+  ready_after_stall_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_sm_ready |-> $past(m_sm_valid && !m_sm_ready));
 
   wire m_dropped = drop_valid && (drop_tag == m_sm_tag);
 
