@@ -88,6 +88,7 @@ module dwd_tile_acc #(
   reg  [      SUM_W-1:0] add_old_reg;
   reg  [      SUM_W-1:0] add_data_reg;
   reg  [   WEIGHT_W-1:0] add_weight_reg;
+  reg                    first_write_reg;
 
   // Drain
   reg  [            5:0] drain_index_reg;
@@ -111,6 +112,7 @@ module dwd_tile_acc #(
   wire [      SUM_W-1:0] read_value;
   wire                   add_live;
   wire [      SUM_W-1:0] add_result;
+  wire                   weight_write;
   wire                   drain_buffer;
   wire                   drain_kill;
   wire                   drain_ready;
@@ -158,9 +160,13 @@ module dwd_tile_acc #(
     end
   end
 
-  // Later groups carry the same weight, so only the first one writes it
+  // Later groups carry the same weight, so only the first one writes it. The
+  // write enable has a flop of its own to keep the store's fan-out off
+  // add_first_reg, which is on the forwarding path.
+  assign weight_write = first_write_reg && !(drop_valid && (drop_tag == add_tag_reg));
+
   always @(posedge clk) begin
-    if (add_live && add_first_reg) begin
+    if (weight_write) begin
       weight_mem[add_entry_reg] <= add_weight_reg;
     end
   end
@@ -237,6 +243,7 @@ module dwd_tile_acc #(
   always @(posedge clk) begin
     if (!rst_n) begin
       add_valid_reg   <= 1'b0;
+      first_write_reg <= 1'b0;
       fill_buffer_reg <= 1'b0;
       oldest_reg      <= 1'b0;
       pending_reg     <= 4'd0;
@@ -244,7 +251,8 @@ module dwd_tile_acc #(
       drain_index_reg <= 6'd0;
       sm_valid_reg    <= 1'b0;
     end else begin
-      add_valid_reg <= take;
+      add_valid_reg   <= take;
+      first_write_reg <= take && in_first_group;
       if (opening) begin
         fill_buffer_reg <= write_buffer;
       end
