@@ -21,6 +21,7 @@ module dwd_tile_acc_checker #(
     input logic                          add_valid_reg,
     input logic                          add_live,
     input logic                          add_first_reg,
+    input logic                          first_write_reg,
     input logic [                   6:0] add_entry_reg,
     input logic [                  27:0] add_old_reg,
     input logic [                  27:0] add_data_reg,
@@ -79,6 +80,11 @@ module dwd_tile_acc_checker #(
   first_group_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       add_valid_reg && add_first_reg |-> add_result == add_data_reg);
+
+  // The transmit weight is written by first groups only
+  weight_write_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write_reg == (add_valid_reg && add_first_reg));
 
   // A pass opens only on a free buffer, and acc_free promises one
   open_on_free_buffer :
@@ -179,36 +185,37 @@ endmodule
 bind dwd_tile_acc dwd_tile_acc_checker #(
     .UNITS(UNITS)
 ) u_tile_acc_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .opening       (opening),
-    .alloc_ok      (alloc_ok),
-    .pending_reg   (pending_reg),
-    .acc_free      (acc_free),
-    .state0        (state_reg[0]),
-    .state1        (state_reg[1]),
-    .count0        (count_reg[0]),
-    .count1        (count_reg[1]),
-    .out_load      (out_load),
-    .drain_buffer  (drain_buffer),
-    .drain_last    (drain_last),
-    .buffer_dropped(buffer_dropped),
-    .add_valid_reg (add_valid_reg),
-    .add_live      (add_live),
-    .add_first_reg (add_first_reg),
-    .add_entry_reg (add_entry_reg),
-    .add_old_reg   (add_old_reg),
-    .add_data_reg  (add_data_reg),
-    .add_result    (add_result),
-    .drop_valid    (drop_valid),
-    .drop_tag      (drop_tag),
-    .add_tag_reg   (add_tag_reg),
-    .m_sm_valid    (m_sm_valid),
-    .m_sm_ready    (m_sm_ready),
-    .m_sm_tag      (m_sm_tag),
-    .m_sm_beam     (m_sm_beam),
-    .m_sm_sample   (m_sm_sample),
-    .m_sm_line_last(m_sm_line_last),
-    .m_sm_data     (m_sm_data),
-    .m_sm_tx_weight(m_sm_tx_weight)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .opening        (opening),
+    .alloc_ok       (alloc_ok),
+    .pending_reg    (pending_reg),
+    .acc_free       (acc_free),
+    .state0         (state_reg[0]),
+    .state1         (state_reg[1]),
+    .count0         (count_reg[0]),
+    .count1         (count_reg[1]),
+    .out_load       (out_load),
+    .drain_buffer   (drain_buffer),
+    .drain_last     (drain_last),
+    .buffer_dropped (buffer_dropped),
+    .add_valid_reg  (add_valid_reg),
+    .add_live       (add_live),
+    .add_first_reg  (add_first_reg),
+    .first_write_reg(first_write_reg),
+    .add_entry_reg  (add_entry_reg),
+    .add_old_reg    (add_old_reg),
+    .add_data_reg   (add_data_reg),
+    .add_result     (add_result),
+    .drop_valid     (drop_valid),
+    .drop_tag       (drop_tag),
+    .add_tag_reg    (add_tag_reg),
+    .m_sm_valid     (m_sm_valid),
+    .m_sm_ready     (m_sm_ready),
+    .m_sm_tag       (m_sm_tag),
+    .m_sm_beam      (m_sm_beam),
+    .m_sm_sample    (m_sm_sample),
+    .m_sm_line_last (m_sm_line_last),
+    .m_sm_data      (m_sm_data),
+    .m_sm_tx_weight (m_sm_tx_weight)
 );

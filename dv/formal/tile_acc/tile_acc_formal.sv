@@ -777,6 +777,8 @@ module tile_acc_formal (
         fill_sum_matches : assert (fill_sum == committed(dut.fill_buffer_reg));
         fill_weight_matches : assert (fill_weight == committed_weight(dut.fill_buffer_reg));
       end
+      weight_write_with_first :
+      assert (dut.first_write_reg == (dut.add_valid_reg && dut.add_first_reg));
     end
   end
 
