@@ -57,6 +57,7 @@ module dwd_window_bank_checker #(
     input logic [  512*LANES-1:0] ln_window,
     input logic [   32*LANES-1:0] ln_late,
     input logic [LANES*UNITS-1:0] ln_zero,
+    input logic [   16*UNITS-1:0] ln_tx_weight,
 
     // Internal
     input logic                go_reg,
@@ -390,6 +391,43 @@ module dwd_window_bank_checker #(
     end
   end
 
+  // Every group of a pass brings the transmit weights of its first group, as
+  // the tile accumulator keeps only those
+  logic [16*UNITS-1:0] first_tx_weight[0:63];
+  logic [        63:0] first_seen;
+  logic [        11:0] first_pass;
+  wire  [        11:0] ln_pass;
+  wire  [   UNITS-1:0] ln_units;
+
+  assign ln_pass  = {ln_context[10+:2], ln_context[2+:8], ln_context[0+:2]};
+  assign ln_units = ln_context[26+:UNITS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_seen <= '0;
+    end else if (ln_valid && ln_context[23]) begin
+      if (ln_index == 6'd0) first_seen <= 64'd1;
+      else first_seen[ln_index] <= 1'b1;
+      first_tx_weight[ln_index] <= ln_tx_weight;
+      first_pass <= ln_pass;
+    end else if (ln_valid && first_seen[ln_index] && (ln_pass == first_pass)) begin
+      for (int u = 0; u < UNITS; u++) begin
+        if (ln_units[u]) begin
+          later_group_same_tx_weight :
+          assert (ln_tx_weight[16*u+:16] == first_tx_weight[ln_index][16*u+:16])
+          else
+            $error(
+                "window_bank: unit %0d index %0d of a later group has transmit weight %0d, its first group %0d",
+                u,
+                ln_index,
+                ln_tx_weight[16*u+:16],
+                first_tx_weight[ln_index][16*u+:16]
+            );
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind dwd_window_bank dwd_window_bank_checker #(
@@ -443,6 +481,7 @@ bind dwd_window_bank dwd_window_bank_checker #(
     .ln_window       (ln_window),
     .ln_late         (ln_late),
     .ln_zero         (ln_zero),
+    .ln_tx_weight    (ln_tx_weight),
     .go_reg          (go_reg),
     .hdr_take        (hdr_take),
     .c_first         (c_first),

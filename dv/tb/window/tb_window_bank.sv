@@ -202,10 +202,10 @@ module tb_window_bank #(
     return h ^ (h >> 16);
   endfunction
 
-  // Transmit weight of one beam unit's output, different in every group
+  // Transmit weight of one beam unit's output, the same in every group
   function automatic logic [15:0] tx_weight_of(int e, int b, int u, int n);
     int unsigned h;
-    h = mix(e + 300, n, u, 64 * group_of(e, b) + pass_of(e, b));
+    h = mix(e + 300, n, u, pass_of(e, b));
     return h[15:0];
   endfunction
 
