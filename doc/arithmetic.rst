@@ -240,17 +240,21 @@ from mixed samples 0, 2 and 4.
 Frame memory words
 ------------------
 
-Each 24-bit result (RF, I or Q) is sign-extended to a 32-bit word. In
-accumulate mode (compounding index above 0) the word already in memory is
-read as a signed 32-bit ``old`` and replaced by
+Each 24-bit result (RF, I or Q) is sign-extended to a 32-bit word. When a
+line accumulates, the word already in memory is read as a signed 32-bit
+``old`` and replaced by
 
 .. code-block:: text
 
    new = sat32(old + value)                     33-bit sum, 32-bit result
 
-for every word separately, I and Q included. For example,
-``old = 0x7FFF_FFF0`` and ``value = 100`` give ``0x7FFF_FFFF``, and
-``old = -5`` with ``value = -8,388,608`` gives ``0xFF7F_FFFB``.
+for every word separately, I and Q included. For example, ``old =
+0x7FFF_FFF0`` and ``value = 100`` give ``0x7FFF_FFFF``, and ``old = -5`` with
+``value = -8,388,608`` gives ``0xFF7F_FFFB``.
+
+A line accumulates when its event's compounding index is above 0. With
+per-beam compounding (CONTROL bit 19) the MODE word of its beam decides
+instead (see ``interface.rst``).
 
 Widths
 ------
