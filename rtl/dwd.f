@@ -35,7 +35,9 @@ dwd_sqrt_pool.v
 dwd_focus.v
 dwd_apod_conv.v
 dwd_apod_recip.v
+dwd_apod_bit_length.v
 dwd_apod_beam.v
+dwd_apod_tx.v
 dwd_apod_beam_sets.v
 dwd_apod_pair.v
 dwd_apod_stepper.v

@@ -6,7 +6,9 @@
 // double-buffered so that the next row's beams are computed while the current
 // row's pairs stream, also across events: the pair side keeps its own copy of
 // the event fields, so the next event's beam walk can start during the last
-// pair walk of the current one.
+// pair walk of the current one. In transmit model 3 every beam also gets a
+// transmit weight at the three anchors, stepped per output like the pair
+// weights, and a beam without one leaves the block.
 
 `include "dwd_defs.vh"
 
@@ -49,7 +51,8 @@ module dwd_apod #(
     output wire [LANES*UNITS*`DWD_WEIGHT_W-1:0] ac_weight,
     output wire [              LANES*UNITS-1:0] ac_zero,
     output wire                                 ac_last,
-    output wire [                          1:0] ac_tag
+    output wire [                          1:0] ac_tag,
+    output wire [       UNITS*`DWD_WEIGHT_W-1:0] ac_tx_weight
 );
 
   `include "dwd_build.vh"
@@ -89,6 +92,17 @@ module dwd_apod #(
   reg [30:0] root_input_reg;
   reg [4:0] root_bit_reg;
   reg [29:0] min_half16_reg;
+  reg tx_virtual_reg;
+  reg [15:0] tx_sin_reg;
+  reg [15:0] tx_cos_reg;
+  reg [19:0] tx_origin_x_reg;
+  reg [19:0] tx_origin_z_reg;
+  reg [19:0] tx_focus_reg;
+  reg [15:0] tx_slope_reg;
+  reg [5:0] tx_lines_reg;
+  reg [19:0] tx_focal_width_reg;
+  reg [19:0] tx_line_spacing_reg;
+  reg [19:0] tx_growth_reg;
 
   wire [31:0] hdr_control = hdr_data[`DWD_HDR_CONTROL*32+:32];
   wire [31:0] hdr_output = hdr_data[`DWD_HDR_OUTPUT*32+:32];
@@ -243,6 +257,17 @@ module dwd_apod #(
       accept_cos_reg <= cos_clamped;
       accept_sin_reg <= 16'd0;
       root_input_reg <= 31'h40000000 - cos_clamped * cos_clamped;
+      tx_virtual_reg <= hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL;
+      tx_sin_reg <= hdr_data[`DWD_HDR_TX_DIRECTION*32+:16];
+      tx_cos_reg <= hdr_data[`DWD_HDR_TX_DIRECTION*32+16+:16];
+      tx_origin_x_reg <= hdr_data[`DWD_HDR_TX_ORIGIN_X*32+:20];
+      tx_origin_z_reg <= hdr_data[`DWD_HDR_TX_ORIGIN_Z*32+:20];
+      tx_focus_reg <= hdr_data[`DWD_HDR_FOCUS*32+:20];
+      tx_slope_reg <= hdr_data[`DWD_HDR_TX_APERTURE*32+:16];
+      tx_lines_reg <= hdr_data[`DWD_HDR_TX_APERTURE*32+16+:6];
+      tx_focal_width_reg <= hdr_data[`DWD_HDR_FOCAL_WIDTH*32+:20];
+      tx_line_spacing_reg <= hdr_data[`DWD_HDR_LINE_SPACING*32+:20];
+      tx_growth_reg <= hdr_data[`DWD_HDR_SPACING_GROWTH*32+:20];
     end else if (root_bit_reg != 5'd0) begin
       if ({1'b0, root_square} <= {2'b0, root_input_reg}) begin
         accept_sin_reg <= root_trial;
@@ -359,6 +384,12 @@ module dwd_apod #(
   wire [WAYS*16-1:0] set_sin;
   wire [WAYS*16-1:0] set_cos;
   wire [WAYS*16-1:0] set_drift;
+  wire [WAYS*48-1:0] set_tx_weight;
+  wire [WAYS-1:0] set_tx_removed;
+  wire tx_rd_en;
+  wire [7:0] tx_rd_index;
+  wire [15:0] tx_even;
+  wire [15:0] tx_odd;
 
   dwd_apod_beam_sets #(
       .UNITS(UNITS),
@@ -376,6 +407,21 @@ module dwd_apod #(
       .scale(scale_reg),
       .min_half16(min_half16_reg),
       .slope(slope_reg),
+      .tx_virtual(tx_virtual_reg),
+      .tx_sin(tx_sin_reg),
+      .tx_cos(tx_cos_reg),
+      .tx_origin_x(tx_origin_x_reg),
+      .tx_origin_z(tx_origin_z_reg),
+      .tx_focus(tx_focus_reg),
+      .tx_slope(tx_slope_reg),
+      .tx_lines(tx_lines_reg),
+      .tx_focal_width(tx_focal_width_reg),
+      .tx_line_spacing(tx_line_spacing_reg),
+      .tx_growth(tx_growth_reg),
+      .tx_rd_en(tx_rd_en),
+      .tx_rd_index(tx_rd_index),
+      .tx_even(tx_even),
+      .tx_odd(tx_odd),
       .set_ready(set_ready),
       .release_valid(release_valid),
       .release_set(release_set),
@@ -394,7 +440,9 @@ module dwd_apod #(
       .read_point_z(set_point_z),
       .read_sin(set_sin),
       .read_cos(set_cos),
-      .read_drift(set_drift)
+      .read_drift(set_drift),
+      .read_tx_weight(set_tx_weight),
+      .read_tx_removed(set_tx_removed)
   );
 
   // Element and window tables
@@ -430,7 +478,12 @@ module dwd_apod #(
       .window_bank(pair_bank),
       .window_index(pipe_win_index),
       .window_low(pipe_win_low),
-      .window_high(pipe_win_high)
+      .window_high(pipe_win_high),
+      .tx_rd_en(tx_rd_en),
+      .tx_rd_bank(bank_reg),
+      .tx_rd_index(tx_rd_index),
+      .tx_even(tx_even),
+      .tx_odd(tx_odd)
   );
 
   // Pair pipelines
@@ -456,6 +509,7 @@ module dwd_apod #(
   wire [WAYS*27-1:0] beam_write_high;
   wire [WAYS*4*36-1:0] beam_write_sums;
   wire [WAYS*16-1:0] beam_write_drift;
+  wire [WAYS*48-1:0] beam_write_tx_weight;
 
   genvar way;
   generate
@@ -523,10 +577,17 @@ module dwd_apod #(
       assign beam_write_high[way*27+:27] = set_high_first[way*27+:27];
       assign beam_write_sums[way*144+:144] = set_sums[way*144+:144];
       assign beam_write_drift[way*16+:16] = set_drift[way*16+:16];
+      assign beam_write_tx_weight[way*48+:48] = set_tx_weight[way*48+:48];
     end
   endgenerate
 
   assign pair_out_valid = pipe_valid[0];
+
+  // Set when a beam leaves a block for lack of transmit weight, for the
+  // checker and the cover points
+  // verilator lint_off UNUSEDSIGNAL
+  wire tx_mask_removed = |(beam_write_valid & set_tx_removed);
+  // verilator lint_on UNUSEDSIGNAL
 
   // The block's last items leave every pair pipeline together, and items of a
   // dropped tag are not written
@@ -572,6 +633,7 @@ module dwd_apod #(
       .beam_high(beam_write_high),
       .beam_sums(beam_write_sums),
       .beam_drift(beam_write_drift),
+      .beam_tx_weight(beam_write_tx_weight),
       .drop_valid(drop_valid),
       .drop_tag(drop_tag),
       .ab_valid(ab_valid),
@@ -584,6 +646,7 @@ module dwd_apod #(
       .ac_zero(ac_zero),
       .ac_last(ac_last),
       .ac_tag(ac_tag),
+      .ac_tx_weight(ac_tx_weight),
       .tag_busy(stepper_busy)
   );
 

@@ -178,18 +178,14 @@ module dwd_apod_beam #(
     end
   endfunction
 
-  function [5:0] bit_length;
-    input [32:0] value;
-    integer position;
-    begin
-      bit_length = 6'd0;
-      for (position = 0; position < 33; position = position + 1) begin
-        if (value[position]) begin
-          bit_length = position[5:0] + 6'd1;
-        end
-      end
-    end
-  endfunction
+  wire [5:0] half_length;
+
+  dwd_apod_bit_length #(
+      .WIDTH(33)
+  ) half_bits (
+      .value (half_clamped),
+      .length(half_length)
+  );
 
   always @(posedge clk) begin
     item_5_reg <= item_4_reg;
@@ -203,7 +199,7 @@ module dwd_apod_beam #(
     point_x_5_reg <= point_x_4_reg;
     point_z_5_reg <= point_z_4_reg;
     half_5_reg <= half_clamped;
-    exponent_5_reg <= bit_length(half_clamped);
+    exponent_5_reg <= half_length;
   end
 
   assign early_valid = valid_reg[4];

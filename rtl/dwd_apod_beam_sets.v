@@ -1,8 +1,9 @@
 // Beam terms of one row of blocks (a tile and pass) for every unit at the
 // three anchors, held in two sets so that the next row's beams are worked out
-// while the pairs of the current row stream. The beam pipeline takes one
-// (unit, anchor) item per cycle, and a set is ready once its last reciprocal
-// is written.
+// while the pairs of the current row stream. The beam pipeline and, in
+// transmit model 3, the transmit weight pipeline beside it take one (unit,
+// anchor) item per cycle. A set is ready once its last reciprocal is written,
+// or its last transmit weight in model 3.
 
 module dwd_apod_beam_sets #(
     parameter integer UNITS = 8,
@@ -22,6 +23,22 @@ module dwd_apod_beam_sets #(
     input  wire [                           25:0] scale,
     input  wire [                           29:0] min_half16,
     input  wire [                           15:0] slope,
+    // Transmit weight fields of the event
+    input  wire                                   tx_virtual,
+    input  wire [                           15:0] tx_sin,
+    input  wire [                           15:0] tx_cos,
+    input  wire [                           19:0] tx_origin_x,
+    input  wire [                           19:0] tx_origin_z,
+    input  wire [                           19:0] tx_focus,
+    input  wire [                           15:0] tx_slope,
+    input  wire [                            5:0] tx_lines,
+    input  wire [                           19:0] tx_focal_width,
+    input  wire [                           19:0] tx_line_spacing,
+    input  wire [                           19:0] tx_growth,
+    output wire                                   tx_rd_en,
+    output wire [                            7:0] tx_rd_index,
+    input  wire [                           15:0] tx_even,
+    input  wire [                           15:0] tx_odd,
     // Set hand-over
     output reg  [                            1:0] set_ready,
     input  wire                                   release_valid,
@@ -42,7 +59,9 @@ module dwd_apod_beam_sets #(
     output wire [                    WAYS*20-1:0] read_point_z,
     output wire [                    WAYS*16-1:0] read_sin,
     output wire [                    WAYS*16-1:0] read_cos,
-    output wire [                    WAYS*16-1:0] read_drift
+    output wire [                    WAYS*16-1:0] read_drift,
+    output wire [                    WAYS*48-1:0] read_tx_weight,
+    output wire [                       WAYS-1:0] read_tx_removed
 );
 
   localparam integer UNIT_W = (UNITS == 8) ? 3 : 2;
@@ -50,6 +69,10 @@ module dwd_apod_beam_sets #(
   localparam [31:0] LATE_LAST = 3 * UNITS - 1;
 
   reg [4:0] set_late_count_reg[0:1];
+  reg [4:0] set_tx_count_reg[0:1];
+  reg set_virtual_reg[0:1];
+  reg [3*16-1:0] set_tx_weight_reg[0:1][0:UNITS-1];
+  reg set_tx_zero_reg[0:1][0:UNITS-1];
   reg set_present_reg[0:1][0:UNITS-1];
   reg [3*36-1:0] set_centre16_reg[0:1][0:UNITS-1];
   reg [3*18-1:0] set_recip_reg[0:1][0:UNITS-1];
@@ -78,6 +101,12 @@ module dwd_apod_beam_sets #(
   wire [17:0] late_recip;
   wire [5:0] late_exponent;
 
+  wire [19:0] beam_origin_x = beam_rd_data[19:0];
+  wire [19:0] beam_origin_z = beam_rd_data[32+:20];
+  wire [15:0] beam_sin = beam_rd_data[64+:16];
+  wire [15:0] beam_cos = beam_rd_data[80+:16];
+  wire [15:0] beam_drift = beam_rd_data[128+:16];
+
   dwd_apod_beam #(
       .TAG_W(ITEM_W)
   ) beam_pipe (
@@ -86,12 +115,12 @@ module dwd_apod_beam_sets #(
       .in_valid(feed_valid),
       .in_item(feed_item),
       .in_radius(feed_radius),
-      .in_origin_x(beam_rd_data[19:0]),
-      .in_origin_z(beam_rd_data[32+:20]),
-      .in_sin(beam_rd_data[64+:16]),
-      .in_cos(beam_rd_data[80+:16]),
+      .in_origin_x(beam_origin_x),
+      .in_origin_z(beam_origin_z),
+      .in_sin(beam_sin),
+      .in_cos(beam_cos),
       .in_centre(beam_rd_data[96+:20]),
-      .in_drift(beam_rd_data[128+:16]),
+      .in_drift(beam_drift),
       .scale(scale),
       .min_half16(min_half16),
       .slope(slope),
@@ -109,23 +138,64 @@ module dwd_apod_beam_sets #(
       .late_exponent(late_exponent)
   );
 
-  // Direction, drift and presence wait alongside the beam pipeline
+  wire tx_valid;
+  wire [ITEM_W-1:0] tx_item;
+  wire [15:0] tx_weight;
+
+  dwd_apod_tx #(
+      .ITEM_W(ITEM_W)
+  ) tx_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .discard(discard),
+      .scale(scale),
+      .tx_sin(tx_sin),
+      .tx_cos(tx_cos),
+      .tx_origin_x(tx_origin_x),
+      .tx_origin_z(tx_origin_z),
+      .focus(tx_focus),
+      .tx_slope(tx_slope),
+      .lines(tx_lines),
+      .focal_width(tx_focal_width),
+      .line_spacing(tx_line_spacing),
+      .growth(tx_growth),
+      .in_valid(feed_valid && tx_virtual),
+      .in_item(feed_item),
+      .in_radius(feed_radius),
+      .in_origin_x(beam_origin_x),
+      .in_origin_z(beam_origin_z),
+      .in_sin(beam_sin),
+      .in_cos(beam_cos),
+      .win_rd_en(tx_rd_en),
+      .win_rd_index(tx_rd_index),
+      .win_even(tx_even),
+      .win_odd(tx_odd),
+      .out_valid(tx_valid),
+      .out_item(tx_item),
+      .out_weight(tx_weight)
+  );
+
+  // Direction, drift, presence and the transmit model wait alongside the
+  // beam pipeline
   reg [15:0] sin_delay_reg[0:4];
   reg [15:0] cos_delay_reg[0:4];
   reg [15:0] drift_delay_reg[0:4];
   reg present_delay_reg[0:4];
+  reg virtual_delay_reg[0:4];
   integer delay;
 
   always @(posedge clk) begin
-    sin_delay_reg[0] <= beam_rd_data[64+:16];
-    cos_delay_reg[0] <= beam_rd_data[80+:16];
-    drift_delay_reg[0] <= beam_rd_data[128+:16];
+    sin_delay_reg[0] <= beam_sin;
+    cos_delay_reg[0] <= beam_cos;
+    drift_delay_reg[0] <= beam_drift;
     present_delay_reg[0] <= feed_present;
+    virtual_delay_reg[0] <= tx_virtual;
     for (delay = 1; delay < 5; delay = delay + 1) begin
       sin_delay_reg[delay] <= sin_delay_reg[delay-1];
       cos_delay_reg[delay] <= cos_delay_reg[delay-1];
       drift_delay_reg[delay] <= drift_delay_reg[delay-1];
       present_delay_reg[delay] <= present_delay_reg[delay-1];
+      virtual_delay_reg[delay] <= virtual_delay_reg[delay-1];
     end
   end
 
@@ -140,6 +210,11 @@ module dwd_apod_beam_sets #(
   wire [UNIT_W-1:0] late_unit = late_item[2+:UNIT_W];
   wire [1:0] late_anchor = late_item[1:0];
   wire late_write = late_valid && !discard[late_tag];
+  wire [1:0] tx_tag = tx_item[ITEM_W-1-:2];
+  wire tx_set = tx_item[UNIT_W+2];
+  wire [UNIT_W-1:0] tx_unit = tx_item[2+:UNIT_W];
+  wire [1:0] tx_anchor = tx_item[1:0];
+  wire tx_write = tx_valid && !discard[tx_tag];
 
   always @(posedge clk) begin
     if (early_write) begin
@@ -154,6 +229,7 @@ module dwd_apod_beam_sets #(
         set_cos_reg[early_set][early_unit] <= cos_delay_reg[4];
         set_drift_reg[early_set][early_unit] <= drift_delay_reg[4];
         set_present_reg[early_set][early_unit] <= present_delay_reg[4];
+        set_virtual_reg[early_set] <= virtual_delay_reg[4];
       end
       if (early_anchor == 2'd2) begin
         set_low_last_reg[early_set][early_unit]  <= early_low;
@@ -164,6 +240,11 @@ module dwd_apod_beam_sets #(
       set_recip_reg[late_set][late_unit][late_anchor*18+:18]  <= late_recip;
       set_exponent_reg[late_set][late_unit][late_anchor*6+:6] <= late_exponent;
     end
+    if (tx_write) begin
+      set_tx_weight_reg[tx_set][tx_unit][tx_anchor*16+:16] <= tx_weight;
+      set_tx_zero_reg[tx_set][tx_unit] <= (tx_weight == 16'd0)
+          && ((tx_anchor == 2'd0) || set_tx_zero_reg[tx_set][tx_unit]);
+    end
   end
 
   always @(posedge clk) begin
@@ -171,13 +252,27 @@ module dwd_apod_beam_sets #(
       set_ready <= 2'b00;
       set_late_count_reg[0] <= 5'd0;
       set_late_count_reg[1] <= 5'd0;
+      set_tx_count_reg[0] <= 5'd0;
+      set_tx_count_reg[1] <= 5'd0;
     end else begin
+      // The transmit weight of an item leaves its pipeline after the
+      // reciprocal, so a model 3 set waits for its last transmit weight
       if (late_write) begin
         if (set_late_count_reg[late_set] == LATE_LAST[4:0]) begin
           set_late_count_reg[late_set] <= 5'd0;
-          set_ready[late_set] <= 1'b1;
+          if (!set_virtual_reg[late_set]) begin
+            set_ready[late_set] <= 1'b1;
+          end
         end else begin
           set_late_count_reg[late_set] <= set_late_count_reg[late_set] + 5'd1;
+        end
+      end
+      if (tx_write) begin
+        if (set_tx_count_reg[tx_set] == LATE_LAST[4:0]) begin
+          set_tx_count_reg[tx_set] <= 5'd0;
+          set_ready[tx_set] <= 1'b1;
+        end else begin
+          set_tx_count_reg[tx_set] <= set_tx_count_reg[tx_set] + 5'd1;
         end
       end
       if (release_valid) begin
@@ -186,10 +281,12 @@ module dwd_apod_beam_sets #(
       if (clear[0]) begin
         set_ready[0] <= 1'b0;
         set_late_count_reg[0] <= 5'd0;
+        set_tx_count_reg[0] <= 5'd0;
       end
       if (clear[1]) begin
         set_ready[1] <= 1'b0;
         set_late_count_reg[1] <= 5'd0;
+        set_tx_count_reg[1] <= 5'd0;
       end
     end
   end
@@ -201,7 +298,13 @@ module dwd_apod_beam_sets #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_read
       wire [UNIT_W-1:0] unit = read_units[way*UNIT_W+:UNIT_W];
 
-      assign read_present[way] = set_present_reg[read_set][unit];
+      // A model 3 beam whose transmit weight is zero at all three anchors
+      // takes no part in the block
+      wire tx_removed = set_virtual_reg[read_set] && set_tx_zero_reg[read_set][unit];
+
+      assign read_present[way] = set_present_reg[read_set][unit] && !tx_removed;
+      assign read_tx_removed[way] = set_present_reg[read_set][unit] && tx_removed;
+      assign read_tx_weight[way*48+:48] = set_virtual_reg[read_set] ? set_tx_weight_reg[read_set][unit] : 48'd0;
       assign read_centre16[way*108+:108] = set_centre16_reg[read_set][unit];
       assign read_recip[way*54+:54] = set_recip_reg[read_set][unit];
       assign read_exponent[way*18+:18] = set_exponent_reg[read_set][unit];

@@ -2,8 +2,9 @@
 // fills the slots in turn, one per block, each slot's header is offered on
 // ab_* in the same order, and the stepper copies the oldest ready slot into its
 // working registers when the block starts. Each output then adds the weight
-// increment per pair and the aperture bound increments per beam, and compares
-// the output index with the pair's two acceptance limits.
+// increment per pair and the aperture bound increments per beam, compares the
+// output index with the pair's two acceptance limits, and steps the transmit
+// weight per beam.
 
 `include "dwd_defs.vh"
 
@@ -45,6 +46,7 @@ module dwd_apod_stepper #(
     input  wire [                    WAYS*27-1:0] beam_high,
     input  wire [                  WAYS*4*36-1:0] beam_sums,
     input  wire [                    WAYS*16-1:0] beam_drift,
+    input  wire [                    WAYS*48-1:0] beam_tx_weight,
     // Drop
     input  wire                                   drop_valid,
     input  wire [                            1:0] drop_tag,
@@ -60,6 +62,7 @@ module dwd_apod_stepper #(
     output wire [                LANES*UNITS-1:0] ac_zero,
     output wire                                   ac_last,
     output wire [                            1:0] ac_tag,
+    output wire [        UNITS*`DWD_WEIGHT_W-1:0] ac_tx_weight,
     // Tags with a slot, a running block or an offered beat
     output reg  [                            3:0] tag_busy
 );
@@ -262,7 +265,16 @@ module dwd_apod_stepper #(
     end
   endgenerate
 
+  function signed [16:0] weight_step;
+    input [15:0] next;
+    input [15:0] current;
+    begin
+      weight_step = $signed({1'b0, next}) - $signed({1'b0, current});
+    end
+  endfunction
+
   // Beam terms per unit
+  reg [UNITS*`DWD_WEIGHT_W-1:0] out_tx_weight_reg;
   reg signed [26:0] low_run_reg[0:UNITS-1];
   reg signed [26:0] high_run_reg[0:UNITS-1];
   reg present_run_reg[0:UNITS-1];
@@ -275,6 +287,12 @@ module dwd_apod_stepper #(
       reg signed [26:0] high_slot_reg[0:SLOTS-1];
       reg [4*36-1:0] sums_slot_reg[0:SLOTS-1];
       reg signed [15:0] drift_slot_reg[0:SLOTS-1];
+      reg [15:0] tx_weight0_slot_reg[0:SLOTS-1];
+      reg signed [16:0] tx_step0_slot_reg[0:SLOTS-1];
+      reg signed [16:0] tx_step1_slot_reg[0:SLOTS-1];
+      reg [20:0] tx_sum_reg;
+      reg signed [16:0] tx_step0_reg;
+      reg signed [16:0] tx_step1_reg;
       reg signed [17:0] drift_low_slot_reg[0:SLOTS-1];
       reg signed [17:0] drift_high_slot_reg[0:SLOTS-1];
       reg [4*19-1:0] ahead_slot_reg[0:SLOTS-1];
@@ -296,7 +314,31 @@ module dwd_apod_stepper #(
             high_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_high[way*27+:27];
             sums_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_sums[way*144+:144];
             drift_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_drift[way*16+:16];
+            tx_weight0_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_tx_weight[way*48+:16];
+            tx_step0_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= weight_step(
+                beam_tx_weight[way*48+16+:16], beam_tx_weight[way*48+:16]);
+            tx_step1_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= weight_step(
+                beam_tx_weight[way*48+32+:16], beam_tx_weight[way*48+16+:16]);
           end
+        end
+      end
+
+      // Transmit weight, stepped between its anchors as the pair weights are
+      wire signed [16:0] tx_step = (position_reg < 7'd32) ? tx_step0_reg : tx_step1_reg;
+
+      always @(posedge clk) begin
+        if (load) begin
+          tx_sum_reg <= {tx_weight0_slot_reg[play_slot], 5'b10000};
+          tx_step0_reg <= tx_step0_slot_reg[play_slot];
+          tx_step1_reg <= tx_step1_slot_reg[play_slot];
+        end else if (advance) begin
+          tx_sum_reg <= tx_sum_reg + {{4{tx_step[16]}}, tx_step};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          out_tx_weight_reg[unit*16+:16] <= present_run_reg[unit] ? tx_sum_reg[20:5] : 16'd0;
         end
       end
 
@@ -522,6 +564,7 @@ module dwd_apod_stepper #(
   endgenerate
 
   assign ac_weight = out_weight_reg;
+  assign ac_tx_weight = out_tx_weight_reg;
   assign ac_zero   = out_zero_reg;
 
 endmodule

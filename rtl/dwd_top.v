@@ -643,7 +643,8 @@ module dwd_top #(
       .ac_weight      (ac_weight),
       .ac_zero        (ac_zero),
       .ac_last        (ac_last),
-      .ac_tag         (ac_tag)
+      .ac_tag         (ac_tag),
+      .ac_tx_weight   ()
   );
 
   // Window bank
