@@ -7,6 +7,9 @@ from pathlib import Path
 import numpy as np
 
 TILE = 64
+HEADER_WORDS = 24
+TX_VIRTUAL = 3
+LINES_MAX = 32
 ANCHORS = (0, 32, 64)
 CENTRE = 8355840  # 127.5 * 2^16
 TOP = 255 << 16
@@ -29,8 +32,9 @@ def conv(value, scale):
 # Event, beam and element decode
 
 class Event:
-    def __init__(self, header, beam_words, element_words, window, lanes, units):
+    def __init__(self, header, beam_words, element_words, window, lanes, units, tx_window=None):
         self.lanes, self.units = lanes, units
+        header = list(header) + [0] * (HEADER_WORDS - len(header))
         self.beams = field(header[0], 5, 0)
         self.groups = field(header[0], 10, 6)
         self.count = field(header[2], 13, 0) + 1
@@ -65,6 +69,7 @@ class Event:
         self.w1z = (sa * self.nc + cq * self.ns) >> 15
         self.w2x = (sa * self.ns + cq * self.nc) >> 15
         self.w2z = (sa * self.nc - cq * self.ns) >> 15
+        self.tx = TxEvent(header, bw, tx_window) if field(header[0], 12, 11) == TX_VIRTUAL else None
 
     def blocks(self):
         tiles = (self.count + TILE - 1) // TILE
@@ -99,6 +104,63 @@ def window_weight(d, h, table):
     return lo + (((hi - lo) * f + (1 << 15)) >> 16)
 
 
+# Transmit weight of transmit model 3, one per beam and anchor
+
+class TxEvent:
+    def __init__(self, header, beam_words, tx_window):
+        s = field(header[4], 25, 0)
+        us, uc = field(header[5], 15, 0, True), field(header[5], 31, 16, True)
+        ax, az = field(header[6], 19, 0, True), field(header[7], 19, 0, True)
+        self.us, self.uc = us, uc
+        self.zf = (field(header[15], 19, 0) * s + (1 << 15)) >> 16
+        self.slope = field(header[17], 15, 0)
+        self.lines = min(max(field(header[17], 21, 16), 1), LINES_MAX)
+        self.half_min = 16 * int(conv(field(header[18], 19, 0), s))
+        self.spacing0 = 16 * int(conv(field(header[19], 19, 0), s))
+        self.growth = field(header[20], 19, 0)
+        self.window = [int(v) for v in tx_window]
+        fx = (self.zf * us + (1 << 14)) >> 15
+        fz = (self.zf * uc + (1 << 14)) >> 15
+        self.beams = []
+        for row in beam_words:
+            ox, oz = field(row[0], 19, 0, True), field(row[1], 19, 0, True)
+            ds, dc = field(row[2], 15, 0, True), field(row[2], 31, 16, True)
+            sx = (((ox - ax) * s + (1 << 15)) >> 16) - fx
+            sz = (((oz - az) * s + (1 << 15)) >> 16) - fz
+            self.beams.append((sx * us + sz * uc, ds * us + dc * uc, sx * uc - sz * us, ds * uc - dc * us))
+
+    def weight(self, b, ra):
+        """Transmit weight of beam b at radial index ra."""
+        w0, du, c0, dv = self.beams[b]
+        w = w0 + ra * du
+        h = c0 + ra * dv
+        half = max(self.half_min, (self.slope * (abs(w) >> 15)) >> 15)
+        depth = max(((self.zf << 15) + w) >> 15, 0)
+        spacing = self.spacing0 + ((self.growth * depth) >> 20)
+        width = min(half, (self.lines * spacing) >> 1)
+        wr = max(width, 1)
+        e = wr.bit_length()
+        x = abs(h) >> 15
+        if e >= 18:
+            mw, hn, sn = wr >> (e - 18), x >> (e - 18), spacing >> (e - 18)
+        else:
+            mw, hn, sn = wr << (18 - e), x << (18 - e), spacing << (18 - e)
+        y = DIVIDEND // mw
+        p = (hn * y) >> 11
+        if p >= 1 << 24:
+            win = 0
+        else:
+            j, f = p >> 16, p & 0xFFFF
+            low = self.window[j]
+            high = self.window[j + 1] if j < 255 else 0
+            win = low + (((high - low) * f + (1 << 15)) >> 16)
+        factor = min(max((sn * y) >> 19, (1 << 17) // self.lines), 1 << 16)
+        return (win * factor + (1 << 15)) >> 16
+
+    def anchors(self, b, r0):
+        return tuple(self.weight(b, r0 + a) for a in ANCHORS)
+
+
 def beam_terms(ev, b, r):
     c16 = 16 * int(ev.cb12[b]) + int(ev.drift[b]) * r
     h16 = max(ev.hmin16, ev.slope * r)
@@ -117,6 +179,9 @@ def plan_block(ev, tile, pas, group):
     for u in range(units):
         b = pas * units + u
         present = b < ev.beams
+        # A model 3 beam without transmit weight at any anchor leaves the block
+        if present and ev.tx and not any(ev.tx.anchors(b, r0)):
+            present = False
         if present:
             terms = [beam_terms(ev, b, r0 + a) for a in ANCHORS]
             lo = [ceil16(c - h) for c, h in (terms[0], terms[2])]
@@ -172,6 +237,22 @@ def block_weights(ev, tile, pas, group, count, plan=None):
                 if inside and accepted:
                     weights[i, j * units + u] = stepped(p["w"], i)
     return weights, active
+
+
+def block_tx_weights(ev, tile, pas, count):
+    """Stepped transmit weights [count][units] of one block, zero unless model 3."""
+    weights = np.zeros((count, ev.units), dtype=np.int64)
+    if not ev.tx:
+        return weights
+    r0 = ev.n0 + TILE * tile
+    for u in range(ev.units):
+        b = pas * ev.units + u
+        if b >= ev.beams:
+            continue
+        anchors = ev.tx.anchors(b, r0)
+        for i in range(count):
+            weights[i, u] = stepped(anchors, i)
+    return weights
 
 
 # Double-precision reference
@@ -347,7 +428,70 @@ def variant(name):
             for row in beam_words:
                 row[4] = 0x8000 if rng.integers(2) else 0x7FFF
             header[11] = (header[11] & 0xFFFF0000) | 0x0400
+        elif name == "junk":
+            header[0] = (header[0] & ~(3 << 11)) | (int(rng.integers(3)) << 11)
+            for word in range(15, HEADER_WORDS):
+                header[word] = int(rng.integers(1 << 32))
+        elif name.startswith("rtb"):
+            return transmit_event(name, header, beam_words, rng)
+        return None
     return apply
+
+
+def tx_windows(rng):
+    """Transmit windows over |u| = j/256."""
+    u = np.arange(256) / 256
+    hann = np.round(65535 * np.cos(np.pi * u / 2) ** 2).astype(np.int64)
+    tukey = np.where(u < 0.5, 1.0, np.cos(np.pi * (u - 0.5)) ** 2)
+    tukey = np.round(65535 * tukey).astype(np.int64)
+    return {"hann": hann, "tukey": tukey, "random": rng.integers(0, 1 << 16, 256)}
+
+
+# Transmit model 3 events: name, focus (mm), k, M, hw_min (mm), line spacing
+# (mm, or degrees in a sector), transmit window
+RTB_EVENTS = {
+    "rtb": (10.0, 0.5, 16, 0.46, 0.3, "hann"),
+    "rtb_tukey": (10.0, 0.5, 16, 0.46, 0.3, "tukey"),
+    "rtb_m1": (10.0, 0.5, 1, 0.46, 0.3, "hann"),
+    "rtb_m32": (10.0, 0.3, 32, 0.46, 0.3, "hann"),
+    "rtb_sector": (10.0, 0.16, 16, 0.15, 0.5, "hann"),
+}
+
+
+def transmit_event(name, header, beam_words, rng):
+    """Model 3 header fields and beams as the lines of one transmit beam."""
+    header[0] |= TX_VIRTUAL << 11
+    lines = len(beam_words)
+    count = field(header[2], 13, 0) + 1
+    if name == "rtb_random":
+        for word in (5, 6, 7, 15, 17, 18, 19, 20):
+            header[word] = int(rng.integers(1 << 32))
+        return tx_windows(rng)["random"]
+    focus, slope, per_event, half_min, spacing, window = RTB_EVENTS[name]
+    sector = name == "rtb_sector"
+    steer = np.deg2rad(5.0) if sector else 0.0
+    step = np.deg2rad(spacing) if sector else 0.0
+    header[5] = q(math.sin(steer), 15, 16) | (q(math.cos(steer), 15, 16) << 16)
+    header[6] = header[7] = 0
+    header[15] = q(focus, 12, 21)
+    header[16] = q(focus / 2, 12, 21)
+    header[17] = q(slope, 15, 17) | (per_event << 16)
+    header[18] = q(half_min, 12, 21)
+    header[19] = 0 if sector else q(spacing, 12, 21)
+    header[20] = int(round(step * (1 << 20)))
+    # Outputs around the focus, where the outer lines lose their weight
+    focal_index = int(2 * focus * header[4] / (1 << 20))
+    header[2] = (header[2] & 0xFFFF) | (max(focal_index - count // 2, 0) << 16)
+    # With one line per event, line 1 lies on the transmit axis
+    centre = 1 if per_event == 1 else (lines - 1) / 2
+    for b, row in enumerate(beam_words):
+        offset = b - centre
+        theta = steer + offset * step
+        ox = 0.0 if sector else offset * spacing
+        row[0], row[1] = q(ox, 12, 20), 0
+        row[2] = q(math.sin(theta), 15, 16) | (q(math.cos(theta), 15, 16) << 16)
+        row[3], row[4] = q(ox, 12, 20), q(math.sin(theta) if sector else 0.0, 15, 16)
+    return tx_windows(rng)[window]
 
 
 def block_context(ev, tile, pas, group, count, last):
@@ -363,10 +507,10 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
     header, bw, ew, win = make_event(kind, rng, lanes, units, windows()[window], beams=units * 2, groups=groups)
     header[2] = (count - 1) | (header[2] & 0xFFFF0000)
     header[0] = (header[0] & ~(0x1F << 6)) | (groups << 6)
-    if extra:
-        extra(header, bw, ew, rng)
+    header += [0] * (HEADER_WORDS - len(header))
+    tx_window = extra(header, bw, ew, rng) if extra else None
     header[0] = (header[0] & ~(1 << 14)) | (bank << 14)
-    ev = Event(header, bw, ew, win, lanes, units)
+    ev = Event(header, bw, ew, win, lanes, units, tx_window)
     out = Path(directory)
     out.mkdir(parents=True, exist_ok=True)
     (out / "header.hex").write_text("".join(f"{v & 0xFFFFFFFF:08x}\n" for v in header))
@@ -374,9 +518,16 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
     elem = list(ew) + [[0, 0, 0, 0]] * (lanes * (16 if lanes == 16 else 8) - len(ew))
     (out / "elements.hex").write_text("".join(f"{v & 0xFFFFFFFF:08x}\n" for row in elem for v in row))
     (out / "window.hex").write_text("".join(f"{int(v):04x}\n" for v in win))
-    blocks, contexts, masks, outputs = [], [], [], []
+    if tx_window is not None:
+        (out / "tx_window.hex").write_text("".join(f"{int(v):04x}\n" for v in tx_window))
+    blocks, contexts, masks, outputs, tx_outputs = [], [], [], [], []
     walk = list(ev.blocks())
+    removed = 0
     for number, (tile, pas, group, cnt) in enumerate(walk):
+        if ev.tx and group == 0:
+            r0 = ev.n0 + TILE * tile
+            removed += sum(1 for u in range(units) if pas * units + u < ev.beams
+                           and not any(ev.tx.anchors(pas * units + u, r0)))
         weights, active = block_weights(ev, tile, pas, group, cnt)
         mask = sum(1 << k for k in range(lanes * units) if active[k])
         blocks.append(f"{(tile << 24) | (pas << 20) | (group << 16) | cnt:08x}\n")
@@ -385,18 +536,22 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
         for i in range(cnt):
             word = sum(int(weights[i, k]) << (16 * k) for k in range(lanes * units))
             outputs.append(f"{word:0{lanes * units * 4}x}\n")
+        for row in block_tx_weights(ev, tile, pas, cnt):
+            word = sum(int(row[u]) << (16 * u) for u in range(units))
+            tx_outputs.append(f"{word:0{units * 4}x}\n")
     (out / "blocks.hex").write_text("".join(blocks))
     (out / "contexts.hex").write_text("".join(contexts))
     (out / "masks.hex").write_text("".join(masks))
     (out / "weights.hex").write_text("".join(outputs))
+    (out / "tx_weights.hex").write_text("".join(tx_outputs))
     (out / "sizes.txt").write_text(f"{len(blocks)} {len(outputs)}\n")
-    return len(blocks), len(outputs)
+    return len(blocks), len(outputs), removed
 
 
 # Testbench cases: one event per line, with the action the testbench takes
 
 ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3, "reuse": 4, "reuse_header": 5}
-VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep")
+VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep", "junk", "rtb_random") + tuple(RTB_EVENTS)
 
 
 def export_case(case_file, directory, lanes, units):
@@ -417,10 +572,11 @@ def export_case(case_file, directory, lanes, units):
         if var not in VARIANTS:
             raise SystemExit(f"{case_file}: unknown variant {var} in {name}")
         event_dir = out / f"event{len(plan)}"
-        nb, no = export(event_dir, int(seed), lanes, units, int(count), int(groups), kind, window,
-                        variant(var), int(bank))
+        nb, no, removed = export(event_dir, int(seed), lanes, units, int(count), int(groups), kind, window,
+                                 variant(var), int(bank))
         plan.append(f"{ACTIONS[action]:x} {int(at):04x} {int(header_ready):02x} {int(weight_ready):02x}\n")
-        print(f"event{len(plan) - 1} {name}: {nb} blocks, {no} outputs, {action} at {at}")
+        print(f"event{len(plan) - 1} {name}: {nb} blocks, {no} outputs, {removed} beams out of a "
+              f"block for lack of transmit weight, {action} at {at}")
     (out / "plan.hex").write_text("".join(plan))
 
 
@@ -440,8 +596,8 @@ def main():
     if args.case and args.vectors:
         export_case(args.case, args.vectors, args.lanes, args.units)
     elif args.vectors:
-        nb, no = export(args.vectors, args.seed, args.lanes, args.units, args.count,
-                        args.groups, args.kind, args.window, variant(args.variant))
+        nb, no, _ = export(args.vectors, args.seed, args.lanes, args.units, args.count,
+                           args.groups, args.kind, args.window, variant(args.variant))
         print(f"{nb} blocks, {no} outputs written to {args.vectors}")
     else:
         study(args.seed, args.lanes, args.units)

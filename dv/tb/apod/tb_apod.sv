@@ -14,6 +14,7 @@ module tb_apod;
   localparam integer BLOCKS_MAX = 1024;
   localparam integer OUTPUTS_MAX = 8192;
   localparam integer EVENT_CYCLES_MAX = 40000;
+  localparam integer HEADER_WORDS = 24;
 
   localparam integer ACTION_RUN = 0;
   localparam integer ACTION_DROP = 1;
@@ -61,6 +62,7 @@ module tb_apod;
   logic [16*PAIRS-1:0] ac_weight;
   logic [PAIRS-1:0] ac_zero;
   logic ac_last;
+  logic [16*UNITS-1:0] ac_tx_weight;
 
   dwd_apod #(
       .LANES(LANES),
@@ -96,15 +98,16 @@ module tb_apod;
       .ac_ready       (ac_ready),
       .ac_weight      (ac_weight),
       .ac_zero        (ac_zero),
-      .ac_last        (ac_last)
+      .ac_last        (ac_last),
+      .ac_tx_weight   (ac_tx_weight)
   );
 
   // Event table of the sequencer, per tag
-  logic [31:0] header_of_tag[0:3][0:15];
+  logic [31:0] header_of_tag[0:3][0:HEADER_WORDS-1];
   logic [31:0] beams_of_tag[0:3][0:8*32-1];
 
   always_comb begin
-    for (int word = 0; word < 16; word++) begin
+    for (int word = 0; word < HEADER_WORDS; word++) begin
       hdr_data[word*32+:32] = header_of_tag[hdr_tag][word];
     end
   end
@@ -122,16 +125,19 @@ module tb_apod;
   string dir;
   integer plan[0:4*EVENTS_MAX-1];
   integer events;
-  logic [31:0] header[0:15];
+  logic [31:0] header[0:HEADER_WORDS-1];
   logic [31:0] beams[0:8*32-1];
   logic [31:0] elements[0:4*CHANNELS-1];
   logic [15:0] window[0:255];
+  logic [15:0] tx_window[0:255];
   logic [33:0] contexts[0:2][0:BLOCKS_MAX-1];
   logic [PAIRS-1:0] masks[0:2][0:BLOCKS_MAX-1];
   logic [16*PAIRS-1:0] weights[0:2][0:OUTPUTS_MAX-1];
   logic [33:0] context_file[0:BLOCKS_MAX-1];
   logic [PAIRS-1:0] mask_file[0:BLOCKS_MAX-1];
   logic [16*PAIRS-1:0] weight_file[0:OUTPUTS_MAX-1];
+  logic [16*UNITS-1:0] tx_weights[0:2][0:OUTPUTS_MAX-1];
+  logic [16*UNITS-1:0] tx_weight_file[0:OUTPUTS_MAX-1];
   integer blocks_expected[0:2];
   integer outputs_expected[0:2];
   logic [1:0] tag_of_slot[0:2];
@@ -151,9 +157,14 @@ module tb_apod;
   task automatic read_event(input integer number);
     string  event_dir;
     integer slot;
+    integer tx_file;
     slot = number % vector_slots;
     event_dir = $sformatf("%s/event%0d", dir, number);
     for (int block = 0; block < BLOCKS_MAX; block++) context_file[block] = 'x;
+    for (int word = 0; word < HEADER_WORDS; word++) header[word] = 32'd0;
+    for (int entry = 0; entry < 256; entry++) tx_window[entry] = 'x;
+    for (int output_number = 0; output_number < OUTPUTS_MAX; output_number++)
+      tx_weight_file[output_number] = 'x;
     $readmemh({event_dir, "/header.hex"}, header);
     $readmemh({event_dir, "/beams.hex"}, beams);
     $readmemh({event_dir, "/elements.hex"}, elements);
@@ -161,6 +172,13 @@ module tb_apod;
     $readmemh({event_dir, "/contexts.hex"}, context_file);
     $readmemh({event_dir, "/masks.hex"}, mask_file);
     $readmemh({event_dir, "/weights.hex"}, weight_file);
+    $readmemh({event_dir, "/tx_weights.hex"}, tx_weight_file);
+    // Only model 3 events bring a transmit window
+    tx_file = $fopen({event_dir, "/tx_window.hex"}, "r");
+    if (tx_file != 0) begin
+      $fclose(tx_file);
+      $readmemh({event_dir, "/tx_window.hex"}, tx_window);
+    end
     blocks_expected[slot]  = 0;
     outputs_expected[slot] = 0;
     while (blocks_expected[slot] < BLOCKS_MAX && !$isunknown(
@@ -173,6 +191,9 @@ module tb_apod;
     end
     for (int output_number = 0; output_number < outputs_expected[slot]; output_number++) begin
       weights[slot][output_number] = weight_file[output_number];
+      tx_weights[slot][output_number] = tx_weight_file[output_number];
+      if ($isunknown(tx_weight_file[output_number]))
+        $fatal(1, "%s: no transmit weight for output %0d", event_dir, output_number);
     end
     if (blocks_expected[slot] == 0) $fatal(1, "no blocks in %s", event_dir);
   endtask
@@ -214,6 +235,7 @@ module tb_apod;
   // offered without a reload
   logic [31:0] loaded_elements[0:1][0:4*CHANNELS-1];
   logic [15:0] loaded_window[0:1][0:255];
+  logic [15:0] loaded_tx_window[0:1][0:255];
   bit loaded[0:1] = '{1'b0, 1'b0};
 
   function automatic bit tables_loaded(input logic bank);
@@ -223,6 +245,8 @@ module tb_apod;
     end
     for (int entry = 0; entry < 256; entry++) begin
       if (loaded_window[bank][entry] !== window[entry]) tables_loaded = 1'b0;
+      if (!$isunknown(tx_window[entry]) && loaded_tx_window[bank][entry] !== tx_window[entry])
+        tables_loaded = 1'b0;
     end
   endfunction
 
@@ -239,6 +263,14 @@ module tb_apod;
       table_access(`DWD_TABLE_WINDOW, bank, entry, 1'b1, {16'hdead, window[entry]}, 1'b1, unused);
     end
 
+    if (!$isunknown(tx_window[0])) begin
+      for (int entry = 0; entry < 256; entry++) begin
+        table_access(`DWD_TABLE_TX_WINDOW, bank, entry, 1'b1, {16'hbeef, tx_window[entry]}, 1'b1,
+                     unused);
+        loaded_tx_window[bank][entry] = tx_window[entry];
+      end
+    end
+
     for (int word = 0; word < 4 * CHANNELS; word++) loaded_elements[bank][word] = elements[word];
     for (int entry = 0; entry < 256; entry++) loaded_window[bank][entry] = window[entry];
     loaded[bank] = 1'b1;
@@ -250,6 +282,13 @@ module tb_apod;
     if (data !== elements[23]) fail($sformatf("element word 3 read back %h", data));
     table_access(`DWD_TABLE_WINDOW, bank, 77, 1'b0, 32'd0, 1'b1, data);
     if (data !== {16'd0, window[77]}) fail($sformatf("window read back %h", data));
+    if (!$isunknown(tx_window[0])) begin
+      for (int entry = 254; entry < 256; entry++) begin
+        table_access(`DWD_TABLE_TX_WINDOW, bank, entry, 1'b0, 32'd0, 1'b1, data);
+        if (data !== {16'd0, tx_window[entry]})
+          fail($sformatf("transmit window entry %0d read back %h", entry, data));
+      end
+    end
   endtask
 
   // Random back pressure and focus readiness
@@ -375,6 +414,15 @@ module tb_apod;
                expected_weight
                ));
         end
+      end
+      if (ac_tx_weight !== tx_weights[slot][index]) begin
+        fail($sformatf(
+             "event %0d output %0d transmit weights %h expected %h",
+             owner,
+             index,
+             ac_tx_weight,
+             tx_weights[slot][index]
+             ));
       end
       if (ac_last !== (block_beats[owner] == contexts[slot][block][22:16] - 1)) begin
         fail($sformatf(
@@ -509,7 +557,7 @@ module tb_apod;
     outputs_seen[number] = 0;
     block_beats[number] = 0;
     beat_block[number] = 0;
-    for (int word = 0; word < 16; word++) header_of_tag[tag][word] = header[word];
+    for (int word = 0; word < HEADER_WORDS; word++) header_of_tag[tag][word] = header[word];
     for (int word = 0; word < 8 * 32; word++) beams_of_tag[tag][word] = beams[word];
 
     @(negedge clk);

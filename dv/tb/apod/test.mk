@@ -3,9 +3,9 @@
 
 RTL_DIR      ?= rtl
 APOD_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_ram_1r1w.v dwd_apod_conv.v dwd_apod_recip.v \
-  dwd_apod_beam.v dwd_apod_beam_sets.v dwd_apod_pair.v dwd_apod_stepper.v dwd_apod_tables.v \
-  dwd_apod_walk.v dwd_apod.v) dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
-APOD_MODULES := dwd_apod_conv dwd_apod_recip dwd_apod_beam dwd_apod_beam_sets dwd_apod_pair \
+  dwd_apod_bit_length.v dwd_apod_beam.v dwd_apod_tx.v dwd_apod_beam_sets.v dwd_apod_pair.v \
+  dwd_apod_stepper.v dwd_apod_tables.v dwd_apod_walk.v dwd_apod.v) dv/checkers/dwd_apod_checker.sv dv/tb/apod/tb_apod.sv
+APOD_MODULES := dwd_apod_conv dwd_apod_recip dwd_apod_beam dwd_apod_tx dwd_apod_beam_sets dwd_apod_pair \
   dwd_apod_stepper dwd_apod_tables dwd_apod_walk
 APOD_CASE    := dv/tests/cases/apod_events.case
 
@@ -52,3 +52,11 @@ UNIT_TESTS += apod_reuse_large apod_reuse_small
 
 run-apod_reuse_%:
 	$(call APOD_RUN,apod_reuse_$*,$*,+keep_tables +vector_slots=3,dv/tests/cases/apod_reuse.case)
+
+# Transmit model 3 events: transmit weights at every output, beams that leave
+# a block for lack of transmit weight, both table banks, one and 32 lines per
+# event, a sector with growing line spacing and random model 3 fields
+UNIT_TESTS += apod_rtb_large apod_rtb_small
+
+run-apod_rtb_%:
+	$(call APOD_RUN,apod_rtb_$*,$*,,dv/tests/cases/apod_rtb.case)
