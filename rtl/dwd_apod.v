@@ -52,7 +52,7 @@ module dwd_apod #(
     output wire [              LANES*UNITS-1:0] ac_zero,
     output wire                                 ac_last,
     output wire [                          1:0] ac_tag,
-    output wire [       UNITS*`DWD_WEIGHT_W-1:0] ac_tx_weight
+    output wire [      UNITS*`DWD_WEIGHT_W-1:0] ac_tx_weight
 );
 
   `include "dwd_build.vh"

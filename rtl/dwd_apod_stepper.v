@@ -316,9 +316,11 @@ module dwd_apod_stepper #(
             drift_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_drift[way*16+:16];
             tx_weight0_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= beam_tx_weight[way*48+:16];
             tx_step0_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= weight_step(
-                beam_tx_weight[way*48+16+:16], beam_tx_weight[way*48+:16]);
+                beam_tx_weight[way*48+16+:16], beam_tx_weight[way*48+:16]
+            );
             tx_step1_slot_reg[beam_slot[way*SLOT_W+:SLOT_W]] <= weight_step(
-                beam_tx_weight[way*48+32+:16], beam_tx_weight[way*48+16+:16]);
+                beam_tx_weight[way*48+32+:16], beam_tx_weight[way*48+16+:16]
+            );
           end
         end
       end
@@ -328,7 +330,7 @@ module dwd_apod_stepper #(
 
       always @(posedge clk) begin
         if (load) begin
-          tx_sum_reg <= {tx_weight0_slot_reg[play_slot], 5'b10000};
+          tx_sum_reg   <= {tx_weight0_slot_reg[play_slot], 5'b10000};
           tx_step0_reg <= tx_step0_slot_reg[play_slot];
           tx_step1_reg <= tx_step1_slot_reg[play_slot];
         end else if (advance) begin
@@ -565,6 +567,6 @@ module dwd_apod_stepper #(
 
   assign ac_weight = out_weight_reg;
   assign ac_tx_weight = out_tx_weight_reg;
-  assign ac_zero   = out_zero_reg;
+  assign ac_zero = out_zero_reg;
 
 endmodule

@@ -151,8 +151,16 @@ module dwd_apod_tx #(
   reg signed [32:0] radial_z_1_reg;
 
   always @(posedge clk) begin
-    offset_x_1_reg <= $signed({in_origin_x[19], in_origin_x}) - $signed({tx_origin_x[19], tx_origin_x});
-    offset_z_1_reg <= $signed({in_origin_z[19], in_origin_z}) - $signed({tx_origin_z[19], tx_origin_z});
+    offset_x_1_reg <= $signed(
+        {in_origin_x[19], in_origin_x}
+    ) - $signed(
+        {tx_origin_x[19], tx_origin_x}
+    );
+    offset_z_1_reg <= $signed(
+        {in_origin_z[19], in_origin_z}
+    ) - $signed(
+        {tx_origin_z[19], tx_origin_z}
+    );
     radial_x_1_reg <= $signed({1'b0, in_radius}) * $signed(in_sin);
     radial_z_1_reg <= $signed({1'b0, in_radius}) * $signed(in_cos);
   end
@@ -259,17 +267,17 @@ module dwd_apod_tx #(
   end
 
   // Stage 9 to 11: beam half-width and the spacing growth at the point's depth
-  reg [32:0] cone_low_9_reg;
-  reg [32:0] cone_high_9_reg;
-  reg [34:0] depth_9_reg;
-  reg [33:0] lateral_size_9_reg;
-  reg [34:0] cone_10_reg;
-  reg [37:0] growth_low_10_reg;
-  reg [36:0] growth_high_10_reg;
-  reg [33:0] lateral_size_10_reg;
-  reg [34:0] half_11_reg;
-  reg [34:0] growth_term_11_reg;
-  reg [33:0] lateral_size_11_reg;
+  reg  [32:0] cone_low_9_reg;
+  reg  [32:0] cone_high_9_reg;
+  reg  [34:0] depth_9_reg;
+  reg  [33:0] lateral_size_9_reg;
+  reg  [34:0] cone_10_reg;
+  reg  [37:0] growth_low_10_reg;
+  reg  [36:0] growth_high_10_reg;
+  reg  [33:0] lateral_size_10_reg;
+  reg  [34:0] half_11_reg;
+  reg  [34:0] growth_term_11_reg;
+  reg  [33:0] lateral_size_11_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   wire [50:0] cone_sum = {cone_high_9_reg, 17'd0} + {17'd0, cone_low_9_reg};
@@ -476,8 +484,8 @@ module dwd_apod_tx #(
   end
 
   // Stage 32 and 33: weight
-  reg [32:0] product_32_reg;
-  reg [15:0] weight_33_reg;
+  reg  [32:0] product_32_reg;
+  reg  [15:0] weight_33_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   wire [32:0] product_rounded = product_32_reg + 33'h8000;
