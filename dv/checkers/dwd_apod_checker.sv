@@ -20,6 +20,7 @@ module dwd_apod_checker #(
     input logic [   LANES*UNITS-1:0] ac_zero,
     input logic                      ac_last,
     input logic [               1:0] ac_tag,
+    input logic [      UNITS*16-1:0] ac_tx_weight,
     input logic                      slot_open,
     input logic [        SLOT_W-1:0] slot_fill,
     input logic [         SLOTS-1:0] slot_used,
@@ -51,7 +52,19 @@ module dwd_apod_checker #(
     input logic [               1:0] beam_late_tag,
     input logic [       2*SLOTS-1:0] slot_tags,
     input logic                      running,
-    input logic [               1:0] running_tag
+    input logic [               1:0] running_tag,
+    // Transmit weight: the event header, the beam terms written into a plan
+    // slot, and the transmit weights written into a beam set
+    input logic                      header,
+    input logic [               1:0] header_tag,
+    input logic                      header_virtual,
+    input logic [               3:0] beam_write,
+    input logic [               3:0] beam_present,
+    input logic [               3:0] beam_tx_removed,
+    input logic [          4*48-1:0] beam_tx_weight,
+    input logic                      beam_set_virtual,
+    input logic                      tx_write,
+    input logic [               1:0] tx_tag
 );
 
   localparam integer PAIRS = LANES * UNITS;
@@ -79,6 +92,8 @@ module dwd_apod_checker #(
       ac_zero
   ) && $stable(
       ac_last
+  ) && $stable(
+      ac_tx_weight
   )));
 
   // Zero flag set exactly for a zero weight
@@ -289,6 +304,45 @@ module dwd_apod_checker #(
       evt_valid && !held_valid && !work[evt_tag] && !work_before[evt_tag] &&
       since_drop[evt_tag] >= REUSE_CYCLES |-> evt_ready_apod);
 
+  // Transmit weights. The model of each tag is taken from its header, which
+  // comes before any beat of the event.
+  logic [3:0] virtual_tags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) virtual_tags <= 4'd0;
+    else if (header) virtual_tags[header_tag] <= header_virtual;
+  end
+
+  tx_weight_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ac_valid && !virtual_tags[ac_tag] |-> ac_tx_weight == '0)
+  else $error("apod: transmit weight %h in an event of transmit model 0 to 2", ac_tx_weight);
+
+  // A beam leaves a block exactly when it is a model 3 beam whose transmit
+  // weight is zero at all three anchors
+  for (genvar way = 0; way < 4; way++) begin : g_tx_way
+    wire zero_anchors = beam_tx_weight[way*48+:48] == '0;
+
+    tx_removed_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beam_write[way] && beam_tx_removed[way] |-> beam_set_virtual && zero_anchors && !beam_present[way])
+    else
+      $error(
+          "apod: beam removed from a block with transmit weights %h", beam_tx_weight[way*48+:48]
+      );
+
+    tx_zero_removed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beam_write[way] && beam_set_virtual && zero_anchors |-> !beam_present[way])
+    else $error("apod: model 3 beam without transmit weight kept in a block");
+
+    tx_removed_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) beam_write[way] && beam_tx_removed[way]);
+  end
+
+  tx_stale_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tx_write && dropped_state[tx_tag]));
+
   // Nothing is offered during reset
   idle_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ab_valid && !ac_valid);
@@ -315,6 +369,7 @@ bind dwd_apod dwd_apod_checker #(
     .ac_zero(ac_zero),
     .ac_last(ac_last),
     .ac_tag(stepper.out_tag_reg),
+    .ac_tx_weight(ac_tx_weight),
     .slot_open(fill_open),
     .slot_fill(stepper.fill_pointer_reg),
     .slot_used(stepper.used_reg),
@@ -354,5 +409,15 @@ bind dwd_apod dwd_apod_checker #(
       stepper.context_reg[0][1:0]
     }),
     .running(stepper.running_reg),
-    .running_tag(stepper.tag_reg)
+    .running_tag(stepper.tag_reg),
+    .header(state_reg == STATE_HEADER),
+    .header_tag(tag_reg),
+    .header_virtual(hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL),
+    .beam_write(beam_write_valid),
+    .beam_present(beam_write_present),
+    .beam_tx_removed(set_tx_removed),
+    .beam_tx_weight(beam_write_tx_weight),
+    .beam_set_virtual(beam_sets.set_virtual_reg[issue_set]),
+    .tx_write(beam_sets.tx_write),
+    .tx_tag(beam_sets.tx_tag)
 );
