@@ -60,3 +60,10 @@ UNIT_TESTS += apod_rtb_large apod_rtb_small
 
 run-apod_rtb_%:
 	$(call APOD_RUN,apod_rtb_$*,$*,,dv/tests/cases/apod_rtb.case)
+
+# The short-block runs in transmit model 3, whose idle cycles must not exceed
+# those of apod_runs
+UNIT_TESTS += apod_runs_rtb_large apod_runs_rtb_small
+
+run-apod_runs_rtb_%:
+	$(call APOD_RUN,apod_runs_rtb_$*,$*,,dv/tests/cases/apod_runs_rtb.case)
