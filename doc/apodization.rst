@@ -253,6 +253,8 @@ signal                 width     meaning
                                  ``[16(j*U+u) +: 16]``
 ``ac_zero``            ``P``     zero flag per pair
 ``ac_last``            1         last output of the block
+``ac_tx_weight``       ``16 U``  transmit weight per beam unit (see
+                                 "Transmit weight")
 =====================  ========  ===========================================
 
 When ``drop_valid`` names the tag of a block that is planned or running, the
@@ -358,8 +360,9 @@ one cycle for the 1-output blocks above. Holding an event's first weight back
 until its blocks are planned would remove these idle cycles from the event
 but not from the run, so the generator does not do it.
 
-Table reads of element words 2 and 3 and of the window return the stored bits
-(``[19:0]``, ``[31:0]`` and ``[15:0]``) with the other bits zero. Reads of
+Table reads of element words 2 and 3, of the window and of the transmit
+window return the stored bits (``[19:0]``, ``[31:0]``, ``[15:0]`` and
+``[15:0]``) with the other bits zero. Reads of
 element words 0 and 1 are answered by the focusing generator, although the
 apodization generator keeps its own copy of them.
 
@@ -494,14 +497,13 @@ against ``H16 >= 2,796,288``), and its mask bit is set. The weights run
 Transmit weight
 ---------------
 
-The transmit weight belongs to retrospective transmit focusing, which is
-specified here and not yet built in the RTL. It weights every line of an
+The transmit weight belongs to retrospective transmit focusing and is used
+with transmit model 3 of the focusing chapter. It weights every line of an
 event by its place in the transmit beam, so that the events that overlap at
 an image line add up with a sum of weights that stays close to one at every
-depth. It is one 16-bit weight per beam and output, not per pair, and it is
-used with transmit model 3 of the focusing chapter. With the weighting off,
-and in models 0 to 2, the weight is exactly one and the output is
-bit-identical to this release.
+depth. It is one 16-bit weight per beam and output, not per pair. In models
+0 to 2 the generator gives a transmit weight of 0, the beam units bypass the
+multiply and the output is bit-identical to release 1.0.
 
 For beam ``b`` at an output, ``w`` is the axial offset of the point from the
 focal plane and ``h`` its lateral offset from the transmit axis. The
@@ -528,22 +530,25 @@ With the cap the window spans the event's lines there instead.
 Inputs
 ~~~~~~
 
-=================  =========  ================================================
-name               source     format
-=================  =========  ================================================
-``k``              header     transmit aperture slope, unsigned Q1.15
-``hw_min``         header     focal half-width, mm, unsigned Q7.12
-``Delta0``         header     line spacing at depth 0, mm, unsigned Q7.12
-``g``              header     spacing growth per unit depth, unsigned, 20
-                              bits of 2^-20
-``M``              header     lines per event, 1 to 32
-``win_tx[j]``      table      256 entries of 16 bits, two banks
-=================  =========  ================================================
+=================  =====================  ======================================
+name               source                 format
+=================  =====================  ======================================
+``z_f``            header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
+``k``              header w17 ``[15:0]``  transmit aperture slope, unsigned Q1.15
+``M``              header w17 ``[21:16]`` lines per event, 1 to 32
+``hw_min``         header w18 ``[19:0]``  focal half-width, mm, unsigned Q7.12
+``Delta0``         header w19 ``[19:0]``  line spacing at depth 0, mm, unsigned Q7.12
+``g``              header w20 ``[19:0]``  spacing growth per unit depth, unsigned,
+                                          in units of 2^-20
+``win_tx[j]``      table 6, j = 0..255    unsigned 16 bits
+=================  =====================  ======================================
 
-The header fields go into words that this release reserves, placed when the
-interface of the feature is specified. ``win_tx[j]`` is ``W_tx`` at
-``|u| = j/256``. ``z_f``, ``w`` and the beam constants are those of transmit
-model 3.
+``win_tx[j]`` is ``W_tx`` at ``|u| = j/256``. Like the element and window
+tables, table 6 is read from the bank named in the event's CONTROL word. The
+transmit direction ``u``, origin ``A`` and the beam words are those of the
+focusing chapter. The generator takes an ``M`` of 0 as 1 and one above 32 as
+32. It reads the model 3 fields only in a model 3 event, so whatever the
+header words 15 to 20 hold in another event changes nothing.
 
 Arithmetic
 ~~~~~~~~~~
@@ -552,7 +557,9 @@ The generator takes ``w`` and ``h`` of beam ``b`` at the anchors of a block
 (``Ra = R0 + a`` for ``a`` in 0, 32, 64) from the model 3 beam constants of
 the focusing chapter, with ``c0 = sx*uc - sz*us`` and ``dv = ds*uc - dc*us``.
 Both are exact at 31 fraction bits. The other quantities are in 2^-16 sample
-units, and ``conv`` is the sample-unit conversion of this chapter.
+units, and ``conv`` is the sample-unit conversion of this chapter. Here
+``>>`` is an arithmetic shift like ``>>>``, which matters only in the
+interpolation, where ``next - win_tx[j]`` can be negative.
 
 .. code-block:: text
 
@@ -581,11 +588,87 @@ reciprocal per beam and anchor serves both the position and the factor:
 The weight is stepped between the three anchors exactly as the pair weights
 are (see "Weights and zero flags"), so it is zero at every output of a block
 whose three anchor weights are zero. Such a beam leaves the block's activity
-mask: none of its pairs is active, it sets no window base and takes part in
-no spread check, its lanes gate and its outputs are zero. The weight is
-applied once per beam output, after channel summation, as the finished tile
-drains toward the IQ demodulator. The 28-bit sum ``s`` becomes
+mask: none of its pairs is active, its pair weights are 0 with the zero flag
+set, it sets no window base and takes part in no spread check, its lanes
+gate and its outputs are zero. A beam keeps its place when any anchor weight
+is non-zero, so the mask never misses a pair whose pair weight and transmit
+weight are both non-zero. A missing beam (``b`` at or above the beam count)
+has a transmit weight of 0.
+
+The weight is applied once per beam output, after channel summation, as the
+finished tile drains toward the IQ demodulator. The 28-bit sum ``s`` becomes
 ``(s * weight + 2^15) >> 16``.
+
+Hardware
+~~~~~~~~
+
+The transmit weight comes from a second pipeline beside the beam pipeline.
+It takes the same (unit, anchor) items, one per cycle, and has its own
+reciprocal, so the beam walk stays at ``3U`` items per row. There are two
+reciprocals per beam and anchor, for the receive half-width and the transmit
+width, both in this generator, and the focusing generator's pool evaluates
+neither. Rather than hold ``w0``,
+``du``, ``c0`` and ``dv`` per beam, the pipeline forms the point relative to
+the focus, ``vx = sx + Ra*ds`` and ``vz = sz + Ra*dc``, and takes
+``w = vx*us + vz*uc`` and ``h = vx*uc - vz*us``. These are the same integers
+as the lines above. The event constants ``zf``, ``fx``, ``fz``, the two
+converted lengths and ``floor(2^17/M)`` (a constant table, held at 2^16 for
+``M`` of 1 and 2, which gives the same ``F``) are worked out from the header
+fields in the cycles before the first item.
+
+The wide products are split into 17-bit halves. A value ``x`` of ``Hn`` or
+``Sn`` with ``x >= 2^e``, where ``e`` is the bit length of the width, would
+normalize to 2^18 or more. The pipeline keeps a flag for it instead, which
+gives ``W = 0`` or ``F = 2^16`` exactly as the products would. Table 6 is
+held in two RAMs behind the project's RAM wrapper, one for the even and one
+for the odd entries of both banks, so one read gives both neighbours of a
+position. An APB read of table 6 waits while the pipeline reads it, as
+element reads wait for the pair walk.
+
+The pipeline is 33 stages, 18 more than the beam terms take to their
+reciprocal. A model 3 set becomes ready with its last transmit weight, and
+the first weight of a model 3 event comes 75 cycles (small) or 111 cycles
+(large) after the event is taken, against 57 and 93 in the other models.
+In the tests below, every model 3 event without back pressure delivers one
+weight per cycle after its first, in rows of one group as well. Sets of
+models 0 to 2 never wait for the transmit pipeline, which takes no items of
+theirs. Because the pipeline is longer than the discard window of a drop,
+it removes items of a dropped tag at every stage. The pipeline has not been
+through synthesis yet, so its timing at 480 MHz is not known.
+
+The stepper holds the three anchor weights of every unit in the plan slot
+and steps them like a pair weight. ``ac_tx_weight`` carries one 16-bit
+weight per beam unit, for the beat that ``ac_weight`` carries:
+
+=================  =============  ===========================================
+signal             width          meaning
+=================  =============  ===========================================
+``ac_tx_weight``   ``16 U``       transmit weight of unit ``u``'s beam at
+                                  ``[16u +: 16]``, 0 outside model 3
+=================  =============  ===========================================
+
+Tests
+~~~~~
+
+``make run-apod_rtb_large run-apod_rtb_small`` runs the events of
+``apod_rtb.case`` through the apodization testbench. The model
+``dv/scripts/apod_study.py`` implements the arithmetic above with Python
+integers, and the testbench compares the transmit weights of every unit at
+every output, besides the mask and the pair weights. The events put their
+beams on the lines of one transmit beam over outputs around the focus, where
+the outer lines have ``|u| >= 1`` and leave blocks (8 beam-blocks small and
+48 large in the first event). They cover Hann and Tukey transmit windows in
+the two banks, ``M`` of 1, 16 and 32, a sector with ``g > 0``, random bits
+in every model 3 field, drops during the beam walk and while the weights
+stream, rows of one group, and a model 0 to 2 event with random bits in the
+model 3 header words. Every other apodization test also checks that
+``ac_tx_weight`` is 0 at each output.
+
+``make run-apod_runs_rtb_large run-apod_runs_rtb_small`` runs the events of
+``apod_runs`` as model 3 events. Every event has exactly the idle cycles
+that the table in "Output order and flow" gives for it, so in these runs the
+transmit weight adds no wait to short blocks. Like ``apod_runs`` they fail
+on those idle cycles.
 
 Weight sum
 ~~~~~~~~~~
@@ -618,8 +701,8 @@ focal depth, ``k`` from 0.15 to 0.6, focal distances of 10 to 60 mm and
 ``M`` of 8, 16 and 32, on linear and sector scans, the Hann sum stays within
 0.981 to 1.049, a ripple (largest over smallest) of 1.070. At a focal
 half-width of one spacing it falls to 0.909 on a sector scan beyond the
-focus, where the spacing grows past the half-width. We propose that the
-specification states a ripple of at most 1.1 for a Hann transmit window with
+focus, where the spacing grows past the half-width. The specification
+therefore states a ripple of at most 1.1 for a Hann transmit window with
 ``hw_min`` at least 1.25 line spacings at the focal depth, and the study
 fails above that. A flat-topped window such as Tukey does not have this
 property and its ripple stays near 1.5, so software that wants one needs
