@@ -443,7 +443,7 @@ module dwd_apod_tx #(
   reg outside_28_reg;
   reg [16:0] factor_28_reg;
   reg [15:0] low_29_reg;
-  reg [15:0] high_29_reg;
+  reg signed [16:0] delta_29_reg;
   reg [15:0] fraction_29_reg;
   reg outside_29_reg;
   reg [16:0] factor_29_reg;
@@ -454,7 +454,8 @@ module dwd_apod_tx #(
   reg [15:0] window_31_reg;
   reg [16:0] factor_31_reg;
 
-  wire signed [16:0] window_delta = $signed({1'b0, high_29_reg}) - $signed({1'b0, low_29_reg});
+  wire [15:0] window_low = index_odd_28_reg ? win_odd : win_even;
+  wire [15:0] window_high = index_last_28_reg ? 16'd0 : index_odd_28_reg ? win_even : win_odd;
 
   // The low 16 bits fall away in the rounding shifts
   // verilator lint_off UNUSEDSIGNAL
@@ -468,13 +469,13 @@ module dwd_apod_tx #(
     outside_28_reg <= outside_27_reg;
     factor_28_reg <= factor_27_reg;
 
-    low_29_reg <= index_odd_28_reg ? win_odd : win_even;
-    high_29_reg <= index_last_28_reg ? 16'd0 : index_odd_28_reg ? win_even : win_odd;
+    low_29_reg <= window_low;
+    delta_29_reg <= $signed({1'b0, window_high}) - $signed({1'b0, window_low});
     fraction_29_reg <= fraction_28_reg;
     outside_29_reg <= outside_28_reg;
     factor_29_reg <= factor_28_reg;
 
-    interp_30_reg <= window_delta * $signed({1'b0, fraction_29_reg});
+    interp_30_reg <= delta_29_reg * $signed({1'b0, fraction_29_reg});
     low_30_reg <= low_29_reg;
     outside_30_reg <= outside_29_reg;
     factor_30_reg <= factor_29_reg;
