@@ -3,11 +3,11 @@
 // Each beam unit's samples are packed into 16-byte words, which an arbiter
 // takes one per cycle into staging slots of 2 KiB. A slot holds one segment
 // of a line, ending on a 2 KiB address boundary, and goes out as one burst
-// once it is complete. In accumulate mode every slot first reads its bytes
-// back from frame memory. That read waits until every earlier event has
-// delivered its last output to staging and no staged or outstanding write
-// of an earlier event touches the same 2 KiB block, which keeps compounding
-// reads behind the writes they depend on.
+// once it is complete. A line that accumulates, as the sequencer says for
+// each line, first reads its bytes back from frame memory. That read waits
+// until every earlier event has delivered its last output to staging and no
+// staged or outstanding write of an earlier event touches the same 2 KiB
+// block, which keeps compounding reads behind the writes they depend on.
 `include "dwd_defs.vh"
 
 module dwd_dma #(
@@ -36,6 +36,7 @@ module dwd_dma #(
     output wire [                   1:0] line_tag,
     output wire [`DWD_BEAM_W(UNITS)-1:0] line_beam,
     input  wire [                  39:0] line_addr,
+    input  wire                          line_accumulate,
 
     // Abort of one event
     input wire       drop_valid,
@@ -83,7 +84,6 @@ module dwd_dma #(
   // Event fields, kept by the event bookkeeping below
   wire [                  3:0] event_open;
   wire [                  3:0] event_dropped;
-  wire [                  3:0] event_accumulate;
   wire [                  3:0] event_iq;
   wire [                  3:0] event_delivered;
   wire [                 11:0] event_ages;
@@ -138,6 +138,7 @@ module dwd_dma #(
   reg     [WORD_INFO_W-1:0] b_info_reg;
   reg     [           35:0] b_line_reg;
   reg     [           12:0] b_words_m1_reg;
+  reg                       b_accumulate_reg;
   wire                      b_advance;
   wire                      a_ready;
 
@@ -199,9 +200,10 @@ module dwd_dma #(
   // lookup and a 36-bit carry chain into one cycle.
   always @(posedge clk) begin
     if (a_valid_reg && (!b_valid_reg || b_advance)) begin
-      b_info_reg     <= a_info_reg;
-      b_line_reg     <= line_addr[39:4];
-      b_words_m1_reg <= event_words_m1;
+      b_info_reg       <= a_info_reg;
+      b_line_reg       <= line_addr[39:4];
+      b_words_m1_reg   <= event_words_m1;
+      b_accumulate_reg <= line_accumulate;
     end
   end
 
@@ -292,7 +294,7 @@ module dwd_dma #(
   // ------------------------------------------------------------------
   // Read-back issue (accumulate mode)
   // ------------------------------------------------------------------
-  wire                     read_push = b_write && b_allocate && event_accumulate[b_tag];
+  wire                     read_push = b_write && b_allocate && b_accumulate_reg;
   wire [       SLOT_W-1:0] read_head;
   wire [              1:0] read_tag;
   wire                     read_skip;
@@ -528,13 +530,13 @@ module dwd_dma #(
       if (b_write && b_allocate) begin
         slot_used_reg[b_slot]       <= 1'b1;
         slot_complete_reg[b_slot]   <= 1'b0;
-        slot_accumulate_reg[b_slot] <= event_accumulate[b_tag];
+        slot_accumulate_reg[b_slot] <= b_accumulate_reg;
         slot_tag_reg[b_slot]        <= b_tag;
         slot_rotation_reg[b_slot]   <= b_beam[2:0];
         slot_block_reg[b_slot]      <= b_block;
         slot_first_reg[b_slot]      <= b_word;
         slot_end_reg[b_slot]        <= b_end_here ? b_line_end[6:0] : 7'd127;
-        slot_read_reg[b_slot]       <= event_accumulate[b_tag] ? READ_QUEUED : READ_NONE;
+        slot_read_reg[b_slot]       <= b_accumulate_reg ? READ_QUEUED : READ_NONE;
       end
       if (b_write) begin
         slot_last_reg[b_slot]      <= b_word;
@@ -606,7 +608,6 @@ module dwd_dma #(
       .drop_tag          (drop_tag),
       .event_open        (event_open),
       .event_dropped     (event_dropped),
-      .event_accumulate  (event_accumulate),
       .event_iq          (event_iq),
       .event_delivered   (event_delivered),
       .event_ages        (event_ages),

@@ -25,7 +25,6 @@ module dwd_dma_events #(
     // Event fields seen by the pipeline
     output wire [ 3:0] event_open,
     output wire [ 3:0] event_dropped,
-    output wire [ 3:0] event_accumulate,
     output wire [ 3:0] event_iq,
     output wire [ 3:0] event_delivered,
     output wire [11:0] event_ages,
@@ -96,7 +95,6 @@ module dwd_dma_events #(
   reg  [     3:0] event_open_reg;
   reg  [     3:0] event_dropped_reg;
   reg  [     3:0] event_error_reg;
-  reg  [     3:0] event_accumulate_reg;
   reg  [     3:0] event_iq_reg;
   reg  [     5:0] event_beams_reg      [0:3];
   reg  [     5:0] event_lines_reg      [0:3];
@@ -118,7 +116,6 @@ module dwd_dma_events #(
 
   assign event_open       = event_open_reg;
   assign event_dropped    = event_dropped_reg;
-  assign event_accumulate = event_accumulate_reg;
   assign event_iq         = event_iq_reg;
   assign words_m1         = event_words_m1_reg[words_tag];
   assign drop_pending     = drop_pending_reg;
@@ -128,7 +125,6 @@ module dwd_dma_events #(
   wire [ 5:0] header_beams = hdr[`DWD_CTL_BEAMS];
   wire        header_iq = hdr[`DWD_CTL_IQ];
   wire [ 2:0] header_decimation = hdr[`DWD_CTL_DECIMATION];
-  wire [ 7:0] header_compound = hdr[`DWD_CTL_COMPOUND];
   wire [13:0] header_count_m1 = hdr[32*`DWD_HDR_OUTPUT+:14];
   wire [ 2:0] header_step = header_iq ? header_decimation : 3'd0;
   wire [14:0] count_rounded = {1'b0, header_count_m1} + 15'd1 + {12'd0, header_step};
@@ -193,7 +189,6 @@ module dwd_dma_events #(
       event_open_reg       <= 4'd0;
       event_dropped_reg    <= 4'd0;
       event_error_reg      <= 4'd0;
-      event_accumulate_reg <= 4'd0;
       event_iq_reg         <= 4'd0;
       accept_count_reg     <= 3'd0;
       accept_pending_reg   <= 1'b0;
@@ -227,7 +222,6 @@ module dwd_dma_events #(
       if (accept_pending_reg) begin
         event_beams_reg[accept_tag_reg] <= header_beams;
         event_iq_reg[accept_tag_reg] <= header_iq;
-        event_accumulate_reg[accept_tag_reg] <= (header_compound != 8'd0);
         event_words_m1_reg[accept_tag_reg]   <= header_iq ? output_count_m1[13:1] :
             {1'b0, output_count_m1[13:2]};
       end

@@ -215,6 +215,7 @@ module dwd_top #(
   wire [               TAG_W-1:0] dma_line_tag;
   wire [              BEAM_W-1:0] dma_line_beam;
   wire [     `DWD_AXI_ADDR_W-1:0] dma_line_addr;
+  wire                            dma_line_accumulate;
 
   // Block headers and per-output streams
   wire                            fb_valid;
@@ -820,6 +821,13 @@ module dwd_top #(
     end
   endgenerate
 
+  // Line mode from the compounding index, as for every beam without
+  // per-beam compounding
+  localparam integer COMPOUND_LSB = 24;
+
+  assign dma_line_accumulate =
+      (header_table[HDR_W*dma_line_tag+32*`DWD_HDR_CONTROL+COMPOUND_LSB+:8] != 8'd0);
+
   // DMA
   dwd_dma #(
       .LANES(LANES),
@@ -841,6 +849,7 @@ module dwd_top #(
       .line_tag      (dma_line_tag),
       .line_beam     (dma_line_beam),
       .line_addr     (dma_line_addr),
+      .line_accumulate(dma_line_accumulate),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag),
       .m_wq_valid    (dma_wq_valid),

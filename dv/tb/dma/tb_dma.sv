@@ -30,6 +30,7 @@ module tb_dma #(
   wire [             1:0] line_tag;
   wire [      BEAM_W-1:0] line_beam;
   reg  [            39:0] line_table     [0:3] [0:BEAMS_MAX-1];
+  reg                     mode_table     [0:3] [0:BEAMS_MAX-1];
   reg                     drop_valid;
   reg  [             1:0] drop_tag;
 
@@ -79,6 +80,7 @@ module tb_dma #(
       .line_tag      (line_tag),
       .line_beam     (line_beam),
       .line_addr     (line_table[line_tag][line_beam]),
+      .line_accumulate(mode_table[line_tag][line_beam]),
       .drop_valid    (drop_valid),
       .drop_tag      (drop_tag),
       .m_wq_valid    (wq_valid),
@@ -290,6 +292,8 @@ module tb_dma #(
     bit dropped;
   } event_t;
   event_t events[EVENTS_MAX];
+  // Line mode of each beam, as the sequencer gives it
+  bit beam_accumulate[EVENTS_MAX][BEAMS_MAX];
   int done_count = 0;
   int done_seen[4];
   int drains_left;
@@ -316,7 +320,7 @@ module tb_dma #(
     ot_valid[unit] <= 1'b0;
     if (events[ev].dropped) return;
     address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
-    if (events[ev].compound != 0) begin
+    if (beam_accumulate[ev][beam]) begin
       expected[address] = sat_add(expected.exists(address) ? expected[address] : 0, i_value);
       if (events[ev].iq)
         expected[address+4] = sat_add(
@@ -389,6 +393,9 @@ module tb_dma #(
     hdr_table[tag][18:16] = events[ev].decimation - 1;
     hdr_table[tag][31:24] = events[ev].compound;
     hdr_table[tag][64+:14] = events[ev].count - 1;
+    // Words the DMA does not read carry junk
+    for (int word = 15; word < 24; word++) hdr_table[tag][32*word+:32] = $urandom;
+    for (int b = 0; b < BEAMS_MAX; b++) mode_table[tag][b] = beam_accumulate[ev][b];
     evt_accept <= 1'b1;
     evt_accept_tag <= tag;
     @(posedge clk);
@@ -406,6 +413,7 @@ module tb_dma #(
     events[ev].iq = iq;
     events[ev].decimation = decimation;
     events[ev].compound = compound;
+    for (int b = 0; b < BEAMS_MAX; b++) beam_accumulate[ev][b] = (compound != 0);
     events[ev].dropped = 1'b0;
   endtask
 
