@@ -59,7 +59,9 @@ dwd_dma_queue.v
 dwd_dma_bank.v
 dwd_dma_stage.v
 dwd_dma_pack.v
+dwd_dma_hazard.v
 dwd_dma_order.v
+dwd_dma_send.v
 dwd_dma_events.v
 dwd_dma.v
 dwd_axi_master.v

@@ -4,10 +4,11 @@
 // takes one per cycle into staging slots of 2 KiB. A slot holds one segment
 // of a line, ending on a 2 KiB address boundary, and goes out as one burst
 // once it is complete. A line that accumulates, as the sequencer says for
-// each line, first reads its bytes back from frame memory. That read waits
-// until every earlier event has delivered its last output to staging and no
-// staged or outstanding write of an earlier event touches the same 2 KiB
-// block, which keeps compounding reads behind the writes they depend on.
+// each line, first reads its bytes back from frame memory. That read, and
+// every burst, waits until every earlier event has delivered its last output
+// to staging and no staged or outstanding write of an earlier event touches
+// the same 2 KiB block, which keeps reads and writes behind the writes they
+// depend on.
 `include "dwd_defs.vh"
 
 module dwd_dma #(
@@ -305,6 +306,9 @@ module dwd_dma #(
   wire [              6:0] old_word;
   wire                     writes_room;
   wire [              1:0] response_tag;
+  wire [              7:0] writes_used;
+  wire [    8*BLOCK_W-1:0] writes_blocks;
+  wire [             15:0] writes_tags;
 
   // Burst whose address is not yet accepted
   reg                      sending_reg;
@@ -355,6 +359,9 @@ module dwd_dma #(
       .m_wb_valid      (m_wb_valid),
       .writes_room     (writes_room),
       .response_tag    (response_tag),
+      .writes_used     (writes_used),
+      .writes_blocks   (writes_blocks),
+      .writes_tags     (writes_tags),
       .m_rq_valid      (m_rq_valid),
       .m_rq_ready      (m_rq_ready),
       .m_rq_addr       (m_rq_addr),
@@ -368,41 +375,66 @@ module dwd_dma #(
       .old_word        (old_word)
   );
 
-  // Send queue of complete slots
+  // Send queues of complete slots, one per event
   wire              send_push = b_write && b_complete;
   wire              send_head_valid;
+  wire              send_read_ok;
   wire [SLOT_W-1:0] send_head;
-  wire              send_pop;
+  wire [       1:0] send_tag;
+  wire [ SLOTS-1:0] slot_read_done;
+  wire              send_discard;
+  wire              send_start;
 
-  dwd_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (SLOTS),
-      .LEVEL_W(7)
-  ) u_send_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(send_push),
-      .s_ready(send_queue_ready),
-      .s_data (b_slot),
-      .m_valid(send_head_valid),
-      .m_ready(send_pop),
-      .m_data (send_head),
-      .level  ()
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_read_done
+      assign slot_read_done[slot] = !slot_accumulate_reg[slot] || (slot_read_reg[slot] == READ_LANDED) ||
+          (slot_read_reg[slot] == READ_NONE);
+    end
+  endgenerate
+
+  dwd_dma_send #(
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .BLOCK_W(BLOCK_W)
+  ) u_send (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push           (send_push),
+      .push_ready     (send_queue_ready),
+      .push_slot      (b_slot),
+      .push_tag       (b_tag),
+      .slot_used      (slot_used_reg),
+      .slot_tags      (slot_tags),
+      .slot_blocks    (slot_blocks),
+      .slot_read_done (slot_read_done),
+      .event_open     (event_open),
+      .event_dropped  (event_dropped),
+      .event_delivered(event_delivered),
+      .event_ages     (event_ages),
+      .sending        (sending_reg),
+      .aw_block       (aw_block_reg),
+      .aw_tag         (aw_tag_reg),
+      .writes_used    (writes_used),
+      .writes_blocks  (writes_blocks),
+      .writes_tags    (writes_tags),
+      .head_valid     (send_head_valid),
+      .head_go        (send_read_ok),
+      .head_slot      (send_head),
+      .head_tag       (send_tag),
+      .head_start     (send_start),
+      .head_discard   (send_discard)
   );
 
   // ------------------------------------------------------------------
   // Burst send
   // ------------------------------------------------------------------
-  wire [1:0] send_tag = slot_tag_reg[send_head];
-  wire               send_read_ok = !slot_accumulate_reg[send_head] ||
-      (slot_read_reg[send_head] == READ_LANDED) || (slot_read_reg[send_head] == READ_NONE);
-  wire send_discard = send_head_valid && send_read_ok && event_dropped[send_tag];
+  assign send_discard = send_head_valid && send_read_ok && event_dropped[send_tag];
   wire stage_send_ready;
   wire stage_wd_valid;
   wire stage_wd_ready;
   wire send_slot_read;
 
-  wire               send_start = send_head_valid && send_read_ok && !event_dropped[send_tag] &&
+  assign send_start = send_head_valid && send_read_ok && !event_dropped[send_tag] &&
       stage_send_ready && (!sending_reg || m_wq_ready) && writes_room;
 
   // The address is latched, because a short burst may free its slot before
@@ -410,7 +442,6 @@ module dwd_dma #(
   assign m_wq_valid = sending_reg;
   assign m_wq_addr  = {aw_block_reg, aw_first_reg, 4'd0};
   assign m_wq_len   = aw_len_reg;
-  assign send_pop   = send_discard || send_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin

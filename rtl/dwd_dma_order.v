@@ -48,6 +48,9 @@ module dwd_dma_order #(
     input  wire               m_wb_valid,
     output wire               writes_room,
     output wire [        1:0] response_tag,
+    output wire [        7:0] writes_used,
+    output wire [8*BLOCK_W-1:0] writes_blocks,
+    output wire [       15:0] writes_tags,
 
     // read client
     output wire        m_rq_valid,
@@ -66,9 +69,6 @@ module dwd_dma_order #(
 );
 
   localparam integer WRITES_MAX = 8;
-
-  integer              older_scan;
-  integer              slot_scan;
 
   // read queue
   wire                 queue_valid;
@@ -121,6 +121,15 @@ module dwd_dma_order #(
   // needs the entry after it
   assign writes_room  = sending ? !write_used_reg[write_tail_reg+3'd1] : !write_used_reg[write_tail_reg];
   assign response_tag = write_tag_reg[write_head_reg];
+  assign writes_used  = write_used_reg;
+
+  genvar write_index;
+  generate
+    for (write_index = 0; write_index < WRITES_MAX; write_index = write_index + 1) begin : g_write_view
+      assign writes_blocks[BLOCK_W*write_index+:BLOCK_W] = write_block_reg[write_index];
+      assign writes_tags[2*write_index+:2] = write_tag_reg[write_index];
+    end
+  endgenerate
 
   // head register
   reg                head_valid_reg;
@@ -179,55 +188,34 @@ module dwd_dma_order #(
   assign read_head = head_slot_reg;
   assign read_tag  = head_tag_reg;
 
-  // ordering check
-  function is_older;
-    input [2:0] age_a;
-    input [2:0] age_b;
-    reg [2:0] difference;
-    begin
-      difference = age_b - age_a;
-      is_older   = (difference != 3'd0) && !difference[2];
-    end
-  endfunction
-
   // The hazard is registered, so a read goes out on the state of the cycle
   // before. That is safe because a hazard never appears for a waiting head. An
   // older event adds a slot only before it has delivered, and a write moves
   // from its slot to the send register and on to the table with one of them
   // always showing it.
-  wire [2:0] read_age = event_ages[3*head_tag_reg+:3];
-  reg        read_blocked;
+  wire read_blocked;
 
-  always @(*) begin
-    read_blocked = 1'b0;
-    for (older_scan = 0; older_scan < 4; older_scan = older_scan + 1) begin
-      if (event_open[older_scan] && is_older(
-              event_ages[3*older_scan+:3], read_age
-          ) && !event_delivered[older_scan]) begin
-        read_blocked = 1'b1;
-      end
-    end
-    for (slot_scan = 0; slot_scan < SLOTS; slot_scan = slot_scan + 1) begin
-      if (slot_used[slot_scan] && (slot_blocks[BLOCK_W*slot_scan+:BLOCK_W] == head_block_reg) &&
-          is_older(
-              event_ages[3*slot_tags[2*slot_scan+:2]+:3], read_age
-          )) begin
-        read_blocked = 1'b1;
-      end
-    end
-    for (older_scan = 0; older_scan < WRITES_MAX; older_scan = older_scan + 1) begin
-      if (write_used_reg[older_scan] && (write_block_reg[older_scan] == head_block_reg) && is_older(
-              event_ages[3*write_tag_reg[older_scan]+:3], read_age
-          )) begin
-        read_blocked = 1'b1;
-      end
-    end
-    if (sending && (aw_block == head_block_reg) && is_older(
-            event_ages[3*aw_tag+:3], read_age
-        )) begin
-      read_blocked = 1'b1;
-    end
-  end
+  dwd_dma_hazard #(
+      .SLOTS  (SLOTS),
+      .BLOCK_W(BLOCK_W),
+      .HEADS  (1)
+  ) u_hazard (
+      .head_blocks    (head_block_reg),
+      .head_ages      (event_ages[3*head_tag_reg+:3]),
+      .slot_used      (slot_used),
+      .slot_tags      (slot_tags),
+      .slot_blocks    (slot_blocks),
+      .event_open     (event_open),
+      .event_delivered(event_delivered),
+      .event_ages     (event_ages),
+      .sending        (sending),
+      .aw_block       (aw_block),
+      .aw_tag         (aw_tag),
+      .writes_used    (writes_used),
+      .writes_blocks  (writes_blocks),
+      .writes_tags    (writes_tags),
+      .blocked        (read_blocked)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin

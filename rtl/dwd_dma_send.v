@@ -1,0 +1,224 @@
+// Send queues of the output DMA. Complete slots wait in a queue of their own
+// event, so slots of one event leave in the order they completed and an event
+// never waits behind a younger one. A head may start once every earlier event
+// has delivered its outputs and no staged, pending or outstanding write of an
+// earlier event touches its 2 KiB block, the rule that holds compounding
+// reads. The oldest head that may start goes first, and heads of a dropped
+// event are discarded ahead of any start.
+
+module dwd_dma_send #(
+    parameter integer SLOTS   = 64,
+    parameter integer SLOT_W  = 6,
+    parameter integer BLOCK_W = 29
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // complete slots
+    input  wire              push,
+    output wire              push_ready,
+    input  wire [SLOT_W-1:0] push_slot,
+    input  wire [       1:0] push_tag,
+
+    // slot table
+    input wire [        SLOTS-1:0] slot_used,
+    input wire [      2*SLOTS-1:0] slot_tags,
+    input wire [BLOCK_W*SLOTS-1:0] slot_blocks,
+    input wire [        SLOTS-1:0] slot_read_done,
+
+    // event state
+    input wire [ 3:0] event_open,
+    input wire [ 3:0] event_dropped,
+    input wire [ 3:0] event_delivered,
+    input wire [11:0] event_ages,
+
+    // writes past their slot
+    input wire                 sending,
+    input wire [  BLOCK_W-1:0] aw_block,
+    input wire [          1:0] aw_tag,
+    input wire [          7:0] writes_used,
+    input wire [8*BLOCK_W-1:0] writes_blocks,
+    input wire [         15:0] writes_tags,
+
+    // chosen head
+    output wire              head_valid,
+    output wire              head_go,
+    output wire [SLOT_W-1:0] head_slot,
+    output wire [       1:0] head_tag,
+    input  wire              head_start,
+    input  wire              head_discard
+);
+
+  `include "dwd_dma_age.vh"
+
+  integer              tag_scan;
+  integer              other;
+
+  // per-event queues and head registers
+  wire    [       3:0] queue_valid;
+  wire    [       3:0] queue_ready;
+  wire    [SLOT_W-1:0] queue_slot   [0:3];
+  wire    [       3:0] queue_pop;
+  wire    [       3:0] head_done;
+
+  reg     [       3:0] held_valid_reg;
+  reg     [       3:0] held_checked_reg;
+  reg     [       3:0] held_blocked_reg;
+  reg     [SLOT_W-1:0] held_slot_reg[0:3];
+  reg     [BLOCK_W-1:0] held_block_reg[0:3];
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_queue
+      dwd_fifo #(
+          .WIDTH  (SLOT_W),
+          .DEPTH  (SLOTS),
+          .LEVEL_W(7)
+      ) u_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(push && (push_tag == queue)),
+          .s_ready(queue_ready[queue]),
+          .s_data (push_slot),
+          .m_valid(queue_valid[queue]),
+          .m_ready(queue_pop[queue]),
+          .m_data (queue_slot[queue]),
+          .level  ()
+      );
+
+      assign queue_pop[queue] = queue_valid[queue] && (!held_valid_reg[queue] || head_done[queue]);
+    end
+  endgenerate
+
+  // A queue holds at most every slot, so it never refuses a push
+  assign push_ready = &queue_ready;
+
+  // The hazard of a head is registered, and it counts once the head has
+  // stayed a cycle, so a new head waits at least one cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg   <= 4'd0;
+      held_checked_reg <= 4'd0;
+    end else begin
+      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+        if (queue_pop[tag_scan]) begin
+          held_valid_reg[tag_scan] <= 1'b1;
+        end else if (head_done[tag_scan]) begin
+          held_valid_reg[tag_scan] <= 1'b0;
+        end
+        held_checked_reg[tag_scan] <= held_valid_reg[tag_scan] && !head_done[tag_scan];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+      if (queue_pop[tag_scan]) begin
+        held_slot_reg[tag_scan]  <= queue_slot[tag_scan];
+        held_block_reg[tag_scan] <= slot_blocks[BLOCK_W*queue_slot[tag_scan]+:BLOCK_W];
+      end
+    end
+  end
+
+  // Write-after-write hazard of each head, from the compares of the read.
+  // As for the read, it never appears for a waiting head, because an earlier
+  // event adds a slot only before it has delivered, and a write moves from
+  // its slot to the send register and on to the outstanding table with one
+  // of them always showing it.
+  wire [4*BLOCK_W-1:0] held_blocks;
+  wire [          3:0] blocked;
+
+  generate
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_block
+      assign held_blocks[BLOCK_W*queue+:BLOCK_W] = held_block_reg[queue];
+    end
+  endgenerate
+
+  dwd_dma_hazard #(
+      .SLOTS  (SLOTS),
+      .BLOCK_W(BLOCK_W),
+      .HEADS  (4)
+  ) u_hazard (
+      .head_blocks    (held_blocks),
+      .head_ages      (event_ages),
+      .slot_used      (slot_used),
+      .slot_tags      (slot_tags),
+      .slot_blocks    (slot_blocks),
+      .event_open     (event_open),
+      .event_delivered(event_delivered),
+      .event_ages     (event_ages),
+      .sending        (sending),
+      .aw_block       (aw_block),
+      .aw_tag         (aw_tag),
+      .writes_used    (writes_used),
+      .writes_blocks  (writes_blocks),
+      .writes_tags    (writes_tags),
+      .blocked        (blocked)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_blocked_reg <= 4'hf;
+    end else begin
+      held_blocked_reg <= blocked;
+    end
+  end
+
+  // choice of head
+  reg [3:0] may_start;
+  reg [3:0] may_discard;
+  reg [3:0] oldest;
+  reg [1:0] chosen;
+  reg       chosen_found;
+
+  always @(*) begin
+    for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+      may_discard[tag_scan] = held_valid_reg[tag_scan] && event_dropped[tag_scan] &&
+          slot_read_done[held_slot_reg[tag_scan]];
+      may_start[tag_scan] = held_valid_reg[tag_scan] && !event_dropped[tag_scan] &&
+          held_checked_reg[tag_scan] && !held_blocked_reg[tag_scan] &&
+          slot_read_done[held_slot_reg[tag_scan]];
+    end
+    for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
+      oldest[tag_scan] = may_start[tag_scan];
+      for (other = 0; other < 4; other = other + 1) begin
+        if (may_start[other] && is_older(event_ages[3*other+:3], event_ages[3*tag_scan+:3])) begin
+          oldest[tag_scan] = 1'b0;
+        end
+      end
+    end
+
+    // A discard goes first, then the oldest start, else any waiting head
+    chosen       = 2'd0;
+    chosen_found = 1'b0;
+    for (tag_scan = 3; tag_scan >= 0; tag_scan = tag_scan - 1) begin
+      if (held_valid_reg[tag_scan]) begin
+        chosen = tag_scan[1:0];
+      end
+    end
+    for (tag_scan = 3; tag_scan >= 0; tag_scan = tag_scan - 1) begin
+      if (oldest[tag_scan]) begin
+        chosen       = tag_scan[1:0];
+        chosen_found = 1'b1;
+      end
+    end
+    for (tag_scan = 3; tag_scan >= 0; tag_scan = tag_scan - 1) begin
+      if (may_discard[tag_scan]) begin
+        chosen       = tag_scan[1:0];
+        chosen_found = 1'b1;
+      end
+    end
+  end
+
+  assign head_valid = |held_valid_reg;
+  assign head_go    = chosen_found;
+  assign head_slot  = held_slot_reg[chosen];
+  assign head_tag   = chosen;
+
+  generate
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_done
+      assign head_done[queue] = (head_start || head_discard) && (chosen == queue);
+    end
+  endgenerate
+
+endmodule
