@@ -113,6 +113,7 @@ module tb_dma #(
   // Frame memory, 32-bit words; writes become visible at their response
   int unsigned memory[longint unsigned];
   int unsigned expected[longint unsigned];
+  int last_writer[longint unsigned];
   int errors = 0;
   int latency_max = 64;
   string test_case = "mixed";
@@ -296,6 +297,7 @@ module tb_dma #(
   bit beam_accumulate[EVENTS_MAX][BEAMS_MAX];
   int done_count = 0;
   int done_seen[4];
+  int tag_uses[4];
   int drains_left;
 
   // Stage one output of one beam and record what frame memory must hold
@@ -320,6 +322,17 @@ module tb_dma #(
     ot_valid[unit] <= 1'b0;
     if (events[ev].dropped) return;
     address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
+    // Units may deliver two events interleaved, and memory must end in event
+    // order. A sum cannot be put back in order, so accumulating outputs must
+    // come after every earlier event's.
+    if (last_writer.exists(address) && last_writer[address] > ev) begin
+      if (beam_accumulate[ev][beam])
+        $fatal(1, "event %0d accumulates at %h after event %0d wrote it", ev, address,
+               last_writer[address]);
+      return;
+    end
+    last_writer[address] = ev;
+    if (events[ev].iq) last_writer[address+4] = ev;
     if (beam_accumulate[ev][beam]) begin
       expected[address] = sat_add(expected.exists(address) ? expected[address] : 0, i_value);
       if (events[ev].iq)
@@ -365,7 +378,6 @@ module tb_dma #(
   localparam int DRAIN_LIMIT = 200000;
 
   task automatic drain_event(input int ev, input int first, input int last);
-    int watchdog = 0;
     drains_left = UNITS;
     for (int u = 0; u < UNITS; u++) begin
       automatic int unit = u;
@@ -376,6 +388,11 @@ module tb_dma #(
         end
       join_none
     end
+    wait_drained(ev);
+  endtask
+
+  task automatic wait_drained(input int ev);
+    int watchdog = 0;
     while (drains_left != 0 && watchdog < DRAIN_LIMIT) begin
       @(posedge clk);
       watchdog++;
@@ -387,6 +404,7 @@ module tb_dma #(
   // Header words used by the DMA, then the hand-off
   task automatic accept_event(input int ev);
     int tag = events[ev].tag;
+    tag_uses[tag]++;
     hdr_table[tag] = '0;
     hdr_table[tag][5:0] = events[ev].beams;
     hdr_table[tag][13] = events[ev].iq;
@@ -693,6 +711,153 @@ module tb_dma #(
     end
   endtask
 
+  // A tag is handed out again only after the event that held it completed
+  task automatic wait_tag_free(input int tag, input int limit);
+    int watchdog = 0;
+    while (done_seen[tag] < tag_uses[tag] && watchdog < limit) begin
+      @(posedge clk);
+      watchdog++;
+    end
+    if (done_seen[tag] < tag_uses[tag]) $fatal(1, "tag %0d not free after %0d cycles", tag, limit);
+  endtask
+
+  // Events handed over back to back, as many live as there are tags
+  task automatic run_events(input int first, input int last);
+    for (int ev = first; ev <= last; ev++) begin
+      wait_tag_free(events[ev].tag, 40000);
+      accept_event(ev);
+      drain_event(ev, 0, events[ev].count);
+    end
+  endtask
+
+  task automatic expect_done(input int count, input int limit);
+    wait_done(count, limit);
+    if (done_count != count) begin
+      $error("only %0d of %0d events completed", done_count, count);
+      errors++;
+    end
+  endtask
+
+  // Beams of one event write or accumulate as each beam's mode says, in RF
+  // and in IQ, onto lines that an earlier event wrote
+  task automatic case_per_beam();
+    set_event(0, 0, BEAMS_MAX, 300, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 300, 0, 1, 1);
+    set_event(2, 2, BEAMS_MAX, 300, 1, 2, 1);
+    set_event(3, 3, BEAMS_MAX, 300, 0, 1, 0);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_8000_0000 + 40'h1000 * b + 16 * ($urandom % 128);
+      for (int tag = 1; tag < 4; tag++) line_table[tag][b] = line_table[0][b];
+      // Modes against the compounding index: a plain index with accumulating
+      // beams, and an accumulating index with plain beams
+      beam_accumulate[1][b] = (b % 3 != 1);
+      beam_accumulate[2][b] = (b % 2 == 0);
+      beam_accumulate[3][b] = (b % 4 == 3) || (b == 0);
+    end
+    run_events(0, 3);
+    expect_done(4, 40000);
+  endtask
+
+  // Short accumulating events on the same lines, then a plain event into
+  // those lines at 480 cycles of latency. The plain event's bursts have no
+  // read to wait for and are ready long before the last accumulating writes,
+  // which wait for the chain of reads and responses before them.
+  task automatic case_write_after_write();
+    fixed_latency = 1'b1;
+    set_event(0, 0, BEAMS_MAX, 64, 0, 1, 0);
+    for (int ev = 1; ev < 4; ev++) set_event(ev, ev, BEAMS_MAX, 64, 0, 1, ev);
+    set_event(4, 0, BEAMS_MAX, 64, 0, 1, 0);
+    set_event(5, 1, BEAMS_MAX, 64, 0, 1, 1);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      // One segment of 256 bytes per line
+      line_table[0][b] = 40'h10_9000_0000 + 40'h800 * b + 16 * ($urandom % 112);
+      for (int tag = 1; tag < 4; tag++) line_table[tag][b] = line_table[0][b];
+      beam_accumulate[5][b] = (b % 2 == 1);
+    end
+    run_events(0, 5);
+    expect_done(6, 40000);
+  endtask
+
+  // Two events on every unit, with one unit starting late
+  task automatic drain_skewed(input int first_ev, input int second_ev, input int late_unit,
+                              input int delay);
+    drains_left = UNITS;
+    for (int u = 0; u < UNITS; u++) begin
+      automatic int unit = u;
+      fork
+        begin
+          if (unit == late_unit) repeat (delay) @(posedge clk);
+          drain_unit(unit, first_ev, 0, events[first_ev].count);
+          drain_unit(unit, second_ev, 0, events[second_ev].count);
+          drains_left--;
+        end
+      join_none
+    end
+    wait_drained(second_ev);
+  endtask
+
+  // A plain write of each beam covers half of an earlier event's line of the
+  // beam before it. First the earlier line's write waits for its read behind
+  // a stalled read channel, then the earlier line is still being delivered by
+  // a late unit while the later one is complete. The later event's bytes
+  // must land last both times.
+  task automatic case_partial_overlap();
+    set_event(0, 0, BEAMS_MAX, 200, 0, 1, 1);
+    set_event(1, 1, BEAMS_MAX, 200, 0, 1, 0);
+    set_event(2, 2, BEAMS_MAX, 200, 0, 1, 0);
+    set_event(3, 3, BEAMS_MAX, 200, 0, 1, 0);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_a000_0000 + 40'h1000 * b + 64;
+      fill_line(line_table[0][b], 4 * 200);
+      line_table[1][b] = (b == 0) ? 40'h10_a100_0000 : line_table[0][b-1] + 400;
+      line_table[2][b] = 40'h10_a200_0000 + 40'h1000 * b + 64;
+      line_table[3][b] = (b == 0) ? 40'h10_a300_0000 : line_table[2][b-1] + 400;
+    end
+    read_stall = 1'b1;
+    run_events(0, 1);
+    repeat (200) @(posedge clk);
+    read_stall = 1'b0;
+    expect_done(2, 40000);
+
+    accept_event(2);
+    accept_event(3);
+    drain_skewed(2, 3, 0, 2000);
+    expect_done(4, 40000);
+  endtask
+
+  // A chain of accumulating events with an event dropped before any output
+  // and one dropped halfway on other lines. Neither may hold the reads of
+  // the events after it.
+  task automatic case_drop_chain();
+    set_event(0, 0, BEAMS_MAX, 128, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 128, 0, 1, 1);
+    set_event(2, 2, BEAMS_MAX, 128, 0, 1, 2);
+    set_event(3, 3, BEAMS_MAX, 128, 0, 1, 3);
+    set_event(4, 0, BEAMS_MAX, 128, 0, 1, 4);
+    set_event(5, 1, BEAMS_MAX, 128, 0, 1, 5);
+    for (int b = 0; b < BEAMS_MAX; b++) begin
+      line_table[0][b] = 40'h10_b000_0000 + 40'h1000 * b + 16 * ($urandom % 96);
+      line_table[1][b] = line_table[0][b];
+      line_table[2][b] = line_table[0][b];
+      line_table[3][b] = 40'h10_b100_0000 + 40'h1000 * b + 16 * ($urandom % 96);
+    end
+    run_events(0, 1);
+
+    // No output at all
+    accept_event(2);
+    repeat (5) @(posedge clk);
+    drop_event(2);
+
+    // Part of its outputs, then the drop
+    accept_event(3);
+    drain_event(3, 0, 40);
+    drop_event(3);
+    for (int b = 0; b < BEAMS_MAX; b++) free_line(line_table[3][b], 4 * 128);
+
+    run_events(4, 5);
+    expect_done(6, 40000);
+  endtask
+
   // The sender is idle in a cycle without a beat. A burst counts as ready
   // when the send queue's head may start: its read has landed, its event is
   // live and a write slot is free. The watch allows the pipeline from the
@@ -794,6 +959,10 @@ module tb_dma #(
       "segments_in_step": case_segments_in_step();
       "full_rate": case_full_rate();
       "half_words": case_half_words();
+      "per_beam": case_per_beam();
+      "write_after_write": case_write_after_write();
+      "partial_overlap": case_partial_overlap();
+      "drop_chain": case_drop_chain();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

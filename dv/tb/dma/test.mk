@@ -51,3 +51,19 @@ UNIT_TESTS += dma_drop_in_flight_large dma_drop_in_flight_small
 
 run-dma_drop_in_flight_%:
 	$(call run_test,dma_drop_in_flight_$*,$(call DMA_SIM,$*,480) +case=drop_in_flight)
+
+# Per-beam modes and the write-after-write hold
+UNIT_TESTS += dma_per_beam_large dma_per_beam_small dma_write_after_write_large dma_write_after_write_small \
+  dma_partial_overlap_large dma_partial_overlap_small dma_drop_chain_large dma_drop_chain_small
+
+run-dma_per_beam_%:
+	$(call run_test,dma_per_beam_$*,$(call DMA_SIM,$*,64) +case=per_beam)
+
+run-dma_write_after_write_%:
+	$(call run_test,dma_write_after_write_$*,$(call DMA_SIM,$*,480) +case=write_after_write)
+
+run-dma_partial_overlap_%:
+	$(call run_test,dma_partial_overlap_$*,$(call DMA_SIM,$*,64) +case=partial_overlap)
+
+run-dma_drop_chain_%:
+	$(call run_test,dma_drop_chain_$*,$(call DMA_SIM,$*,480) +case=drop_chain)
