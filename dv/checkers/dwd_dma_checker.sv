@@ -57,7 +57,21 @@ module dwd_dma_checker #(
     input logic [                        15:0] split_strb,
     input logic [                       255:0] split_data,
     input logic                                beat_push,
-    input logic                                beat_room
+    input logic                                beat_room,
+    input logic                                write_start,
+    input logic [                        28:0] write_block,
+    input logic [                         1:0] write_tag,
+    input logic [                        28:0] aw_block,
+    input logic [                         1:0] aw_tag,
+    input logic [                        63:0] slot_used,
+    input logic [                       127:0] slot_tags,
+    input logic [                    29*64-1:0] slot_blocks,
+    input logic [                         7:0] writes_used,
+    input logic [                       231:0] writes_blocks,
+    input logic [                        15:0] writes_tags,
+    input logic [                         3:0] event_live,
+    input logic [                         3:0] event_delivered,
+    input logic [                        11:0] event_ages
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -261,6 +275,41 @@ module dwd_dma_checker #(
       m_wd_last == (data_beat == int'(data_lengths[0])))
   else $error("last flag on beat %0d of a burst", data_beat);
 
+  // write after write: a burst starts, and its address goes out, only when
+  // every earlier event has delivered and no write of an earlier event to
+  // the same 2 KiB block is staged or outstanding
+  localparam integer SLOTS = (LANES == 16) ? 64 : 32;
+
+  function automatic logic earlier(input logic [1:0] tag_a, input logic [1:0] tag_b);
+    logic [2:0] distance;
+    distance = event_ages[3*tag_b+:3] - event_ages[3*tag_a+:3];
+    return (distance != 3'd0) && !distance[2];
+  endfunction
+
+  function automatic logic write_waits(input logic [28:0] block, input logic [1:0] tag);
+    write_waits = 1'b0;
+    for (int other = 0; other < 4; other++)
+      if (event_live[other] && !event_delivered[other] && earlier(other[1:0], tag)) write_waits = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++)
+      if (slot_used[slot] && (slot_blocks[29*slot+:29] == block) && earlier(slot_tags[2*slot+:2], tag))
+        write_waits = 1'b1;
+    for (int entry = 0; entry < 8; entry++)
+      if (writes_used[entry] && (writes_blocks[29*entry+:29] == block) &&
+          earlier(writes_tags[2*entry+:2], tag))
+        write_waits = 1'b1;
+  endfunction
+
+  write_start_after_earlier_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_start |-> !write_waits(write_block, write_tag) &&
+      !(m_wq_valid && (aw_block == write_block) && earlier(aw_tag, write_tag)))
+  else $error("burst of block %h started while an earlier event still writes it", write_block);
+
+  write_issue_after_earlier_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wq_valid |-> !write_waits(aw_block, aw_tag))
+  else $error("burst at %h issued while an earlier event still writes its block", m_wq_addr);
+
   // one completion per accepted event
   logic [3:0] event_open;
 
@@ -375,5 +424,19 @@ bind dwd_dma dwd_dma_checker #(
     .split_strb(u_stage.split_strb_reg),
     .split_data(u_stage.split_data_reg),
     .beat_push(u_stage.u_beats.s_valid && u_stage.u_beats.s_ready),
-    .beat_room(u_stage.u_beats.s_ready)
+    .beat_room(u_stage.u_beats.s_ready),
+    .write_start(send_start),
+    .write_block(slot_block_reg[send_head]),
+    .write_tag(send_tag),
+    .aw_block(aw_block_reg),
+    .aw_tag(aw_tag_reg),
+    .slot_used(64'(slot_used_reg)),
+    .slot_tags(128'(slot_tags)),
+    .slot_blocks((29 * 64)'(slot_blocks)),
+    .writes_used(writes_used),
+    .writes_blocks(writes_blocks),
+    .writes_tags(writes_tags),
+    .event_live(event_open),
+    .event_delivered(event_delivered),
+    .event_ages(event_ages)
 );
