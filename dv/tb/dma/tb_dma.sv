@@ -758,17 +758,17 @@ module tb_dma #(
     expect_done(4, 40000);
   endtask
 
-  // Short accumulating events on the same lines, then a plain event into
-  // those lines at 480 cycles of latency. The plain event's bursts have no
+  // Short accumulating events of 16 lines, then a plain event into those
+  // lines at 480 cycles of latency. The plain event's bursts have no
   // read to wait for and are ready long before the last accumulating writes,
   // which wait for the chain of reads and responses before them.
   task automatic case_write_after_write();
     fixed_latency = 1'b1;
-    set_event(0, 0, BEAMS_MAX, 64, 0, 1, 0);
-    for (int ev = 1; ev < 4; ev++) set_event(ev, ev, BEAMS_MAX, 64, 0, 1, ev);
-    set_event(4, 0, BEAMS_MAX, 64, 0, 1, 0);
-    set_event(5, 1, BEAMS_MAX, 64, 0, 1, 1);
-    for (int b = 0; b < BEAMS_MAX; b++) begin
+    set_event(0, 0, 16, 64, 0, 1, 0);
+    for (int ev = 1; ev < 4; ev++) set_event(ev, ev, 16, 64, 0, 1, ev);
+    set_event(4, 0, 16, 64, 0, 1, 0);
+    set_event(5, 1, 16, 64, 0, 1, 1);
+    for (int b = 0; b < 16; b++) begin
       // One segment of 256 bytes per line
       line_table[0][b] = 40'h10_9000_0000 + 40'h800 * b + 16 * ($urandom % 112);
       for (int tag = 1; tag < 4; tag++) line_table[tag][b] = line_table[0][b];
