@@ -469,6 +469,7 @@ module tb_dma #(
 
   always @(posedge clk) begin
     if (lines_done) begin
+      $display("tag %0d done at cycle %0d", lines_done_tag, cycle);
       done_count++;
       done_seen[lines_done_tag]++;
       if (lines_done_err) begin
