@@ -99,6 +99,39 @@ cost rule (``G x P = 4``) but needs 32 bytes per cycle in IQ with ``D = 1``.
 No master of this width can carry it, so it is outside the rating. The
 hardware does not check this limit.
 
+Compounding chains
+------------------
+
+When an event accumulates onto lines that the event before it wrote, as every
+event of a retrospective frame does, its reads of those lines wait for the
+earlier event's write responses, and its own writes follow its reads. Every
+event of such a chain adds one read and one write round trip on the bus. With
+a bus latency of ``L`` cycles and segments of ``b`` beats (at most 128), the
+chain advances by about
+
+.. code-block:: text
+
+   T = 2 x (L + b)   cycles per event
+
+which is 1,216 cycles at the rated ``L = 480`` with whole segments. The chain
+is hidden when every event lasts at least ``T``. An event of ``N`` outputs
+lasts ``N`` input sample periods, so the rule is
+
+.. code-block:: text
+
+   N x 480 MHz / fs >= 2 x (L + b)
+
+At 60 MSPS and ``L = 480`` this asks for 152 outputs or more, and at 20 MSPS
+for 51. Shorter events stay correct but may wait. The DMA then falls further
+behind with every event of the chain, staging fills, and the beam units stall
+as under any output stall until a longer event or a pause between fires lets
+it catch up. A writing event that follows an accumulating event on the same
+lines waits in the same way, for the accumulated writes' responses.
+
+In ``make run-dma_write_after_write_small`` (16 lines of 256 bytes, so
+``b = 16``, at ``L = 480``) the accumulating events completed 1,024 to 1,101
+cycles apart, against ``T = 992``. The rest is the DMA's own pipeline.
+
 Channel memory lag
 ------------------
 
@@ -167,7 +200,8 @@ These points of the ranges above are outside the rating:
 * points above 16 bytes per cycle of output, such as 16 channels x 32 beams
   at 60 MSPS in IQ with ``D = 1``,
 * events whose lag bound exceeds 1,984 samples, which are mainly steered
-  plane and diverging waves near the cost limit on long lines.
+  plane and diverging waves near the cost limit on long lines,
+* runs of accumulating events shorter than the compounding chain rule.
 
 The last group is a conflict between the block's own figures. At the cost
 limit, 2,048 samples per channel cannot hold lines of 16,384 outputs when the

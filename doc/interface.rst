@@ -858,15 +858,20 @@ result sign-extended. A line starts at its line address and is contiguous.
      - I at ``line + 8m``, Q at ``line + 8m + 4``
      - ``8*ceil(N/D)``
 
-With a compounding index of 0 the words replace memory. With any other index
-the block reads the old word and writes ``sat32(old + value)``, as
-``arithmetic.rst`` defines it.
+A line is either written or accumulated. A written line replaces memory. For
+an accumulated line the block reads the old word and writes
+``sat32(old + value)``, as ``arithmetic.rst`` defines it. With CONTROL bit 19
+clear, every line of an event with compounding index 0 is written and every
+line of an event with any other index accumulates. With bit 19 set, each
+beam's MODE word decides for its own line, so the beams of one event can
+differ. For example, an event of index 0 whose beams 4 to 7 have MODE 1
+writes lines 0 to 3 and accumulates lines 4 to 7.
 
 The DMA cuts each line into segments that end on 2 KiB address boundaries and
 at the line end. Each segment is written as one INCR burst of at most 128
 beats, so no burst crosses 4 KiB. Strobes are high only on bytes of the line.
-In accumulate mode each segment is first read with one burst of the same
-address and length. For example, an RF line of ``N = 999`` at address
+Each segment of an accumulated line is first read with one burst of the
+same address and length. For example, an RF line of ``N = 999`` at address
 ``0x1_0000_0700`` has 3,996 bytes and becomes three bursts: 16 beats from
 ``0x1_0000_0700``, 128 beats from ``0x1_0000_0800`` and 106 beats from
 ``0x1_0000_1000``. The last beat carries 12 bytes of the line, so its strobes
@@ -884,19 +889,33 @@ writes and status writes share the write channel. Between these clients the
 order is free, with three guarantees:
 
 * the status write of an event follows every write response of its lines,
-* the write bursts of one beam's line are issued in address order, and
-  those of a later event's line with the same beam index follow them,
-* a compounding read of a segment is issued only after every earlier event has
-  delivered its last output to the DMA and while no write that overlaps those
-  bytes is waiting in the DMA or outstanding on the bus.
+* the write bursts of one beam's line are issued in address order,
+* a compounding read or a write burst of a segment is issued only after every
+  earlier event has delivered its last output to the DMA, and while no write
+  of an earlier event to the same 2 KiB block is waiting in the DMA or
+  outstanding on the bus.
 
-All requests carry ID 0, so a slave that follows AXI ordering lets a later
-event's data land last where lines of the same beam index of two events
-overlap in write mode, and a compounding read always sees every earlier
-event's result. Where lines of different beam indexes of two events overlap
-in write mode, the order is free. Lines of beams of
-the same event must not overlap. If they do, the bytes they share are
-undefined.
+The last rule holds for reads and writes alike, for every mode and beam
+index. Wherever lines of two events overlap, the later event's read sees the
+earlier event's result and its write lands after the earlier event's write
+has its response. So memory always ends as if the events had run one after
+another. For example, when the last accumulating event of a frame and the
+first writing event of the next frame share a line, the new write waits for
+the response of the accumulated write and then replaces it. The rule works on
+2 KiB blocks, so lines of two events that share a block without sharing bytes
+also wait, which costs time but never changes the result. Bursts of one event
+leave in the order their segments are complete, and bursts of different
+events may leave in any order that the rule allows.
+
+Events without outputs count as delivered and never hold a later event. An
+INVALID or MISSED event, or one aborted before its hand-off, never reaches
+the DMA. An event that is aborted or overruns after its hand-off counts as
+delivered from the cycle after its drop, and its staged segments are
+discarded. Its bursts already on the bus still complete, and a later read
+or write of the same block waits for them.
+
+Lines of beams of the same event must not overlap. If they do, the bytes they
+share are undefined.
 
 Register map
 ------------
@@ -1229,10 +1248,14 @@ Requests that meet
    * - compounding read of bytes that an earlier event writes
      - The read waits until the write has its response, so it returns the
        earlier event's result.
-   * - line writes of two events to the same bytes in write mode
-     - For the same beam index, the later event's burst is issued after the
-       earlier one with the same ID, so its data land last. For different
-       beam indexes the order is free.
+   * - line writes of two events to the same bytes, in any mode and for any
+       beam indexes
+     - The later event's burst waits until the earlier event's burst has
+       its response, so the later event's data land last.
+   * - compounding read or line write of an event that follows an INVALID,
+       MISSED, aborted or overrun event
+     - The earlier event counts as delivered, so the read or write waits
+       only for the bursts that it already has on the bus.
    * - status write of slot ``i`` and a later fetch of slot ``i`` after the
        ring wraps
      - Software may write a new descriptor into a slot only after the head
