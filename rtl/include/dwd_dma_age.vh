@@ -1,5 +1,5 @@
 // Event age order of the output DMA, included inside modules
-function is_older;
+function automatic is_older;
   input [2:0] age_a;
   input [2:0] age_b;
   reg [2:0] difference;
