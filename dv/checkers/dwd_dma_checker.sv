@@ -71,7 +71,11 @@ module dwd_dma_checker #(
     input logic [                        15:0] writes_tags,
     input logic [                         3:0] event_live,
     input logic [                         3:0] event_delivered,
-    input logic [                        11:0] event_ages
+    input logic [                        11:0] event_ages,
+    input logic                                slot_allocate,
+    input logic [                         1:0] allocate_tag,
+    input logic                                start_slot_used,
+    input logic [                         3:0] event_queued
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -310,6 +314,39 @@ module dwd_dma_checker #(
       m_wq_valid |-> !write_waits(aw_block, aw_tag))
   else $error("burst at %h issued while an earlier event still writes its block", m_wq_addr);
 
+  // The rules that the formal proof of the hold assumes of the rest of the DMA
+  slot_for_undelivered_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_allocate |-> event_live[allocate_tag] && !event_delivered[allocate_tag])
+  else $error("slot allocated for tag %0d, which is closed or delivered", allocate_tag);
+
+  start_from_staged_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) write_start |-> start_slot_used)
+  else $error("burst started from a slot that is not allocated");
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slots_of_open_events :
+        assert (!slot_used[slot] || event_live[slot_tags[2*slot+:2]])
+        else $error("slot %0d allocated for closed tag %0d", slot, slot_tags[2*slot+:2]);
+      end
+      for (int entry = 0; entry < 8; entry++) begin
+        writes_of_open_events :
+        assert (!writes_used[entry] || event_live[writes_tags[2*entry+:2]])
+        else $error("outstanding write of closed tag %0d", writes_tags[2*entry+:2]);
+      end
+    end
+  end
+
+  send_register_of_open_event :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wq_valid |-> event_live[aw_tag])
+  else $error("write request of closed tag %0d", aw_tag);
+
+  queues_of_open_events :
+  assert property (@(posedge clk) disable iff (!rst_n) (event_queued & ~event_live) == 4'd0)
+  else $error("send queue of a closed tag holds a slot, %b", event_queued);
+
   // one completion per accepted event
   logic [3:0] event_open;
 
@@ -438,5 +475,9 @@ bind dwd_dma dwd_dma_checker #(
     .writes_tags(writes_tags),
     .event_live(event_open),
     .event_delivered(event_delivered),
-    .event_ages(event_ages)
+    .event_ages(event_ages),
+    .slot_allocate(b_write && b_allocate),
+    .allocate_tag(b_tag),
+    .start_slot_used(slot_used_reg[send_head]),
+    .event_queued(u_send.held_valid_reg | u_send.queue_valid)
 );
