@@ -17,6 +17,7 @@ dwd_arrival_tracker.v
 dwd_chmem_bank.v
 dwd_chmem.v
 dwd_planner_rows.v
+dwd_planner_virtual.v
 dwd_planner_issue.v
 dwd_block_planner.v
 dwd_add_select.v

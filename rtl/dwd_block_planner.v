@@ -59,6 +59,14 @@ module dwd_block_planner #(
     output wire        [16*UNITS-1:0] issue_dc,
     output wire        [16*UNITS-1:0] issue_ks,
     output wire        [16*UNITS-1:0] issue_kc,
+    output wire        [         1:0] issue_pass,
+    output wire        [ 2*UNITS-1:0] issue_code,
+    output wire        [        31:0] issue_start_x,
+    output wire        [        31:0] issue_start_z,
+    input  wire                       probe_valid,
+    input  wire        [         1:0] probe_tag,
+    input  wire                       probe_second,
+    input  wire        [52*UNITS-1:0] probe_values,
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
     input  wire signed [        20:0] hold_done_samples,
@@ -95,6 +103,8 @@ module dwd_block_planner #(
   localparam [2:0] N_ELEMS = 3'd3;
   localparam [2:0] N_ROUND = 3'd4;
   localparam [2:0] N_READY = 3'd5;
+  localparam [2:0] N_PROBE = 3'd6;
+  localparam [2:0] N_OFFSETS = 3'd7;
 
   localparam integer STORE_ROUNDS = 1 << SLOT_W;
   localparam integer DRAIN_CYCLES = 160;
@@ -154,6 +164,10 @@ module dwd_block_planner #(
   reg [3:0] next_load_reg;
   reg next_start_pending_reg;
   reg hold_wait_reg;
+  reg [1:0] virtual_step_reg;
+  wire next_virtual_source;
+  wire virtual_fields_ready;
+  wire virtual_search_done;
 
   wire [5:0] beams_m1 = beams_reg - 6'd1;
   wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
@@ -322,7 +336,12 @@ module dwd_block_planner #(
   wire next_open = !round_issue && !next_stop && !hold_wait_reg;
   wire next_source_issue = (next_state_reg == N_SOURCE) && next_open;
   wire next_round_issue = (next_state_reg == N_ROUND) && next_open;
-  wire next_issue = next_source_issue || next_round_issue;
+  // Model 3 probes every beam of a pass twice before its first hold round,
+  // then evaluates its two offsets once the zone tiles are found
+  wire next_virtual_issue = next_open &&
+      (((next_state_reg == N_PROBE) && virtual_fields_ready) ||
+       ((next_state_reg == N_OFFSETS) && virtual_search_done));
+  wire next_issue = next_source_issue || next_round_issue || next_virtual_issue;
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
   wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
@@ -523,8 +542,17 @@ module dwd_block_planner #(
         end
         N_BEAMS: begin
           if (next_load_reg == BEAMS_DONE) begin
-            next_load_reg  <= 4'd0;
-            next_state_reg <= N_ELEMS;
+            next_load_reg    <= 4'd0;
+            virtual_step_reg <= 2'd0;
+            next_state_reg   <= next_virtual_source ? N_PROBE : N_ELEMS;
+          end
+        end
+        N_PROBE, N_OFFSETS: begin
+          if (next_virtual_issue) begin
+            virtual_step_reg <= virtual_step_reg + 2'd1;
+            if (virtual_step_reg[0]) begin
+              next_state_reg <= (next_state_reg == N_PROBE) ? N_OFFSETS : N_ELEMS;
+            end
           end
         end
         N_ELEMS: begin
@@ -672,6 +700,19 @@ module dwd_block_planner #(
       .next_tag_reg          (next_tag_reg),
       .next_present          (next_present),
       .next_hold_m           (next_hold_m),
+      .next_n0               (next_n0_reg),
+      .next_pass_reg         (next_pass_reg),
+      .pass_reg              (pass_reg),
+      .tile_reg              (tile_reg),
+      .next_virtual_issue    (next_virtual_issue),
+      .virtual_step          (virtual_step_reg),
+      .next_virtual_source   (next_virtual_source),
+      .virtual_fields_ready  (virtual_fields_ready),
+      .virtual_search_done   (virtual_search_done),
+      .probe_valid           (probe_valid),
+      .probe_tag             (probe_tag),
+      .probe_second          (probe_second),
+      .probe_values          (probe_values),
       .scale                 (scale),
       .event_constants       (event_constants),
       .issue_valid           (issue_valid),
@@ -690,6 +731,10 @@ module dwd_block_planner #(
       .issue_dc              (issue_dc),
       .issue_ks              (issue_ks),
       .issue_kc              (issue_kc),
+      .issue_pass            (issue_pass),
+      .issue_code            (issue_code),
+      .issue_start_x         (issue_start_x),
+      .issue_start_z         (issue_start_z),
       .hold_done             (hold_done),
       .hold_done_tag         (hold_done_tag),
       .hold_done_samples     (hold_done_samples),

@@ -176,6 +176,14 @@ module dwd_focus #(
   wire [1:0] near_tag;
   wire [3:0] near_lane;
   wire [7*UNITS-1:0] near_codes;
+  wire [1:0] issue_pass;
+  wire [2*UNITS-1:0] issue_code;
+  wire [31:0] issue_start_x;
+  wire [31:0] issue_start_z;
+  wire probe_valid;
+  wire [1:0] probe_tag;
+  wire probe_second;
+  wire [52*UNITS-1:0] probe_values;
   wire plan_valid;
   wire plan_ready;
   wire [33:0] plan_context;
@@ -237,6 +245,14 @@ module dwd_focus #(
       .issue_dc         (issue_dc),
       .issue_ks         (issue_ks),
       .issue_kc         (issue_kc),
+      .issue_pass       (issue_pass),
+      .issue_code       (issue_code),
+      .issue_start_x    (issue_start_x),
+      .issue_start_z    (issue_start_z),
+      .probe_valid      (probe_valid),
+      .probe_tag        (probe_tag),
+      .probe_second     (probe_second),
+      .probe_values     (probe_values),
       .hold_done        (hold_done),
       .hold_done_tag    (hold_done_tag),
       .hold_done_samples(hold_done_samples),
@@ -295,6 +311,10 @@ module dwd_focus #(
       .issue_dc         (issue_dc),
       .issue_ks         (issue_ks),
       .issue_kc         (issue_kc),
+      .issue_pass       (issue_pass),
+      .issue_code       (issue_code),
+      .issue_start_x    (issue_start_x),
+      .issue_start_z    (issue_start_z),
       .in_flight        (pool_tags),
       .round_done       (round_done),
       .hold_done        (hold_done),
@@ -304,6 +324,10 @@ module dwd_focus #(
       .near_tag         (near_tag),
       .near_lane        (near_lane),
       .near_codes       (near_codes),
+      .probe_valid      (probe_valid),
+      .probe_tag        (probe_tag),
+      .probe_second     (probe_second),
+      .probe_values     (probe_values),
       .conv_valid       (conv_valid),
       .conv_start_slot  (conv_start_slot),
       .conv_end_slot    (conv_end_slot),

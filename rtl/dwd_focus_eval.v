@@ -20,6 +20,8 @@ module dwd_focus_eval #(
     input  wire signed [      15:0] in_dc,
     input  wire signed [      15:0] in_ks,
     input  wire signed [      15:0] in_kc,
+    input  wire signed [      31:0] in_start_x,
+    input  wire signed [      31:0] in_start_z,
     output reg                      out_valid,
     output reg         [       1:0] out_kind,
     output reg         [INFO_W-1:0] out_info,
@@ -120,20 +122,31 @@ module dwd_focus_eval #(
     end
   endfunction
 
-  // Sum of three terms modulo 2^SUM_W, one carry-save row and then add2
+  // Sum of three terms and a carry modulo 2^SUM_W, one carry-save row and
+  // then add2. The carry takes the free low bit of the carry row.
+  function [SUM_W-1:0] add3c;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    input carry;
+    begin
+      add3c = add2(
+          x ^ y ^ z,
+          {
+            (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
+                              (y[SUM_W-2:0] & z[SUM_W-2:0]),
+            carry
+          }
+      );
+    end
+  endfunction
+
   function [SUM_W-1:0] add3;
     input [SUM_W-1:0] x;
     input [SUM_W-1:0] y;
     input [SUM_W-1:0] z;
     begin
-      add3 = add2(
-          x ^ y ^ z,
-          {
-            (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0]) |
-                              (y[SUM_W-2:0] & z[SUM_W-2:0]),
-            1'b0
-          }
-      );
+      add3 = add3c(x, y, z, 1'b0);
     end
   endfunction
 
@@ -147,6 +160,7 @@ module dwd_focus_eval #(
   wire signed [31:0] ds_ks;
   wire signed [31:0] dc_kc;
   wire [TAG_W+31:0] side_a;
+  wire [63:0] start_a;
 
   dwd_focus_mult #(
       .A_W(21),
@@ -239,9 +253,19 @@ module dwd_focus_eval #(
       .out_data(side_a)
   );
 
+  // Start offsets in samples, zero except for transmit model 3
+  dwd_focus_delay #(
+      .WIDTH(64),
+      .DEPTH(MULT_LATENCY)
+  ) u_start_a (
+      .clk     (clk),
+      .in_data ({in_start_x, in_start_z}),
+      .out_data(start_a)
+  );
+
   // Point relative to the element in sample units. The rounding of the
   // scaled position enters as the carry, (x + 2^15) >> 16 = (x >> 16) + x[15].
-  wire [SUM_W-1:0] vx_sum = add3(
+  wire [SUM_W-1:0] vx_sum = add3c(
       {
         {(SUM_W - 32) {dx_scaled[47]}}, dx_scaled[47:16]
       },
@@ -249,10 +273,11 @@ module dwd_focus_eval #(
         {(SUM_W - 34) {m_ds[33]}}, m_ds
       },
       {
-        {(SUM_W - 1) {1'b0}}, dx_scaled[15]
-      }
+        {(SUM_W - 32) {start_a[63]}}, start_a[63:32]
+      },
+      dx_scaled[15]
   );
-  wire [SUM_W-1:0] vz_sum = add3(
+  wire [SUM_W-1:0] vz_sum = add3c(
       {
         {(SUM_W - 32) {dz_scaled[47]}}, dz_scaled[47:16]
       },
@@ -260,8 +285,9 @@ module dwd_focus_eval #(
         {(SUM_W - 34) {m_dc[33]}}, m_dc
       },
       {
-        {(SUM_W - 1) {1'b0}}, dz_scaled[15]
-      }
+        {(SUM_W - 32) {start_a[31]}}, start_a[31:0]
+      },
+      dz_scaled[15]
   );
   wire [SUM_W-1:0] weight_sum = add3(
       {{(SUM_W - 32) {1'b0}}, ds_ds}, {{(SUM_W - 32) {1'b0}}, dc_dc}, {SUM_W{1'b0}}

@@ -54,6 +54,21 @@ module dwd_planner_issue #(
     input wire [      1:0] next_tag_reg,
     input wire [UNITS-1:0] next_present,
     input wire [     16:0] next_hold_m,
+    input wire [     15:0] next_n0,
+    input wire [      1:0] next_pass_reg,
+    input wire [      1:0] pass_reg,
+    input wire [      7:0] tile_reg,
+
+    // Transmit model 3: probes and offsets of the next event
+    input  wire                next_virtual_issue,
+    input  wire [         1:0] virtual_step,
+    output wire                next_virtual_source,
+    output wire                virtual_fields_ready,
+    output wire                virtual_search_done,
+    input  wire                probe_valid,
+    input  wire [         1:0] probe_tag,
+    input  wire                probe_second,
+    input  wire [52*UNITS-1:0] probe_values,
 
     // Pool
     output reg         [        25:0] scale,
@@ -74,6 +89,10 @@ module dwd_planner_issue #(
     output reg         [16*UNITS-1:0] issue_dc,
     output reg         [16*UNITS-1:0] issue_ks,
     output reg         [16*UNITS-1:0] issue_kc,
+    output reg         [         1:0] issue_pass,
+    output reg         [ 2*UNITS-1:0] issue_code,
+    output reg         [        31:0] issue_start_x,
+    output reg         [        31:0] issue_start_z,
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
     input  wire signed [        20:0] hold_done_samples,
@@ -88,6 +107,10 @@ module dwd_planner_issue #(
   localparam [1:0] KIND_SOURCE = 2'd3;
 
   localparam [4:0] NORMAL_LAST = 5'd2;
+
+  localparam [1:0] CODE_ZONE = 2'd2;
+  localparam [1:0] CODE_PROBE = 2'd1;
+  localparam [1:0] STEP_SLOPE = 2'd1;
 
   integer u;
 
@@ -171,12 +194,67 @@ module dwd_planner_issue #(
 
   // Event constants by tag, because rounds of several events can be in the
   // pool
+  // Model 3 adds the focal distance, known a few cycles after intake
+  wire virtual_term_valid;
+  wire [47:0] virtual_term;
+
   always @(posedge clk) begin
     if (intake) begin
       constant_reg[evt_tag]   <= adjust_term - offset_term;
       hold_field_reg[evt_tag] <= hdr_timing[`DWD_TIM_HOLD];
+    end else if (virtual_term_valid) begin
+      constant_reg[next_tag_reg] <= constant_reg[next_tag_reg] + virtual_term;
     end
   end
+
+  // Transmit model 3 fields, tiles and branches
+  wire virtual_source;
+  wire signed [31:0] next_start_x;
+  wire signed [31:0] next_start_z;
+  wire signed [31:0] start_x;
+  wire signed [31:0] start_z;
+  wire [9*UNITS-1:0] next_near_tiles;
+  wire [9*UNITS-1:0] next_far_tiles;
+  wire [2*UNITS-1:0] next_branch;
+  wire [2*UNITS-1:0] branch;
+
+  dwd_planner_virtual #(
+      .UNITS(UNITS)
+  ) u_virtual (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake             (intake),
+      .promote            (promote),
+      .model              (hdr_control[`DWD_CTL_TX_MODEL]),
+      .focus              (hdr_words[32*`DWD_HDR_FOCUS+:20]),
+      .zone               (hdr_words[32*`DWD_HDR_ZONE+:20]),
+      .scale              (hdr_scale[25:0]),
+      .direction          (hdr_direction),
+      .tiles_m1           (hdr_words[32*`DWD_HDR_OUTPUT+6+:8]),
+      .probe_issue        (next_virtual_issue && virtual_step == 2'd0),
+      .probe_valid        (probe_valid),
+      .probe_tag          (probe_tag),
+      .probe_second       (probe_second),
+      .probe_values       (probe_values),
+      .next_tag           (next_tag_reg),
+      .next_pass          (next_pass_reg),
+      .tile               (tile_reg),
+      .pass               (pass_reg),
+      .next_virtual_source(next_virtual_source),
+      .virtual_source     (virtual_source),
+      .fields_ready       (virtual_fields_ready),
+      .focus_term_valid   (virtual_term_valid),
+      .focus_term         (virtual_term),
+      .next_start_x       (next_start_x),
+      .next_start_z       (next_start_z),
+      .start_x            (start_x),
+      .start_z            (start_z),
+      .search_done        (virtual_search_done),
+      .next_near_tiles    (next_near_tiles),
+      .next_far_tiles     (next_far_tiles),
+      .next_branch        (next_branch),
+      .branch             (branch)
+  );
 
   assign event_constants = {constant_reg[3], constant_reg[2], constant_reg[1], constant_reg[0]};
 
@@ -229,6 +307,11 @@ module dwd_planner_issue #(
       (model_reg == `DWD_TX_DIVERGING);
   wire source_term = next_source_issue;
   wire beam_term = next_issue ? next_beam_issue : beam_issue;
+  wire sel_virtual = next_issue ? next_virtual_source : virtual_source;
+  wire [2*UNITS-1:0] sel_branch = next_issue ? next_branch : branch;
+  wire signed [31:0] sel_start_x = next_issue ? next_start_x : start_x;
+  wire signed [31:0] sel_start_z = next_issue ? next_start_z : start_z;
+  wire probe_slope = next_virtual_issue && (virtual_step == STEP_SLOPE);
   wire signed [19:0] sel_tx_x = next_issue ? next_tx_x_reg : tx_x_reg;
   wire signed [19:0] sel_tx_z = next_issue ? next_tx_z_reg : tx_z_reg;
   wire signed [15:0] sel_tx_sin = next_issue ? next_tx_sin_reg : tx_sin_reg;
@@ -259,7 +342,8 @@ module dwd_planner_issue #(
     end else begin
       issue_valid <= round_issue || next_issue;
     end
-    issue_lane <= lane;
+    issue_lane <= next_virtual_issue ? {2'b00, virtual_step} : lane;
+    issue_pass <= next_issue ? next_pass_reg : pass_reg;
     issue_last <= next_issue ? (next_pair_issue && next_last_lane) : lane_step_last;
     issue_tag  <= next_issue ? next_tag_reg : tag_reg;
     scale      <= next_issue ? next_scale_reg : scale_reg;
@@ -279,21 +363,58 @@ module dwd_planner_issue #(
     for (u = 0; u < UNITS; u = u + 1) begin
       if (source_term) begin
         issue_m[17*u+:17] <= 17'd0;
+      end else if (next_virtual_issue) begin
+        // The line's first output, one output for the slope, and the first
+        // outputs of the zone and of the far branch
+        case (virtual_step)
+          2'd0: issue_m[17*u+:17] <= {1'b0, next_n0};
+          2'd1: issue_m[17*u+:17] <= 17'd1;
+          2'd2: issue_m[17*u+:17] <= {1'b0, next_n0} + {2'd0, next_near_tiles[9*u+:9], 6'd0};
+          default: issue_m[17*u+:17] <= {1'b0, next_n0} + {2'd0, next_far_tiles[9*u+:9], 6'd0};
+        endcase
       end else if (next_issue) begin
         issue_m[17*u+:17] <= next_hold_m;
       end else begin
         issue_m[17*u+:17] <= block_m + {10'd0, positions[7*u+:7]};
       end
     end
-    if (source_term) begin
+    if (source_term || next_virtual_issue) begin
       issue_kind <= KIND_SOURCE;
     end else if (beam_term) begin
-      issue_kind <= diverging ? KIND_DIVERGE : KIND_PLANE;
+      issue_kind <= (diverging || sel_virtual) ? KIND_DIVERGE : KIND_PLANE;
     end else begin
       issue_kind <= KIND_PAIR;
     end
     for (u = 0; u < UNITS; u = u + 1) begin
-      if (source_term) begin
+      if (next_virtual_issue) begin
+        issue_code[2*u+:2] <= virtual_step[1] ? virtual_step : CODE_PROBE;
+      end else if (beam_term) begin
+        issue_code[2*u+:2] <= sel_branch[2*u+:2];
+      end else begin
+        issue_code[2*u+:2] <= 2'd0;
+      end
+    end
+
+    // Model 3 starts its transmit evaluations from P - F
+    if ((next_virtual_issue && !probe_slope) || (beam_term && sel_virtual)) begin
+      issue_start_x <= sel_start_x;
+      issue_start_z <= sel_start_z;
+    end else begin
+      issue_start_x <= 32'd0;
+      issue_start_z <= 32'd0;
+    end
+    for (u = 0; u < UNITS; u = u + 1) begin
+      if (next_virtual_issue) begin
+        // Transmit direction as k, so that g is w
+        issue_dx[21*u+:21] <= probe_slope ? 21'd0 :
+            {sel_origin_x[u][19], sel_origin_x[u]} - {sel_tx_x[19], sel_tx_x};
+        issue_dz[21*u+:21] <= probe_slope ? 21'd0 :
+            {sel_origin_z[u][19], sel_origin_z[u]} - {sel_tx_z[19], sel_tx_z};
+        issue_ds[16*u+:16] <= sel_dir_sin[u];
+        issue_dc[16*u+:16] <= sel_dir_cos[u];
+        issue_ks[16*u+:16] <= sel_tx_sin;
+        issue_kc[16*u+:16] <= sel_tx_cos;
+      end else if (source_term) begin
         issue_dx[21*u+:21] <= {sel_tx_x[19], sel_tx_x} - {sel_src_x[19], sel_src_x};
         issue_dz[21*u+:21] <= {sel_tx_z[19], sel_tx_z} - {sel_src_z[19], sel_src_z};
         issue_ds[16*u+:16] <= 16'd0;
@@ -308,8 +429,15 @@ module dwd_planner_issue #(
               (diverging ? {sel_src_x[19], sel_src_x} : {sel_tx_x[19], sel_tx_x});
           issue_dz[21*u+:21] <= {sel_origin_z[u][19], sel_origin_z[u]} -
               (diverging ? {sel_src_z[19], sel_src_z} : {sel_tx_z[19], sel_tx_z});
-          issue_ks[16*u+:16] <= diverging ? sel_dir_sin[u] : sel_tx_sin;
-          issue_kc[16*u+:16] <= diverging ? sel_dir_cos[u] : sel_tx_cos;
+          // Model 3 projects on the transmit axis inside the zone and
+          // evaluates |P - F| on the other branches
+          if (sel_virtual) begin
+            issue_ks[16*u+:16] <= (sel_branch[2*u+:2] == CODE_ZONE) ? sel_tx_sin : sel_dir_sin[u];
+            issue_kc[16*u+:16] <= (sel_branch[2*u+:2] == CODE_ZONE) ? sel_tx_cos : sel_dir_cos[u];
+          end else begin
+            issue_ks[16*u+:16] <= diverging ? sel_dir_sin[u] : sel_tx_sin;
+            issue_kc[16*u+:16] <= diverging ? sel_dir_cos[u] : sel_tx_cos;
+          end
         end else begin
           issue_dx[21*u+:21] <= {sel_origin_x[u][19], sel_origin_x[u]} -
               {sel_element_x[19], sel_element_x};

@@ -41,17 +41,25 @@ module dwd_sqrt_pool #(
     input wire [16*UNITS-1:0] issue_dc,
     input wire [16*UNITS-1:0] issue_ks,
     input wire [16*UNITS-1:0] issue_kc,
+    input wire [         1:0] issue_pass,
+    input wire [ 2*UNITS-1:0] issue_code,
+    input wire [        31:0] issue_start_x,
+    input wire [        31:0] issue_start_z,
 
     // Results
-    output reg         [        3:0] in_flight,
-    output reg                       round_done,
-    output reg                       hold_done,
-    output reg         [        1:0] hold_done_tag,
-    output wire signed [       20:0] hold_done_samples,
-    output reg                       near_valid,
-    output reg         [        1:0] near_tag,
-    output reg         [        3:0] near_lane,
-    output reg         [7*UNITS-1:0] near_codes,
+    output reg         [         3:0] in_flight,
+    output reg                        round_done,
+    output reg                        hold_done,
+    output reg         [         1:0] hold_done_tag,
+    output wire signed [        20:0] hold_done_samples,
+    output reg                        near_valid,
+    output reg         [         1:0] near_tag,
+    output reg         [         3:0] near_lane,
+    output reg         [ 7*UNITS-1:0] near_codes,
+    output reg                        probe_valid,
+    output reg         [         1:0] probe_tag,
+    output reg                        probe_second,
+    output reg         [52*UNITS-1:0] probe_values,
 
     // Span conversion, every unit on its own lane
     input  wire [            UNITS-1:0] conv_valid,
@@ -71,10 +79,20 @@ module dwd_sqrt_pool #(
   localparam [1:0] KIND_PLANE = 2'd1;
   localparam [1:0] KIND_DIVERGE = 2'd2;
   localparam [1:0] KIND_SOURCE = 2'd3;
-  localparam integer INFO_W = 2 + 4 + SLOT_W + 1 + 1 + 1 + 1;
+  localparam integer INFO_W = 2 + 2 + 2 + 4 + SLOT_W + 1 + 1 + 1 + 1;
   localparam integer STORE_DEPTH = (1 << (SLOT_W - 1)) * LANES;
   localparam integer STORE_ADDR_W = SLOT_W - 1 + LANE_W;
   localparam integer ANCHOR_W = 104;
+
+  // Transmit model 3 codes of a unit, beside the kind
+  localparam [1:0] CODE_NONE = 2'd0;
+  localparam [1:0] CODE_NEAR = 2'd1;
+  localparam [1:0] CODE_ZONE = 2'd2;
+  localparam [1:0] CODE_FAR = 2'd3;
+  localparam [1:0] CODE_PROBE = 2'd1;
+  localparam [1:0] CODE_OFFSET_NEAR = 2'd2;
+  localparam [1:0] CODE_OFFSET_FAR = 2'd3;
+  localparam integer OFFSET_W = 36;
 
   localparam [6:0] FAR_CODE = 7'h7F;
   localparam [6:0] TILE_INDEX = 7'd64;
@@ -84,6 +102,8 @@ module dwd_sqrt_pool #(
   wire [3:0] unit0_lane;
   wire unit0_last;
   wire unit0_decide;
+  wire [1:0] unit0_code;
+  wire [52*UNITS-1:0] unit_proj;
   wire unit0_final;
   wire [7*UNITS-1:0] unit_code;
   wire unit0_hold;
@@ -106,7 +126,15 @@ module dwd_sqrt_pool #(
       wire signed [26:0] out_tx_slope;
 
       wire [INFO_W-1:0] issue_info = {
-        issue_tag, issue_lane, issue_slot, issue_hold, issue_present[u], issue_last, issue_decide
+        issue_tag,
+        issue_pass,
+        issue_code[2*u+:2],
+        issue_lane,
+        issue_slot,
+        issue_hold,
+        issue_present[u],
+        issue_last,
+        issue_decide
       };
 
       dwd_focus_eval #(
@@ -124,6 +152,8 @@ module dwd_sqrt_pool #(
           .in_dc         (issue_dc[16*u+:16]),
           .in_ks         (issue_ks[16*u+:16]),
           .in_kc         (issue_kc[16*u+:16]),
+          .in_start_x    (issue_start_x),
+          .in_start_z    (issue_start_z),
           .out_valid     (out_valid),
           .out_kind      (out_kind),
           .out_info      (out_info),
@@ -144,6 +174,8 @@ module dwd_sqrt_pool #(
       wire out_present = out_info[2];
       wire out_last = out_info[1];
       wire out_decide = out_info[0];
+      wire [1:0] out_code = out_info[SLOT_W+9:SLOT_W+8];
+      wire [1:0] out_pass = out_info[SLOT_W+11:SLOT_W+10];
 
       // Beam terms, and the diverging constant of every tag, because the next
       // event's hold pass runs between the current event's rounds
@@ -158,21 +190,62 @@ module dwd_sqrt_pool #(
           {1'b0, source_reg[out_tag]}
       );
 
+      // Offsets of transmit model 3, e = R - |w| at the first output of the
+      // zone and of the far branch, per tag and pass. The offset
+      // evaluations take the transmit direction as k, so g is w.
+      reg signed [OFFSET_W-1:0] near_offset_reg[0:15];
+      reg signed [OFFSET_W-1:0] far_offset_reg[0:15];
+      wire [51:0] proj_negated = ~out_proj + 52'd1;
+      wire [51:0] proj_magnitude = out_proj[51] ? proj_negated : out_proj;
+      wire [OFFSET_W-1:0] offset_value = {2'b00, out_root} - proj_magnitude[15+OFFSET_W-1:15];
+      wire signed [OFFSET_W-1:0] near_offset = near_offset_reg[{out_tag, out_pass}];
+      wire signed [OFFSET_W-1:0] far_offset = far_offset_reg[{out_tag, out_pass}];
+      wire signed [OFFSET_W:0] near_value = $signed(
+          {near_offset[OFFSET_W-1], near_offset}
+      ) - $signed(
+          {3'b000, out_root}
+      );
+      wire signed [OFFSET_W:0] far_value = $signed(
+          {3'b000, out_root}
+      ) - $signed(
+          {far_offset[OFFSET_W-1], far_offset}
+      );
+
       always @(posedge clk) begin
-        if (keep && out_kind == KIND_SOURCE) begin
+        if (keep && out_kind == KIND_SOURCE && out_code == CODE_NONE) begin
           source_reg[out_tag] <= out_root;
         end
-        if (keep && out_kind == KIND_PLANE) begin
+        if (keep && out_kind == KIND_SOURCE && out_code == CODE_OFFSET_NEAR) begin
+          near_offset_reg[{out_tag, out_pass}] <= offset_value;
+        end
+        if (keep && out_kind == KIND_SOURCE && out_code == CODE_OFFSET_FAR) begin
+          far_offset_reg[{out_tag, out_pass}] <= offset_value;
+        end
+        if (keep && (out_kind == KIND_PLANE ||
+                     (out_kind == KIND_DIVERGE && out_code == CODE_ZONE))) begin
           beam_value_reg <= out_proj[51:4];
           beam_slope_reg <= out_tx_slope;
           beam_curve_reg <= 29'sd0;
         end
-        if (keep && out_kind == KIND_DIVERGE) begin
+        if (keep && out_kind == KIND_DIVERGE && out_code == CODE_NONE) begin
           beam_value_reg <= {{2{source_offset[34]}}, source_offset, 11'd0};
           beam_slope_reg <= {out_slope[25], out_slope};
           beam_curve_reg <= $signed({2'b00, out_curve});
         end
+        // Near branch of model 3, falling toward the focus
+        if (keep && out_kind == KIND_DIVERGE && out_code == CODE_NEAR) begin
+          beam_value_reg <= {near_value, 11'd0};
+          beam_slope_reg <= -{out_slope[25], out_slope};
+          beam_curve_reg <= -$signed({2'b00, out_curve});
+        end
+        if (keep && out_kind == KIND_DIVERGE && out_code == CODE_FAR) begin
+          beam_value_reg <= {far_value, 11'd0};
+          beam_slope_reg <= {out_slope[25], out_slope};
+          beam_curve_reg <= $signed({2'b00, out_curve});
+        end
       end
+
+      assign unit_proj[52*u+:52] = out_proj;
 
       // Pair anchors
       wire signed [47:0] event_constant = event_constants[48*out_tag+:48];
@@ -243,6 +316,7 @@ module dwd_sqrt_pool #(
         assign unit0_last = out_last;
         assign unit0_decide = out_decide;
         assign unit0_final = out_slot[1];
+        assign unit0_code = out_code;
       end
 
       // Anchor store, even and odd rounds
@@ -336,6 +410,19 @@ module dwd_sqrt_pool #(
     near_tag   <= unit0_tag;
     near_lane  <= unit0_lane;
     near_codes <= unit_code;
+  end
+
+  // Probes of transmit model 3 go back to the planner: w at the line's first
+  // output, then the slope of w per output on the second (lane 1)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid <= 1'b0;
+    end else begin
+      probe_valid <= unit0_keep && unit0_kind == KIND_SOURCE && unit0_code == CODE_PROBE;
+    end
+    probe_tag    <= unit0_tag;
+    probe_second <= unit0_lane[0];
+    probe_values <= unit_proj;
   end
 
   // End of a hold pass: its last evaluation carries a mark. The units are

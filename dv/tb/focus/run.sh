@@ -21,7 +21,7 @@ python3 "$root/dv/tb/focus/gen_focus.py" --lanes "$lanes" --units "$units" --out
 
 files="$out/files.f"
 : > "$files"
-for f in dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
+for f in dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_virtual dwd_planner_issue dwd_sqrt_pool \
          dwd_sqrt_unit dwd_add_select dwd_span_step dwd_span_queue dwd_delay_pair dwd_near_store dwd_span_scheduler dwd_delay_stepper \
          dwd_focus_eval dwd_focus_mult dwd_focus_delay dwd_focus_divider dwd_focus_convert dwd_fifo \
          dwd_tag_fifo dwd_ram_sp dwd_ram_1r1w; do

@@ -10,10 +10,10 @@ ROOT = Path(__file__).resolve().parents[3]
 EDGE_CASES = ROOT / "dv" / "tests" / "cases" / "focus_eval_edges.txt"
 
 INFO_W = 10
-FIELDS = ("scale", "kind", "info", "dx", "dz", "m", "ds", "dc", "ks", "kc")
+FIELDS = ("scale", "kind", "info", "dx", "dz", "m", "ds", "dc", "ks", "kc", "start_x", "start_z")
 WIDTHS = {"scale": 26, "kind": 2, "info": INFO_W, "dx": 21, "dz": 21, "m": 17,
-          "ds": 16, "dc": 16, "ks": 16, "kc": 16}
-SIGNED = {"dx", "dz", "ds", "dc", "ks", "kc"}
+          "ds": 16, "dc": 16, "ks": 16, "kc": 16, "start_x": 32, "start_z": 32}
+SIGNED = {"dx", "dz", "ds", "dc", "ks", "kc", "start_x", "start_z"}
 SLOPE_MAX = (1 << 25) - 1
 CURVE_MAX = (1 << 27) - 1
 
@@ -23,8 +23,8 @@ def evaluate(op):
     scale = op["scale"]
     sx = (op["dx"] * scale + (1 << 15)) >> 16
     sz = (op["dz"] * scale + (1 << 15)) >> 16
-    vx = sx + op["m"] * op["ds"]
-    vz = sz + op["m"] * op["dc"]
+    vx = sx + op["start_x"] + op["m"] * op["ds"]
+    vz = sz + op["start_z"] + op["m"] * op["dc"]
     radicand = vx * vx + vz * vz
     proj = vx * op["ks"] + vz * op["kc"]
     root = math.isqrt(radicand)
@@ -85,6 +85,12 @@ def random_geometry(rng):
     op["dc"] = round(math.cos(beam) * 32767)
     op["ks"] = round(math.sin(transmit) * 32767)
     op["kc"] = round(math.cos(transmit) * 32767)
+    # Transmit model 3 starts from P - F, with F up to 60 mm from A
+    op["start_x"], op["start_z"] = 0, 0
+    if rng.random() < 0.5:
+        reach = round(60.0 * op["scale"] / 16.0)
+        op["start_x"] = rng.randint(-reach, reach)
+        op["start_z"] = rng.randint(-reach, reach)
     return op
 
 
@@ -94,6 +100,8 @@ def random_near(rng):
     op["dx"] = rng.randint(-8, 8)
     op["dz"] = rng.randint(-8, 8)
     op["m"] = rng.choice([0, 0, 1, 2, 3])
+    op["start_x"] = rng.choice([0, rng.randint(-1 << 18, 1 << 18)])
+    op["start_z"] = rng.choice([0, rng.randint(-1 << 18, 1 << 18)])
     if rng.random() < 0.3:
         op["ds"] = rng.randint(-40, 40)
         op["dc"] = rng.randint(-40, 40)

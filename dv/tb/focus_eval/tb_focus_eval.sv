@@ -24,6 +24,8 @@ module tb_focus_eval;
   logic signed [      15:0] in_dc;
   logic signed [      15:0] in_ks;
   logic signed [      15:0] in_kc;
+  logic signed [      31:0] in_start_x;
+  logic signed [      31:0] in_start_z;
   wire                      out_valid;
   wire         [       1:0] out_kind;
   wire         [INFO_W-1:0] out_info;
@@ -49,6 +51,8 @@ module tb_focus_eval;
       .in_dc         (in_dc),
       .in_ks         (in_ks),
       .in_kc         (in_kc),
+      .in_start_x    (in_start_x),
+      .in_start_z    (in_start_z),
       .out_valid     (out_valid),
       .out_kind      (out_kind),
       .out_info      (out_info),
@@ -124,6 +128,8 @@ module tb_focus_eval;
     logic [15:0] dc;
     logic [15:0] ks;
     logic [15:0] kc;
+    logic [31:0] start_x;
+    logic [31:0] start_z;
     logic [33:0] root;
     logic [51:0] proj;
     logic [25:0] slope;
@@ -153,7 +159,7 @@ module tb_focus_eval;
     )) begin
       fields = $fscanf(
           handle,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           v.scale,
           v.kind,
           v.info,
@@ -164,6 +170,8 @@ module tb_focus_eval;
           v.dc,
           v.ks,
           v.kc,
+          v.start_x,
+          v.start_z,
           v.root,
           v.proj,
           v.slope,
@@ -171,7 +179,7 @@ module tb_focus_eval;
           v.tx_slope,
           v.cross_near
       );
-      if (fields != 16) $fatal(1, "%s: line %0d has %0d fields", path, vector_count + 1, fields);
+      if (fields != 18) $fatal(1, "%s: line %0d has %0d fields", path, vector_count + 1, fields);
       if (vector_count == MAX_VECTORS) $fatal(1, "%s: more than %0d vectors", path, MAX_VECTORS);
       vectors[vector_count] = v;
       vector_count = vector_count + 1;
@@ -261,6 +269,8 @@ module tb_focus_eval;
     in_dc    = $urandom;
     in_ks    = $urandom;
     in_kc    = $urandom;
+    in_start_x = $urandom;
+    in_start_z = $urandom;
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -334,6 +344,8 @@ module tb_focus_eval;
         in_dc               = v.dc;
         in_ks               = v.ks;
         in_kc               = v.kc;
+        in_start_x          = v.start_x;
+        in_start_z          = v.start_z;
         issue_cycle[issued] = cycle;
         issued              = issued + 1;
       end
