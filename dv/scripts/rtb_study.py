@@ -194,13 +194,19 @@ class Plan(focus.Plan):
         return tuple(out)
 
     def _tile_edges(self, beam):
-        """First tile of the zone and of the far branch, and e-, e+ at their first outputs."""
+        """First tile of the zone and of the far branch, and e-, e+ at their first outputs.
+
+        Both tiles are held to the line's tile count, so a line that ends
+        before its zone or before its far branch takes that offset one tile
+        past its end.
+        """
         ev = self.ev
         span = TILE * self.du[beam]
         base = self.w0[beam] + ev.n0 * self.du[beam]
         edge = self.zone << 15
-        first_inside = max(0, (-edge - base) // span)
-        first_far = max(0, -((base - edge) // span))
+        tiles = (ev.count + TILE - 1) // TILE
+        first_inside = min(max(0, (-edge - base) // span), tiles)
+        first_far = min(max(0, -((base - edge) // span)), tiles)
         sx, sz = self.start[beam]
         ds, dc = np.int64(ev.beam_sin[beam]), np.int64(ev.beam_cos[beam])
         offsets = []
@@ -212,9 +218,15 @@ class Plan(focus.Plan):
         return (first_inside, first_far), tuple(offsets)
 
     def branch(self, beam, m, tile=None):
-        """Branch of anchors at depth indices m, in blocks of tile when the edges are tile edges."""
+        """Branch of anchors at depth indices m, in blocks of tile when the edges are tile edges.
+
+        Without tile, each anchor takes the tile of its own output (the
+        first-tile hold evaluates tile 0 only).
+        """
         if self.ev.edges == "tile":
             first_inside, first_far = self.edges[beam]
+            if tile is None:
+                tile = np.maximum(np.asarray(m, dtype=np.int64) - self.ev.n0, 0) // TILE
             tile = np.asarray(tile)
             inside = np.where(tile < first_inside, NEAR, INSIDE)
             return np.where(tile >= first_far, FAR_SIDE, inside)
