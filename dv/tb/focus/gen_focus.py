@@ -14,8 +14,11 @@ sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import dwd_geometry as geo  # noqa: E402
 import focus_near_pairs as near_pairs  # noqa: E402
 import focus_study as model  # noqa: E402
+import rtb_study as rtb  # noqa: E402
 
-HEADER_WORDS = 16
+HEADER_WORDS = 24
+FOCUS_WORD = 15
+ZONE_WORD = 16
 BEAM_WORDS = 5
 
 # Drop points of an event, in the order of drops.hex. The testbench drops
@@ -100,20 +103,33 @@ def build_event(spec, lanes):
                                   dtype=np.int64)
     else:
         beams = geo.beams_convex(spec["beams"][1], spec["array"][3])
+    # Line origins at their own depths
+    if "beam_z" in spec:
+        beams["beam_z"] = np.array([geo.to_pos(z) for z in spec["beam_z"]], dtype=np.int64)
     # Direction gains scale the Q1.15 words as given, for lines whose
     # direction is longer than 1 (the generator does not renormalize it)
     for b, gain in enumerate(spec.get("beam_gain", [])):
         for key in ("beam_sin", "beam_cos"):
             beams[key][b] = int(np.clip(round(int(beams[key][b]) * gain), -32768, 32767))
-    model_code = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING}
+    model_code = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING,
+                  "virtual": rtb.TX_VIRTUAL}
     angle = math.radians(spec.get("tx_angle", 0))
-    return geo.Event(
+    # Transmit model 3 takes the focal distance and the zone half-length in
+    # mm (z_f and Z)
+    extra = {}
+    event_class = geo.Event
+    if spec["tx"] == "virtual":
+        event_class = rtb.Event
+        extra = dict(focal=geo.to_pos(spec["focus"]), zone=geo.to_pos(spec["zone"]))
+        if extra["focal"] <= 0 or extra["zone"] <= 0:
+            raise ValueError(f"{spec['name']}: model 3 needs z_f and Z above 0")
+    return event_class(
         tx_model=model_code[spec["tx"]], scale=geo.to_scale(spec["fs"], spec["c"]),
         tx_sin=geo.to_dir(math.sin(angle)), tx_cos=geo.to_dir(math.cos(angle)),
         tx_x=geo.to_pos(spec.get("tx_x", 0.0)), tx_z=geo.to_pos(spec.get("tx_z", 0.0)),
         src_x=geo.to_pos(spec.get("src_x", 0.0)), src_z=geo.to_pos(spec.get("src_z", 0.0)),
         adjust=spec.get("adjust", 0), offset=spec.get("offset", 0), n0=spec["n0"],
-        count=spec["count"], hold=spec.get("hold", 0), **array, **beams)
+        count=spec["count"], hold=spec.get("hold", 0), **extra, **array, **beams)
 
 
 def header_words(ev, spec):
@@ -129,6 +145,12 @@ def header_words(ev, spec):
     w[8] = ev.src_x & 0xFFFFF
     w[9] = ev.src_z & 0xFFFFF
     w[10] = ev.adjust & 0xFFFF
+    if ev.tx_model == rtb.TX_VIRTUAL:
+        w[FOCUS_WORD] = ev.focal & 0xFFFFF
+        w[ZONE_WORD] = ev.zone & 0xFFFFF
+    else:
+        # Words the other models must ignore
+        w[FOCUS_WORD:] = [(0x9E3779B9 * (j + 1)) & 0xFFFFFFFF for j in range(HEADER_WORDS - FOCUS_WORD)]
     return w
 
 
@@ -146,9 +168,12 @@ def beam_words(ev, beams_max):
 def block_stream(ev, spec, lanes, units):
     """Headers and outputs in the engine's walk order, from the model."""
     groups = spec["groups"]
-    plan = model.Plan(ev)
+    plan = rtb.Plan(ev) if ev.tx_model == rtb.TX_VIRTUAL else model.Plan(ev)
     elements = np.arange(groups * lanes)
-    lines = [model.line_delays(plan, b, elements) for b in range(ev.beams)]
+    if ev.tx_model == rtb.TX_VIRTUAL:
+        lines = [model.clamp_line(rtb.line_raw(plan, b, elements)[0]) for b in range(ev.beams)]
+    else:
+        lines = [model.line_delays(plan, b, elements) for b in range(ev.beams)]
     hold = model.first_tile_hold(plan, lanes, units, groups)
     passes = (ev.beams + units - 1) // units
     tiles = (ev.count + 63) // 64

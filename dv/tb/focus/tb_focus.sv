@@ -13,7 +13,8 @@ module tb_focus;
   localparam integer GROUPS_MAX = (LANES == 16) ? 16 : 8;
   localparam integer BEAMS_MAX = 4 * UNITS;
   localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
-  localparam integer EVENT_WORDS = 16 + 5 * BEAMS_MAX;
+  localparam integer HEADER_WORDS = 24;
+  localparam integer EVENT_WORDS = HEADER_WORDS + 5 * BEAMS_MAX;
   localparam integer TABLE_WORDS = 2 * GROUPS_MAX * LANES;
   localparam integer MAX_EVENTS = 32;
   localparam integer MAX_HEADERS = 4096;
@@ -526,14 +527,14 @@ module tb_focus;
         end
       end
 
-      for (w = 0; w < 16; w = w + 1) hdr_words_by_tag[tag_of(k)][32*w+:32] = stim[k*EVENT_WORDS+w];
+      for (w = 0; w < HEADER_WORDS; w = w + 1) hdr_words_by_tag[tag_of(k)][32*w+:32] = stim[k*EVENT_WORDS+w];
       for (b = 0; b < BEAMS_MAX; b = b + 1) begin
         beam_by_tag[tag_of(k)][b] = {
-          stim[k*EVENT_WORDS+16+5*b+4],
-          stim[k*EVENT_WORDS+16+5*b+3],
-          stim[k*EVENT_WORDS+16+5*b+2],
-          stim[k*EVENT_WORDS+16+5*b+1],
-          stim[k*EVENT_WORDS+16+5*b]
+          stim[k*EVENT_WORDS+HEADER_WORDS+5*b+4],
+          stim[k*EVENT_WORDS+HEADER_WORDS+5*b+3],
+          stim[k*EVENT_WORDS+HEADER_WORDS+5*b+2],
+          stim[k*EVENT_WORDS+HEADER_WORDS+5*b+1],
+          stim[k*EVENT_WORDS+HEADER_WORDS+5*b]
         };
       end
 

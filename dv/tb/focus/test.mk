@@ -7,10 +7,10 @@ UNIT_TESTS += focus-study focus-small focus-large focus-behind-small focus-behin
 # Drops with every queue full or the tag handed straight back, consumer
 # stalls and the densest near block, one case file each
 # (dv/tests/cases/focus_NAME.json with the dashes of NAME as underscores)
-FOCUS_CASES = purge header-room drop-hold drop-rounds drop-behind drop-stalled drop-twice hold-stalled near-most
+FOCUS_CASES = purge header-room drop-hold drop-rounds drop-behind drop-stalled drop-twice hold-stalled near-most rtb
 UNIT_TESTS += $(foreach c,$(FOCUS_CASES),focus-$(c)-small focus-$(c)-large)
 
-FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_issue dwd_sqrt_pool \
+FOCUS_MODULES = dwd_focus dwd_block_planner dwd_planner_rows dwd_planner_virtual dwd_planner_issue dwd_sqrt_pool \
   dwd_sqrt_unit dwd_add_select dwd_span_step dwd_span_queue dwd_delay_pair dwd_near_store dwd_span_scheduler dwd_delay_stepper \
   dwd_focus_eval dwd_focus_mult dwd_focus_delay dwd_focus_divider dwd_focus_convert dwd_fifo \
   dwd_tag_fifo dwd_ram_sp dwd_ram_1r1w
