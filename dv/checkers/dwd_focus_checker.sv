@@ -310,6 +310,118 @@ bind dwd_block_planner dwd_planner_checker u_planner_checker (
         !hold_wait_reg)
 );
 
+// Transmit model 3 in the planner: every pass of a model 3 event has its two
+// offsets issued before its first hold round, and every pass of the event
+// before its first block
+module dwd_planner_virtual_order_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       intake,
+    input wire       promote,
+    input wire       next_virtual_source,
+    input wire       next_virtual_issue,
+    input wire [1:0] virtual_step,
+    input wire [1:0] next_pass,
+    input wire       next_beam_issue,
+    input wire [5:0] next_beams,
+    input wire [2:0] unit_w
+);
+
+  reg [3:0] offsets_done_reg;
+  wire [5:0] passes_m1 = (next_beams - 6'd1) >> unit_w;
+  wire [3:0] passes_needed = (4'd2 << passes_m1[1:0]) - 4'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n || intake) begin
+      offsets_done_reg <= 4'd0;
+    end else if (next_virtual_issue && virtual_step == 2'd3) begin
+      offsets_done_reg[next_pass] <= 1'b1;
+    end
+  end
+
+  a_offsets_before_hold_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_beam_issue && next_virtual_source |-> offsets_done_reg[next_pass]);
+
+  a_offsets_before_first_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      promote && next_virtual_source |-> (offsets_done_reg & passes_needed) == passes_needed);
+
+  // Probes and offsets belong to model 3 events only
+  a_virtual_issue_model3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_virtual_issue |-> next_virtual_source);
+
+endmodule
+
+bind dwd_block_planner dwd_planner_virtual_order_checker u_planner_virtual_order_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .intake             (intake),
+    .promote            (promote),
+    .next_virtual_source(next_virtual_source),
+    .next_virtual_issue (next_virtual_issue),
+    .virtual_step       (virtual_step_reg),
+    .next_pass          (next_pass_reg),
+    .next_beam_issue    (next_beam_issue),
+    .next_beams         (next_beams_reg),
+    .unit_w             (UNIT_W[2:0])
+);
+
+// Zone tiles and branches of transmit model 3: the first zone tile never
+// lies past the first far tile or the line, and a unit changes branch only
+// where its block moves to another tile or pass
+module dwd_planner_virtual_checker #(
+    parameter integer UNITS = 8
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               promote,
+    input wire               search_done,
+    input wire [        8:0] tiles,
+    input wire [9*UNITS-1:0] next_near_tiles,
+    input wire [9*UNITS-1:0] next_far_tiles,
+    input wire [        7:0] tile,
+    input wire [        1:0] pass,
+    input wire [2*UNITS-1:0] branch
+);
+
+  reg ordered;
+  integer u;
+
+  always @* begin
+    ordered = 1'b1;
+    for (u = 0; u < UNITS; u = u + 1) begin
+      if (next_near_tiles[9*u+:9] > next_far_tiles[9*u+:9] || next_far_tiles[9*u+:9] > tiles) begin
+        ordered = 1'b0;
+      end
+    end
+  end
+
+  a_zone_tiles_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(search_done) |-> ordered);
+
+  a_branch_on_tile_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $stable(tile) && $stable(pass) && !$past(promote) |-> $stable(branch));
+
+endmodule
+
+bind dwd_planner_virtual dwd_planner_virtual_checker #(
+    .UNITS(UNITS)
+) u_planner_virtual_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .promote        (promote),
+    .search_done    (search_done),
+    .tiles          (tiles_reg),
+    .next_near_tiles(next_near_tiles),
+    .next_far_tiles (next_far_tiles),
+    .tile           (tile),
+    .pass           (pass),
+    .branch         (branch)
+);
+
 // The planner's positions are registered one cycle ahead of the pair they
 // serve. Here they are taken again from the walk, as the anchor rule states
 // them, in every round that is not being closed after a drop.
