@@ -108,6 +108,7 @@ fraction bits and the slopes at 24.
 * Diverging: evaluate with ``(Dx, Dz) = O_b - V`` and ``(ks, kc) = d_b``.
   ``VT = (R - Kdiv) << 11``, ``FT1 = R1``, ``FT2 = R2``. ``Kdiv`` is ``R`` of an
   evaluation with ``(Dx, Dz) = A - V`` and ``m = 0``, once per event.
+* Focused with a virtual source (model 3): see "Transmit model 3" below.
 
 Pair anchors
 ~~~~~~~~~~~~
@@ -369,6 +370,8 @@ module                    job
 ``dwd_planner_issue``     transmit fields, beam and element terms, pool
                           issue, hold per tag
 ``dwd_planner_rows``      anchor rows and their row memory
+``dwd_planner_virtual``   transmit model 3: scaled focus and zone, zone
+                          tile search, branch of every unit
 ``dwd_sqrt_pool``         one evaluation pipeline per beam unit, beam terms,
                           hold maximum, anchor store, a converter per unit
 ``dwd_focus_eval``        one evaluation: scaling, squares, square root,
@@ -654,7 +657,7 @@ signal                width        dir   meaning
 ``evt_ready``         1            out   taken (``evt_ready_focus``)
 ``evt_tag``           2            in    tag of the offered event
 ``hdr_tag``           2            out   tag whose header words are read
-``hdr_words``         512          in    header words 0 to 15, word 0 lowest
+``hdr_words``         768          in    header words 0 to 23, word 0 lowest
 ``beam_req``          1            out   beam entry request
 ``beam_tag``          2            out   tag of the request
 ``beam_index``        B            out   beam of the request
@@ -748,7 +751,24 @@ take the two dropped tags again and must come out exact, and the stepper
 checker asserts that a dropped tag's work leaves the steppers within
 ``L + 16`` cycles.
 
-A third set of case files drives the hand-off and the drops the way the
+A fourth set, ``dv/tests/cases/focus_rtb.json`` (``make
+run-focus-rtb-small run-focus-rtb-large``), runs transmit model 3 events
+between a diverging event and model 1 events. The expected stream comes
+from ``rtb_study.py``, which implements model 3 bit-exactly on top of the
+focusing model. The events cover lines with near, zone and far tiles whose
+zone edges fall inside a tile, a transmit steered 6 degrees with twelve
+lines from ``n0 = 100``, a zone over the whole line (``Kin = 0``, ``Kfar``
+held to the tile count), a line that ends before its zone (``Kin`` held to
+the tile count), a line that starts beyond its zone (``Kin = Kfar = 0``),
+one line inside its zone beside lines that cross into the far branch or
+start near, a drop in the hold pass followed by a model 3 event, and four
+passes of model 3 and of model 1 into an idle unit. Every header and delay
+must equal the model's, and the checker asserts that each pass's offsets
+are issued before its hold rounds, every pass's before the first block, that
+``Kin <= Kfar <=`` tiles, and that a unit's branch holds while its tile and
+pass do.
+
+A further set of case files drives the hand-off and the drops the way the
 sequencer does, one make target per file and build (``make
 run-focus-drop-hold-large`` for ``focus_drop_hold.json``, and so on). An
 event can name its tag, keep the element table that its bank already holds,
@@ -893,9 +913,9 @@ short lines and the lines steered to 45 degrees).
 Transmit model 3
 ----------------
 
-Transmit model 3 belongs to retrospective transmit focusing, which is
-specified here and not yet built in the RTL. The RTL of this release takes
-models 0 to 2 only, and they stay as defined above. Model 3 treats a focused
+Transmit model 3 belongs to retrospective transmit focusing. Models 0 to 2
+stay exactly as defined above, and the fields that model 3 adds to the
+header are ignored by them. Model 3 treats a focused
 transmit as a wave that converges on the focal point and diverges from it
 again, as if from a virtual source there, so that the lines that several
 events form at one image position add up coherently.
@@ -957,17 +977,24 @@ sixteenths in one output.
 Inputs
 ~~~~~~
 
-=============  ========  ==================================================
-quantity       source    format
-=============  ========  ==================================================
-model          header    transmit model field of CONTROL, value 3
-``z_f``        header    focal distance, mm, unsigned Q7.12
-``Z``          header    zone half-length, mm, unsigned Q7.12
-=============  ========  ==================================================
+=============  ====================  =======================================
+quantity       source                format
+=============  ====================  =======================================
+model          CONTROL ``[12:11]``   transmit model, value 3
+``z_f``        header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
+``Z``          header w16 ``[19:0]``  zone half-length, mm, unsigned Q7.12
+=============  ====================  =======================================
 
-``z_f`` and ``Z`` are new header fields, to be placed in the words that this
-release reserves when the interface of the feature is specified. ``A``,
-``u``, ``S`` and the beam words are used as for the other models.
+``A``, ``u``, ``S`` and the beam words are used as for the other models.
+The source position (w8, w9) is not used.
+
+The sequencer marks a model 3 event INVALID, and the generator never sees
+it, unless all of these hold: ``M`` (w17 ``[21:16]``) is 1 to 32, ``z_f`` and
+``Z`` are not zero, the transmit direction and every beam direction have
+``sin^2 + cos^2 <= 2^30``, and every beam lies within 8 degrees of the
+transmit axis, that is ``du >= 1063283884`` (``cos 8`` in Q30). The
+generator relies on ``du > 0`` and on ``|u| <= 1``, which makes both offsets
+lie between 0 and ``R``.
 
 Arithmetic
 ~~~~~~~~~~
@@ -991,8 +1018,9 @@ Once per beam and event, with ``(ds, dc) = d_b``:
    du   = ds*us + dc*uc                         30 fraction bits, must be above 0
    w(m) = w0 + m*du                             w at depth index m, 31 fraction bits
    base = w(n0)
-   Kin  = max(0, floor((-(Zs << 15) - base) / (64*du)))
-   Kfar = max(0, ceil(((Zs << 15) - base) / (64*du)))
+   tiles = ceil(N / 64)                         tiles of the line
+   Kin  = min(max(0, floor((-(Zs << 15) - base) / (64*du))), tiles)
+   Kfar = min(max(0, ceil(((Zs << 15) - base) / (64*du))), tiles)
 
 ``w(m)`` is exact, because ``vx*us + vz*uc`` of an evaluation expands to it.
 Tile ``k`` of the line is on the near branch when ``k < Kin``, on the far
@@ -1001,16 +1029,27 @@ exceeds ``Kfar``. Only the comparisons of ``w`` at tile starts with
 ``-Z`` and ``Z`` define the edges, so any way of finding the two tiles gives
 the same result, but both are needed before the event's first block.
 
+Both tiles are held to the line's tile count, which keeps them in 9 bits and
+the depth index of the offsets below ``2^17`` for any header. The hold changes
+nothing on a line that reaches its zone and its far branch. A line that ends
+before its zone (``Kin = tiles``) is on the near branch throughout and takes
+``e-`` from the first output after its last tile, not from the zone edge, and
+likewise a line that ends inside its zone takes ``e+`` there, where it is never
+used. For example, a line of 250 outputs at 10 MSPS that ends at 19 mm in front
+of a zone that begins at 35 mm has ``tiles = 4`` and ``Kin = Kfar = 4`` (7 and
+9 without the hold).
+
 Model 3 evaluates ``|P - F|`` as the diverging model evaluates ``|P - V|``,
 with the evaluation of "Evaluation of one anchor" started from ``(sx, sz)``
 instead of the two scaled differences (``vx = sx + m*ds``, ``vz = sz +
 m*dc``) and with ``(ks, kc) = d_b``. Two such evaluations per beam, once per
-event and before its first block, give the offsets:
+event and before its first block, give the offsets (``R`` does not depend on
+``k``, and with ``(ks, kc) = u`` the same evaluation gives ``g = w(me)``):
 
 .. code-block:: text
 
    me   = n0 + 64*Kin   for e-,   n0 + 64*Kfar   for e+
-   e    = R(me) - (|w(me)| >> 15)               16 fraction bits
+   e    = R(me) - (|w(me)| >> 15)               16 fraction bits, kept in 36 bits
 
 The beam term of an anchor at depth index ``m`` of a block comes from the
 evaluation at ``m`` and the block's branch:
@@ -1022,9 +1061,11 @@ evaluation at ``m`` and the block's branch:
    far:    VT = (zf + R - e+) << 11              FT1 = R1            FT2 = R2
 
 Pair anchors, anchor placement, forward differences, rounding and the step
-clamp are unchanged. The exact reference takes each output's branch from its
+clamp are unchanged. The first-tile hold evaluates both ends of tile 0 on
+tile 0's branch. The exact reference takes each output's branch from its
 tile, with ``Kin``, ``Kfar`` and the offsets computed in double precision
-from ``w`` and ``|P - F|`` at the tile edges, on the quantized inputs.
+from ``w`` and ``|P - F|`` at the tile edges, on the quantized inputs and
+without the hold to the tile count.
 
 For example, take 60 MSPS and 1,350 m/s (``S = 46603378``), ``z_f = 30`` mm,
 ``Z = 7.2`` mm, ``A = (1.35, 0)`` mm with ``u = (0, 32767)``, and a beam
@@ -1036,6 +1077,60 @@ samples. At output 1,984, the first of tile 31, the near-branch anchor at
 index 64 of tile 30 has ``VT = 133146783744`` (992.021 samples) with slope
 ``FT1`` 0.960, and the zone anchor at index 0 of tile 31 has
 ``VT = 133146783018`` (the same to 6e-6 samples) with slope 1.000.
+
+Generator
+~~~~~~~~~
+
+``dwd_planner_virtual`` takes the model 3 fields at intake. Two multipliers
+of the pool's kind scale ``z_f`` and ``Z``, and two more form ``fx`` and
+``fz`` from ``zf``. Their operands are the intake registers, so the fields are
+ready 20 cycles after intake, and the first probes wait for them. ``zf << 11`` is then added to the event constant ``C`` of the tag, so
+that the pool's beam terms carry ``VT - (zf << 11)``. The evaluation takes a
+start offset in samples beside ``(Dx, Dz)``, ``vx = sx + start + m*ds``, and
+model 3 passes ``-fx`` and ``-fz`` there with ``(Dx, Dz) = O_b - A``. Every
+other evaluation passes 0, so models 0 to 2 evaluate exactly as before.
+
+The zone tiles and the offsets come from the hold pass. After the beams of a
+pass are loaded, and before the hold rounds of its first group, the next
+event's context issues four evaluations on every unit, all with
+``(ks, kc) = u``:
+
+==========  ====================  ========================  ===================
+step        start, ``(Dx, Dz)``   ``m``                     result used
+==========  ====================  ========================  ===================
+probe       ``-f``, ``O_b - A``   ``n0``                    ``g = w(n0)``
+slope       0, 0                  1                         ``g = du``
+``e-``      ``-f``, ``O_b - A``   ``n0 + 64*Kin``           ``R - (|g| >> 15)``
+``e+``      ``-f``, ``O_b - A``   ``n0 + 64*Kfar``          ``R - (|g| >> 15)``
+==========  ====================  ========================  ===================
+
+The two probes go back to the planner, which finds ``Kin`` and ``Kfar`` of
+every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
+quotient from bit 8 down, keeping a trial sum of ``D << b`` wherever the sum
+stays at or below ``-(Zs << 15) - base`` for ``Kin`` and ``(Zs << 15) - base -
+1`` for ``Kfar - 1``. Both quotients saturate at 511 and are then held to the
+tile count. The offset evaluations issue once the search is done, and their
+results stay in the pool unit, one pair of 36-bit registers per tag and
+pass. They issue before the pass's hold rounds, and every pipeline has the
+same latency, so the offsets of a pass are in place before the first of its
+beam terms leaves the pool, in the hold pass and in every block. None of the
+four evaluations takes a store round or counts as a round.
+
+Each unit of a beam term carries a branch code beside the kind. The planner
+takes it from the block's tile and the unit's ``Kin`` and ``Kfar``, or from
+tile 0 in the hold pass, so it changes only where a unit's block moves to
+another tile or pass. A zone term is the plane term with ``(ks, kc) = u``,
+and a near or far term evaluates with ``(ks, kc) = d_b`` and takes the
+unit's offset of that side. A model 3 block therefore issues as many
+evaluations as a model 1 block.
+
+What the offsets cost is the wait of every pass of the hold pass for its
+probes, one pool latency and the search, about 115 cycles a pass. In
+``focus_rtb.json`` a 320-output event of four passes taken into an idle
+unit has its first header 836 cycles after its take in the small build and
+1,003 in the large one, against 376 and 555 for the same lines as a model 1
+event. Behind a running event the hold pass takes the pool cycles that event
+leaves free, as for the other models.
 
 Zone half-length
 ~~~~~~~~~~~~~~~~
@@ -1156,12 +1251,13 @@ Pool budget
 ~~~~~~~~~~~
 
 Model 3 costs the pool one evaluation per beam and anchor, as models 1 and 2
-do, plus the two offset evaluations per beam and event. With the transmit
+do, plus two probes and the two offset evaluations per beam and event. With the transmit
 weight's reciprocal of the apodization chapter, a 64-cycle block of the large
 build needs 3 x 128 pair evaluations, 8 x 3 transmit terms, 8 x 3 receive
 reciprocals and 8 x 3 transmit reciprocals, 456 of the pool's 512. The
 receive reciprocal is counted here although the apodization generator of
-this release computes it itself, and without it the count is 432. The 64
-offset evaluations of a 32-beam event go out with the first-tile hold pass,
-which already evaluates every pair of the first tile twice. How much they
-delay the first block has not been measured.
+this release computes it itself, and without it the count is 432. The four
+evaluations per pass go out with the first-tile hold pass, which already
+evaluates every pair of the first tile twice. They cost few pool cycles, but
+the hold pass waits about 115 cycles per pass for them (see "Generator"
+above).
