@@ -761,8 +761,12 @@ lines from ``n0 = 100``, a zone over the whole line (``Kin = 0``, ``Kfar``
 held to the tile count), a line that ends before its zone (``Kin`` held to
 the tile count), a line that starts beyond its zone (``Kin = Kfar = 0``),
 one line inside its zone beside lines that cross into the far branch or
-start near, a drop in the hold pass followed by a model 3 event, and four
-passes of model 3 and of model 1 into an idle unit. Every header and delay
+start near, a drop in the hold pass followed by a model 3 event, four
+passes of model 3 and of model 1 into an idle unit, a phased sector around
+a transmit steered 6 degrees, convex lines along the normals, a transmit
+steered -7 degrees from an offset origin with lines at -3 degrees from
+``n0 = 500``, and a focus of 100 mm at 60 MSPS with a line from
+``n0 = 7600`` that starts inside its zone. Every header and delay
 must equal the model's, and the checker asserts that each pass's offsets
 are issued before its hold rounds, every pass's before the first block, that
 ``Kin <= Kfar <=`` tiles, and that a unit's branch holds while its tile and
@@ -1197,7 +1201,9 @@ With the zone edges on tile edges every geometry meets the delay target
 on a counted pair. With the exact edges and no extra anchors, 7 of the 14
 geometries have delays off by more than one step, and the worst falls to
 98.734 %. The last two column pairs differ only in the anchors of the blocks
-that hold a zone edge. ``Z`` comes from the recommended rule except in the rows that name
+that hold a zone edge. The table was run again with ``Kin`` and ``Kfar``
+held to the tile count and came out the same, because every line of the
+study reaches its far branch. ``Z`` comes from the recommended rule except in the rows that name
 it. The phased rows use lines 0.5 degrees apart and the convex rows lines
 half an element apart, so their lines lie within 7.75 and 5.6 degrees of the
 transmit axis.
