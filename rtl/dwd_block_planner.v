@@ -66,6 +66,7 @@ module dwd_block_planner #(
     input  wire                       probe_valid,
     input  wire        [         1:0] probe_tag,
     input  wire                       probe_second,
+    input  wire        [         1:0] probe_pass,
     input  wire        [52*UNITS-1:0] probe_values,
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
@@ -165,9 +166,11 @@ module dwd_block_planner #(
   reg next_start_pending_reg;
   reg hold_wait_reg;
   reg [1:0] virtual_step_reg;
+  reg next_probing_reg;
+  reg [3:0] probe_gap_reg;
   wire next_virtual_source;
   wire virtual_fields_ready;
-  wire virtual_search_done;
+  wire [3:0] virtual_searched;
 
   wire [5:0] beams_m1 = beams_reg - 6'd1;
   wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
@@ -336,11 +339,14 @@ module dwd_block_planner #(
   wire next_open = !round_issue && !next_stop && !hold_wait_reg;
   wire next_source_issue = (next_state_reg == N_SOURCE) && next_open;
   wire next_round_issue = (next_state_reg == N_ROUND) && next_open;
-  // Model 3 probes every beam of a pass twice before its first hold round,
-  // then evaluates its two offsets once the zone tiles are found
+  // Model 3 first probes every beam of every pass twice. Each pass then
+  // evaluates its two offsets, once its zone tiles are found, before its
+  // first hold round. Probes of two passes are spaced so that each search
+  // ends before the next one's results come back.
+  localparam [3:0] PROBE_GAP = 4'd11;
   wire next_virtual_issue = next_open &&
-      (((next_state_reg == N_PROBE) && virtual_fields_ready) ||
-       ((next_state_reg == N_OFFSETS) && virtual_search_done));
+      (((next_state_reg == N_PROBE) && virtual_fields_ready && (probe_gap_reg == 4'd0)) ||
+       ((next_state_reg == N_OFFSETS) && virtual_searched[next_pass_reg]));
   wire next_issue = next_source_issue || next_round_issue || next_virtual_issue;
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
@@ -509,7 +515,16 @@ module dwd_block_planner #(
       next_state_reg         <= N_IDLE;
       next_start_pending_reg <= 1'b0;
       hold_wait_reg          <= 1'b0;
+      next_probing_reg       <= 1'b0;
+      probe_gap_reg          <= 4'd0;
     end else begin
+      if (intake) begin
+        probe_gap_reg <= 4'd0;
+      end else if (next_virtual_issue && next_state_reg == N_PROBE && virtual_step_reg[0]) begin
+        probe_gap_reg <= PROBE_GAP;
+      end else if (probe_gap_reg != 4'd0) begin
+        probe_gap_reg <= probe_gap_reg - 4'd1;
+      end
       if (next_final) begin
         hold_wait_reg <= 1'b1;
       end else if (hold_done) begin
@@ -531,6 +546,7 @@ module dwd_block_planner #(
             next_lane_reg <= 4'd0;
             next_load_reg <= 4'd0;
             next_start_pending_reg <= 1'b1;
+            next_probing_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL);
             next_state_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING) ?
                 N_SOURCE : N_BEAMS;
           end
@@ -543,15 +559,36 @@ module dwd_block_planner #(
         N_BEAMS: begin
           if (next_load_reg == BEAMS_DONE) begin
             next_load_reg    <= 4'd0;
-            virtual_step_reg <= 2'd0;
-            next_state_reg   <= next_virtual_source ? N_PROBE : N_ELEMS;
+            virtual_step_reg <= next_probing_reg ? 2'd0 : 2'd2;
+            if (!next_virtual_source) begin
+              next_state_reg <= N_ELEMS;
+            end else begin
+              next_state_reg <= next_probing_reg ? N_PROBE : N_OFFSETS;
+            end
           end
         end
-        N_PROBE, N_OFFSETS: begin
+        N_PROBE: begin
           if (next_virtual_issue) begin
             virtual_step_reg <= virtual_step_reg + 2'd1;
             if (virtual_step_reg[0]) begin
-              next_state_reg <= (next_state_reg == N_PROBE) ? N_OFFSETS : N_ELEMS;
+              // Probes of the next pass, or back to pass 0 for the offsets.
+              // A single pass keeps its beams.
+              if (!next_last_pass) begin
+                next_pass_reg  <= next_pass_reg + 2'd1;
+                next_state_reg <= N_BEAMS;
+              end else begin
+                next_probing_reg <= 1'b0;
+                next_pass_reg    <= 2'd0;
+                next_state_reg   <= (next_pass_reg == 2'd0) ? N_OFFSETS : N_BEAMS;
+              end
+            end
+          end
+        end
+        N_OFFSETS: begin
+          if (next_virtual_issue) begin
+            virtual_step_reg <= virtual_step_reg + 2'd1;
+            if (virtual_step_reg[0]) begin
+              next_state_reg <= N_ELEMS;
             end
           end
         end
@@ -708,10 +745,11 @@ module dwd_block_planner #(
       .virtual_step          (virtual_step_reg),
       .next_virtual_source   (next_virtual_source),
       .virtual_fields_ready  (virtual_fields_ready),
-      .virtual_search_done   (virtual_search_done),
+      .virtual_searched      (virtual_searched),
       .probe_valid           (probe_valid),
       .probe_tag             (probe_tag),
       .probe_second          (probe_second),
+      .probe_pass            (probe_pass),
       .probe_values          (probe_values),
       .scale                 (scale),
       .event_constants       (event_constants),

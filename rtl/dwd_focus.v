@@ -183,6 +183,7 @@ module dwd_focus #(
   wire probe_valid;
   wire [1:0] probe_tag;
   wire probe_second;
+  wire [1:0] probe_pass;
   wire [52*UNITS-1:0] probe_values;
   wire plan_valid;
   wire plan_ready;
@@ -252,6 +253,7 @@ module dwd_focus #(
       .probe_valid      (probe_valid),
       .probe_tag        (probe_tag),
       .probe_second     (probe_second),
+      .probe_pass       (probe_pass),
       .probe_values     (probe_values),
       .hold_done        (hold_done),
       .hold_done_tag    (hold_done_tag),
@@ -327,6 +329,7 @@ module dwd_focus #(
       .probe_valid      (probe_valid),
       .probe_tag        (probe_tag),
       .probe_second     (probe_second),
+      .probe_pass       (probe_pass),
       .probe_values     (probe_values),
       .conv_valid       (conv_valid),
       .conv_start_slot  (conv_start_slot),

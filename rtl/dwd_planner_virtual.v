@@ -24,10 +24,10 @@ module dwd_planner_virtual #(
     input wire [ 7:0] tiles_m1,
 
     // Probes of the next event's pass
-    input wire                probe_issue,
     input wire                probe_valid,
     input wire [         1:0] probe_tag,
     input wire                probe_second,
+    input wire [         1:0] probe_pass,
     input wire [52*UNITS-1:0] probe_values,
     input wire [         1:0] next_tag,
     input wire [         1:0] next_pass,
@@ -45,7 +45,7 @@ module dwd_planner_virtual #(
     output reg signed [       31:0] next_start_z,
     output reg signed [       31:0] start_x,
     output reg signed [       31:0] start_z,
-    output reg                      search_done,
+    output reg        [        3:0] searched,
     output wire       [9*UNITS-1:0] next_near_tiles,
     output wire       [9*UNITS-1:0] next_far_tiles,
     output reg        [2*UNITS-1:0] next_branch,
@@ -190,6 +190,7 @@ module dwd_planner_virtual #(
   wire probe_ours = probe_valid && (probe_tag == next_tag) && next_virtual_source;
   wire signed [LIMIT_W-1:0] zone_edge = $signed({7'd0, zone_samples_reg, 15'd0});
   reg [3:0] search_count_reg;
+  reg [1:0] search_pass_reg;
   reg [TILE_K_W-1:0] near_tiles_reg[0:PLACES-1];
   reg [TILE_K_W-1:0] far_tiles_reg[0:PLACES-1];
   reg [TILE_K_W-1:0] next_near_reg[0:PLACES-1];
@@ -198,17 +199,18 @@ module dwd_planner_virtual #(
   always @(posedge clk) begin
     if (!rst_n) begin
       search_count_reg <= 4'd0;
-      search_done      <= 1'b0;
+      searched         <= 4'd0;
     end else begin
-      if (intake || probe_issue) begin
-        search_done <= 1'b0;
+      if (intake) begin
+        searched <= 4'd0;
       end else if (search_count_reg == 4'd1) begin
-        search_done <= 1'b1;
+        searched[search_pass_reg] <= 1'b1;
       end
       if (intake) begin
         search_count_reg <= 4'd0;
       end else if (probe_ours && probe_second) begin
         search_count_reg <= SEARCH_BITS[3:0] + 4'd1;
+        search_pass_reg  <= probe_pass;
       end else if (search_count_reg != 4'd0) begin
         search_count_reg <= search_count_reg - 4'd1;
       end
@@ -262,8 +264,8 @@ module dwd_planner_virtual #(
 
       always @(posedge clk) begin
         if (search_count_reg == 4'd1) begin
-          next_near_reg[{next_pass, UNIT}] <= near_tile;
-          next_far_reg[{next_pass, UNIT}]  <= far_tile;
+          next_near_reg[{search_pass_reg, UNIT}] <= near_tile;
+          next_far_reg[{search_pass_reg, UNIT}]  <= far_tile;
         end
         if (promote) begin
           near_tiles_reg[{2'd0, UNIT}] <= next_near_reg[{2'd0, UNIT}];

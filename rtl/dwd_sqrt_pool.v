@@ -59,6 +59,7 @@ module dwd_sqrt_pool #(
     output reg                        probe_valid,
     output reg         [         1:0] probe_tag,
     output reg                        probe_second,
+    output reg         [         1:0] probe_pass,
     output reg         [52*UNITS-1:0] probe_values,
 
     // Span conversion, every unit on its own lane
@@ -103,6 +104,7 @@ module dwd_sqrt_pool #(
   wire unit0_last;
   wire unit0_decide;
   wire [1:0] unit0_code;
+  wire [1:0] unit0_pass;
   wire [52*UNITS-1:0] unit_proj;
   wire unit0_final;
   wire [7*UNITS-1:0] unit_code;
@@ -317,6 +319,7 @@ module dwd_sqrt_pool #(
         assign unit0_decide = out_decide;
         assign unit0_final = out_slot[1];
         assign unit0_code = out_code;
+        assign unit0_pass = out_pass;
       end
 
       // Anchor store, even and odd rounds
@@ -422,6 +425,7 @@ module dwd_sqrt_pool #(
     end
     probe_tag    <= unit0_tag;
     probe_second <= unit0_lane[0];
+    probe_pass   <= unit0_pass;
     probe_values <= unit_proj;
   end
 
