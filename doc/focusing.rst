@@ -1094,10 +1094,11 @@ start offset in samples beside ``(Dx, Dz)``, ``vx = sx + start + m*ds``, and
 model 3 passes ``-fx`` and ``-fz`` there with ``(Dx, Dz) = O_b - A``. Every
 other evaluation passes 0, so models 0 to 2 evaluate exactly as before.
 
-The zone tiles and the offsets come from the hold pass. After the beams of a
-pass are loaded, and before the hold rounds of its first group, the next
-event's context issues four evaluations on every unit, all with
-``(ks, kc) = u``:
+The zone tiles and the offsets come from the hold pass, which issues four
+evaluations per pass on every unit, all with ``(ks, kc) = u``. It first
+loads the beams of each pass in turn and issues the two probes. It then
+goes back to pass 0, and every pass issues its two offset evaluations once
+its search is done, followed by the hold rounds of its groups:
 
 ==========  ====================  ========================  ===================
 step        start, ``(Dx, Dz)``   ``m``                     result used
@@ -1108,13 +1109,14 @@ slope       0, 0                  1                         ``g = du``
 ``e+``      ``-f``, ``O_b - A``   ``n0 + 64*Kfar``          ``R - (|g| >> 15)``
 ==========  ====================  ========================  ===================
 
-The two probes go back to the planner, which finds ``Kin`` and ``Kfar`` of
-every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
+The two probes go back to the planner with their pass, which finds ``Kin``
+and ``Kfar`` of every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
 quotient from bit 8 down, keeping a trial sum of ``D << b`` wherever the sum
 stays at or below ``-(Zs << 15) - base`` for ``Kin`` and ``(Zs << 15) - base -
 1`` for ``Kfar - 1``. Both quotients saturate at 511 and are then held to the
-tile count. The offset evaluations issue once the search is done, and their
-results stay in the pool unit, one pair of 36-bit registers per tag and
+tile count. The probes of consecutive passes issue at least 11 cycles apart,
+so that one search per unit and edge ends before the next pass's results
+come back. The offset evaluations' results stay in the pool unit, one pair of 36-bit registers per tag and
 pass. They issue before the pass's hold rounds, and every pipeline has the
 same latency, so the offsets of a pass are in place before the first of its
 beam terms leaves the pool, in the hold pass and in every block. None of the
@@ -1128,12 +1130,15 @@ and a near or far term evaluates with ``(ks, kc) = d_b`` and takes the
 unit's offset of that side. A model 3 block therefore issues as many
 evaluations as a model 1 block.
 
-What the offsets cost is the wait of every pass of the hold pass for its
-probes, one pool latency and the search, about 115 cycles a pass. In
-``focus_rtb.json`` a 320-output event of four passes taken into an idle
-unit has its first header 836 cycles after its take in the small build and
-1,003 in the large one, against 376 and 555 for the same lines as a model 1
-event. Behind a running event the hold pass takes the pool cycles that event
+What the offsets cost is mostly one wait of the hold pass for the probes
+of pass 0, one pool latency and the search, and a second load of the beams
+of pass 0 when the event has more than one pass. In ``focus_rtb.json`` a
+320-output event of four passes taken into an idle unit has its first
+header 505 cycles after its take in the small build and 679 in the large
+one, against 376 and 555 for the same lines as a model 1 event. A one-pass
+event of 400 outputs has it after 410 and 451 cycles. With a pool latency
+per pass instead (probes and offsets of each pass before its rounds) the
+four-pass event took 836 and 1,003 cycles. Behind a running event the hold pass takes the pool cycles that event
 leaves free, as for the other models.
 
 Zone half-length
@@ -1265,5 +1270,4 @@ receive reciprocal is counted here although the apodization generator of
 this release computes it itself, and without it the count is 432. The four
 evaluations per pass go out with the first-tile hold pass, which already
 evaluates every pair of the first tile twice. They cost few pool cycles, but
-the hold pass waits about 115 cycles per pass for them (see "Generator"
-above).
+the hold pass waits about 130 cycles for them (see "Generator" above).
