@@ -348,6 +348,7 @@ module dwd_block_planner #(
       (((next_state_reg == N_PROBE) && virtual_fields_ready && (probe_gap_reg == 4'd0)) ||
        ((next_state_reg == N_OFFSETS) && virtual_searched[next_pass_reg]));
   wire next_issue = next_source_issue || next_round_issue || next_virtual_issue;
+  wire virtual_pair_done = next_virtual_issue && virtual_step_reg[0];
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
   wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
@@ -520,7 +521,7 @@ module dwd_block_planner #(
     end else begin
       if (intake) begin
         probe_gap_reg <= 4'd0;
-      end else if (next_virtual_issue && next_state_reg == N_PROBE && virtual_step_reg[0]) begin
+      end else if (virtual_pair_done && next_state_reg == N_PROBE) begin
         probe_gap_reg <= PROBE_GAP;
       end else if (probe_gap_reg != 4'd0) begin
         probe_gap_reg <= probe_gap_reg - 4'd1;
@@ -535,6 +536,9 @@ module dwd_block_planner #(
       end
       if (next_beam_req || next_elem_req || next_load_tail) begin
         next_load_reg <= next_load_reg + 4'd1;
+      end
+      if (next_virtual_issue) begin
+        virtual_step_reg <= virtual_step_reg + 2'd1;
       end
       case (next_state_reg)
         N_IDLE: begin
@@ -568,28 +572,20 @@ module dwd_block_planner #(
           end
         end
         N_PROBE: begin
-          if (next_virtual_issue) begin
-            virtual_step_reg <= virtual_step_reg + 2'd1;
-            if (virtual_step_reg[0]) begin
-              // Probes of the next pass, or back to pass 0 for the offsets.
-              // A single pass keeps its beams.
-              if (!next_last_pass) begin
-                next_pass_reg  <= next_pass_reg + 2'd1;
-                next_state_reg <= N_BEAMS;
-              end else begin
-                next_probing_reg <= 1'b0;
-                next_pass_reg    <= 2'd0;
-                next_state_reg   <= (next_pass_reg == 2'd0) ? N_OFFSETS : N_BEAMS;
-              end
-            end
+          // Probes of the next pass, or back to pass 0 for the offsets. A
+          // single pass keeps its beams.
+          if (virtual_pair_done && !next_last_pass) begin
+            next_pass_reg  <= next_pass_reg + 2'd1;
+            next_state_reg <= N_BEAMS;
+          end else if (virtual_pair_done) begin
+            next_probing_reg <= 1'b0;
+            next_pass_reg    <= 2'd0;
+            next_state_reg   <= (next_pass_reg == 2'd0) ? N_OFFSETS : N_BEAMS;
           end
         end
         N_OFFSETS: begin
-          if (next_virtual_issue) begin
-            virtual_step_reg <= virtual_step_reg + 2'd1;
-            if (virtual_step_reg[0]) begin
-              next_state_reg <= N_ELEMS;
-            end
+          if (virtual_pair_done) begin
+            next_state_reg <= N_ELEMS;
           end
         end
         N_ELEMS: begin
