@@ -59,6 +59,15 @@ module dwd_block_planner #(
     output wire        [16*UNITS-1:0] issue_dc,
     output wire        [16*UNITS-1:0] issue_ks,
     output wire        [16*UNITS-1:0] issue_kc,
+    output wire        [         1:0] issue_pass,
+    output wire        [ 2*UNITS-1:0] issue_code,
+    output wire        [        31:0] issue_start_x,
+    output wire        [        31:0] issue_start_z,
+    input  wire                       probe_valid,
+    input  wire        [         1:0] probe_tag,
+    input  wire                       probe_second,
+    input  wire        [         1:0] probe_pass,
+    input  wire        [52*UNITS-1:0] probe_values,
     input  wire                       hold_done,
     input  wire        [         1:0] hold_done_tag,
     input  wire signed [        20:0] hold_done_samples,
@@ -95,6 +104,8 @@ module dwd_block_planner #(
   localparam [2:0] N_ELEMS = 3'd3;
   localparam [2:0] N_ROUND = 3'd4;
   localparam [2:0] N_READY = 3'd5;
+  localparam [2:0] N_PROBE = 3'd6;
+  localparam [2:0] N_OFFSETS = 3'd7;
 
   localparam integer STORE_ROUNDS = 1 << SLOT_W;
   localparam integer DRAIN_CYCLES = 160;
@@ -154,6 +165,12 @@ module dwd_block_planner #(
   reg [3:0] next_load_reg;
   reg next_start_pending_reg;
   reg hold_wait_reg;
+  reg [1:0] virtual_step_reg;
+  reg next_probing_reg;
+  reg [3:0] probe_gap_reg;
+  wire next_virtual_source;
+  wire virtual_fields_ready;
+  wire [3:0] virtual_searched;
 
   wire [5:0] beams_m1 = beams_reg - 6'd1;
   wire [2:0] passes_m1 = (UNITS == 8) ? {1'b0, beams_m1[4:3]} : {1'b0, beams_m1[3:2]};
@@ -322,7 +339,16 @@ module dwd_block_planner #(
   wire next_open = !round_issue && !next_stop && !hold_wait_reg;
   wire next_source_issue = (next_state_reg == N_SOURCE) && next_open;
   wire next_round_issue = (next_state_reg == N_ROUND) && next_open;
-  wire next_issue = next_source_issue || next_round_issue;
+  // Model 3 first probes every beam of every pass twice. Each pass then
+  // evaluates its two offsets, once its zone tiles are found, before its
+  // first hold round. Probes of two passes are spaced so that each search
+  // ends before the next one's results come back.
+  localparam [3:0] PROBE_GAP = 4'd11;
+  wire next_virtual_issue = next_open &&
+      (((next_state_reg == N_PROBE) && virtual_fields_ready && (probe_gap_reg == 4'd0)) ||
+       ((next_state_reg == N_OFFSETS) && virtual_searched[next_pass_reg]));
+  wire next_issue = next_source_issue || next_round_issue || next_virtual_issue;
+  wire virtual_pair_done = next_virtual_issue && virtual_step_reg[0];
   wire next_beam_issue = next_round_issue && !next_step_reg;
   wire next_pair_issue = next_round_issue && next_step_reg;
   wire next_final = next_pair_issue && next_last_lane && next_round_reg && next_last_group &&
@@ -490,7 +516,16 @@ module dwd_block_planner #(
       next_state_reg         <= N_IDLE;
       next_start_pending_reg <= 1'b0;
       hold_wait_reg          <= 1'b0;
+      next_probing_reg       <= 1'b0;
+      probe_gap_reg          <= 4'd0;
     end else begin
+      if (intake) begin
+        probe_gap_reg <= 4'd0;
+      end else if (virtual_pair_done && next_state_reg == N_PROBE) begin
+        probe_gap_reg <= PROBE_GAP;
+      end else if (probe_gap_reg != 4'd0) begin
+        probe_gap_reg <= probe_gap_reg - 4'd1;
+      end
       if (next_final) begin
         hold_wait_reg <= 1'b1;
       end else if (hold_done) begin
@@ -502,6 +537,9 @@ module dwd_block_planner #(
       if (next_beam_req || next_elem_req || next_load_tail) begin
         next_load_reg <= next_load_reg + 4'd1;
       end
+      if (next_virtual_issue) begin
+        virtual_step_reg <= virtual_step_reg + 2'd1;
+      end
       case (next_state_reg)
         N_IDLE: begin
           if (intake) begin
@@ -512,6 +550,7 @@ module dwd_block_planner #(
             next_lane_reg <= 4'd0;
             next_load_reg <= 4'd0;
             next_start_pending_reg <= 1'b1;
+            next_probing_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL);
             next_state_reg <= (hdr_control[`DWD_CTL_TX_MODEL] == `DWD_TX_DIVERGING) ?
                 N_SOURCE : N_BEAMS;
           end
@@ -523,7 +562,29 @@ module dwd_block_planner #(
         end
         N_BEAMS: begin
           if (next_load_reg == BEAMS_DONE) begin
-            next_load_reg  <= 4'd0;
+            next_load_reg    <= 4'd0;
+            virtual_step_reg <= next_probing_reg ? 2'd0 : 2'd2;
+            if (!next_virtual_source) begin
+              next_state_reg <= N_ELEMS;
+            end else begin
+              next_state_reg <= next_probing_reg ? N_PROBE : N_OFFSETS;
+            end
+          end
+        end
+        N_PROBE: begin
+          // Probes of the next pass, or back to pass 0 for the offsets. A
+          // single pass keeps its beams.
+          if (virtual_pair_done && !next_last_pass) begin
+            next_pass_reg  <= next_pass_reg + 2'd1;
+            next_state_reg <= N_BEAMS;
+          end else if (virtual_pair_done) begin
+            next_probing_reg <= 1'b0;
+            next_pass_reg    <= 2'd0;
+            next_state_reg   <= (next_pass_reg == 2'd0) ? N_OFFSETS : N_BEAMS;
+          end
+        end
+        N_OFFSETS: begin
+          if (virtual_pair_done) begin
             next_state_reg <= N_ELEMS;
           end
         end
@@ -672,6 +733,20 @@ module dwd_block_planner #(
       .next_tag_reg          (next_tag_reg),
       .next_present          (next_present),
       .next_hold_m           (next_hold_m),
+      .next_n0               (next_n0_reg),
+      .next_pass_reg         (next_pass_reg),
+      .pass_reg              (pass_reg),
+      .tile_reg              (tile_reg),
+      .next_virtual_issue    (next_virtual_issue),
+      .virtual_step          (virtual_step_reg),
+      .next_virtual_source   (next_virtual_source),
+      .virtual_fields_ready  (virtual_fields_ready),
+      .virtual_searched      (virtual_searched),
+      .probe_valid           (probe_valid),
+      .probe_tag             (probe_tag),
+      .probe_second          (probe_second),
+      .probe_pass            (probe_pass),
+      .probe_values          (probe_values),
       .scale                 (scale),
       .event_constants       (event_constants),
       .issue_valid           (issue_valid),
@@ -690,6 +765,10 @@ module dwd_block_planner #(
       .issue_dc              (issue_dc),
       .issue_ks              (issue_ks),
       .issue_kc              (issue_kc),
+      .issue_pass            (issue_pass),
+      .issue_code            (issue_code),
+      .issue_start_x         (issue_start_x),
+      .issue_start_z         (issue_start_z),
       .hold_done             (hold_done),
       .hold_done_tag         (hold_done_tag),
       .hold_done_samples     (hold_done_samples),
