@@ -35,10 +35,11 @@ struct Evaluation {
     int64_t r2 = 0;  // 24 fraction bits
 };
 
-Evaluation evaluate(int64_t dx, int64_t dz, int64_t m, int64_t ds, int64_t dc, int64_t ks, int64_t kc, int64_t scale) {
+int64_t scaled(int64_t mm, int64_t scale) { return (mm * scale + (1 << 15)) >> 16; }
+
+// Evaluation from a scaled difference (sx, sz) at 16 fraction bits
+Evaluation evaluate_scaled(int64_t sx, int64_t sz, int64_t m, int64_t ds, int64_t dc, int64_t ks, int64_t kc) {
     Evaluation e;
-    const int64_t sx = (dx * scale + (1 << 15)) >> 16;
-    const int64_t sz = (dz * scale + (1 << 15)) >> 16;
     const int64_t vx = sx + m * ds;
     const int64_t vz = sz + m * dc;
     const u128 q = u128(__int128(vx) * vx) + u128(__int128(vz) * vz);
@@ -53,6 +54,17 @@ Evaluation evaluate(int64_t dx, int64_t dz, int64_t m, int64_t ds, int64_t dc, i
     const int64_t k = std::max<int64_t>((w >> 6) - ((e.r1 * e.r1) >> 24), 0);
     e.r2 = std::min<int64_t>((k << 16) / e.r, (int64_t(1) << 27) - 1);
     return e;
+}
+
+Evaluation evaluate(int64_t dx, int64_t dz, int64_t m, int64_t ds, int64_t dc, int64_t ks, int64_t kc, int64_t scale) {
+    return evaluate_scaled(scaled(dx, scale), scaled(dz, scale), m, ds, dc, ks, kc);
+}
+
+int64_t floor_div(int64_t a, int64_t b) {
+    int64_t q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0)))
+        --q;
+    return q;
 }
 
 struct Anchor {
@@ -92,8 +104,66 @@ int dense_spacing(int k) {
 
 }  // namespace
 
+VirtualBeam virtual_beam(const Descriptor &d, int beam_index) {
+    VirtualBeam v;
+    const Beam &beam = d.beam[beam_index];
+    const int64_t scale = d.scale;
+    const int64_t us = d.tx_sin, uc = d.tx_cos;
+    const int64_t ds = beam.dir_sin, dc = beam.dir_cos;
+
+    // Per event
+    v.zf = scaled(d.focus, scale);
+    v.zs = scaled(d.zone, scale);
+    const int64_t fx = (v.zf * us + (1 << 14)) >> 15;
+    const int64_t fz = (v.zf * uc + (1 << 14)) >> 15;
+
+    // Per beam
+    v.sx = scaled(int64_t(beam.origin_x) - d.tx_origin_x, scale) - fx;
+    v.sz = scaled(int64_t(beam.origin_z) - d.tx_origin_z, scale) - fz;
+    v.w0 = v.sx * us + v.sz * uc;
+    v.du = ds * us + dc * uc;
+    if (v.du <= 0)
+        return v;
+
+    // Zone tiles, clamped to the line's tile count
+    const int64_t tiles = (d.count + 63) / 64;
+    const int64_t base = v.w0 + int64_t(d.start) * v.du;
+    const int64_t edge = v.zs << 15;
+    v.near_tiles = std::min(tiles, std::max<int64_t>(0, floor_div(-edge - base, 64 * v.du)));
+    v.far_tile = std::min(tiles, std::max<int64_t>(0, -floor_div(base - edge, 64 * v.du)));
+
+    // Branch offsets from |P - F| at the first zone tile and the first far tile
+    auto offset = [&](int64_t tile) {
+        const int64_t m = int64_t(d.start) + 64 * tile;
+        const int64_t w = v.w0 + m * v.du;
+        const Evaluation e = evaluate_scaled(v.sx, v.sz, m, ds, dc, ds, dc);
+        return e.r - ((w < 0 ? -w : w) >> 15);
+    };
+    v.near_offset = offset(v.near_tiles);
+    v.far_offset = offset(v.far_tile);
+    return v;
+}
+
+BeamTerm virtual_term(const VirtualBeam &v, const Beam &beam, int tile, int64_t m) {
+    BeamTerm t;
+    const Evaluation e = evaluate_scaled(v.sx, v.sz, m, beam.dir_sin, beam.dir_cos, beam.dir_sin, beam.dir_cos);
+    if (tile < v.near_tiles) {
+        t.value = (v.zf - e.r + v.near_offset) * (int64_t(1) << 11);
+        t.slope = -e.r1;
+        t.curve = -e.r2;
+    } else if (tile >= v.far_tile) {
+        t.value = (v.zf + e.r - v.far_offset) * (int64_t(1) << 11);
+        t.slope = e.r1;
+        t.curve = e.r2;
+    } else {
+        t.value = ((v.zf * (int64_t(1) << 15)) + v.w0 + m * v.du) >> 4;
+        t.slope = v.du >> 6;
+    }
+    return t;
+}
+
 void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, const Build &build,
-                  std::vector<uint32_t> &delay) {
+                  std::vector<uint32_t> &delay, std::vector<uint8_t> *clamp) {
     const int channels = d.groups * build.lanes;
     const Beam &beam = d.beam[beam_index];
     const int64_t scale = d.scale;
@@ -101,6 +171,9 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
     const int64_t us = d.tx_sin, uc = d.tx_cos;
     const int64_t constant = (int64_t(d.delay_adjust) * (int64_t(1) << 23)) - (int64_t(d.capture_offset) << 27);
     delay.assign(size_t(d.count) * channels, 0);
+    if (clamp)
+        clamp->assign(size_t(d.count) * channels, 0);
+    const VirtualBeam virt = d.virtual_source() ? virtual_beam(d, beam_index) : VirtualBeam();
 
     int64_t k_div = 0;
     if (d.tx_model == 2)
@@ -108,9 +181,14 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
                          dc, scale)
                     .r;
 
-    // Beam term at depth index m
-    auto transmit = [&](int64_t m, int64_t *vt, int64_t *ft1, int64_t *ft2) {
-        if (d.tx_model == 2) {
+    // Beam term at depth index m of a block in the given tile
+    auto transmit = [&](int tile, int64_t m, int64_t *vt, int64_t *ft1, int64_t *ft2) {
+        if (d.virtual_source()) {
+            const BeamTerm t = virtual_term(virt, beam, tile, m);
+            *vt = t.value;
+            *ft1 = t.slope;
+            *ft2 = t.curve;
+        } else if (d.tx_model == 2) {
             const Evaluation e = evaluate(int64_t(beam.origin_x) - d.tx_source_x,
                                           int64_t(beam.origin_z) - d.tx_source_z, m, ds, dc, ds, dc, scale);
             *vt = (e.r - k_div) * (int64_t(1) << 11);
@@ -136,7 +214,7 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
         bool have_term[65] = {};
         auto term_at = [&](int index) -> const Anchor & {
             if (!have_term[index]) {
-                transmit(first_m + index, &term[index].value, &term[index].slope, &term[index].curve);
+                transmit(tile, first_m + index, &term[index].value, &term[index].slope, &term[index].curve);
                 have_term[index] = true;
             }
             return term[index];
@@ -216,6 +294,8 @@ void focus_delays(const Descriptor &d, int beam_index, const TableBank &tables, 
                     else
                         y = last[c] + uint32_t(std::min<int64_t>(std::max<int64_t>(rounded - last[c], 0), 16));
                     delay[size_t(output) * channels + c] = y;
+                    if (clamp)
+                        (*clamp)[size_t(output) * channels + c] = int64_t(y) != rounded;
                     last[c] = y;
 
                     reg[0] = wrap(uint64_t(reg[0]) + uint64_t(reg[1]), 54);

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdlib>
+#include <cstring>
 
 namespace dwd {
 
@@ -68,6 +69,15 @@ Descriptor decode_descriptor(const Memory &memory, uint64_t slot, const Build &b
     d.nco = w[13];
     d.rf_gain = w[14] & 0xFFFF;
     d.iq_gain = w[14] >> 16;
+    d.per_beam = (w[0] >> 19) & 1;
+    d.set = (w[0] >> 20) & 3;
+    d.focus = w[15] & 0xFFFFF;
+    d.zone = w[16] & 0xFFFFF;
+    d.tx_slope = w[17] & 0xFFFF;
+    d.tx_lines = (w[17] >> 16) & 0x3F;
+    d.focal_width = w[18] & 0xFFFFF;
+    d.line_spacing = w[19] & 0xFFFFF;
+    d.spacing_growth = w[20] & 0xFFFFF;
 
     const int beams = std::min(d.beams, build.beams_max());
     for (int b = 0; b < beams; ++b) {
@@ -81,6 +91,7 @@ Descriptor decode_descriptor(const Memory &memory, uint64_t slot, const Build &b
         beam.ap_centre = sign_extend(memory.read32(base + 12), 20);
         beam.ap_drift = sign_extend(memory.read32(base + 16), 16);
         beam.line = memory.read32(base + 20) | (uint64_t(memory.read32(base + 24) & 0xFF) << 32);
+        beam.mode = memory.read32(base + 28) & 1;
         d.beam.push_back(beam);
     }
     return d;
@@ -96,8 +107,6 @@ bool validate_descriptor(const Descriptor &d, const Build &build, std::string *w
         return fail("beams");
     if (d.groups < 1 || d.groups > build.groups_max())
         return fail("groups");
-    if (d.tx_model > 2)
-        return fail("tx model");
     if (d.capture_length < 1)
         return fail("capture length");
     if (d.cycles < 8 || d.cycles > 48)
@@ -116,6 +125,25 @@ bool validate_descriptor(const Descriptor &d, const Build &build, std::string *w
             return fail("line alignment");
         if (std::abs(beam.dir_sin) > 23170)
             return fail("beam direction");
+    }
+    if (!d.virtual_source())
+        return true;
+
+    // Transmit model 3
+    const int64_t unit = int64_t(1) << 30;
+    const int64_t us = d.tx_sin, uc = d.tx_cos;
+    if (d.tx_lines < 1 || d.tx_lines > 32)
+        return fail("lines per event");
+    if (d.focus == 0 || d.zone == 0)
+        return fail("focus or zone");
+    if (us * us + uc * uc > unit)
+        return fail("tx direction length");
+    for (const Beam &beam : d.beam) {
+        const int64_t ds = beam.dir_sin, dc = beam.dir_cos;
+        if (ds * ds + dc * dc > unit)
+            return fail("beam direction length");
+        if (ds * us + dc * uc < kVirtualMinDu)
+            return fail("beam off the transmit axis");
     }
     return true;
 }
@@ -151,6 +179,8 @@ int Model::table_words(int table) const {
         return 128;
     case kIqFir:
         return 16;
+    case kTxWindow:
+        return 256;
     case kTrim:
         return build_.channels_max();
     case kMute:
@@ -185,7 +215,7 @@ void Model::reset_state() {
     for (uint32_t &c : counter_)
         c = 0;
     saturation_.assign(build_.channels_max(), 0);
-    compound_broken_ = false;
+    std::fill(std::begin(compound_broken_), std::end(compound_broken_), false);
     std::fill(std::begin(partial_events_), std::end(partial_events_), 0u);
     events_.clear();
     pending_.clear();
@@ -602,12 +632,13 @@ void Model::complete(Event &event) {
     }
 
     const bool failed = event.flags & (kInvalid | kMissed | kOverrun | kBusError | kAborted);
+    bool &broken = compound_broken_[event.desc.set & 3];
     if (event.desc.compound == 0)
-        compound_broken_ = false;
-    else if (compound_broken_)
+        broken = false;
+    else if (broken)
         event.flags |= kCompoundBroken;
     if (failed)
-        compound_broken_ = true;
+        broken = true;
 
     const bool partial = event.overrun || (event.aborted && event.fire_seq != 0 && event.valid && !event.missed &&
                                            !event.lines_written);
@@ -660,12 +691,21 @@ void Model::complete(Event &event) {
     report.fire_sample = event.fire_sample;
     report.fire_seq = event.fire_seq;
     report.spread = event.spread;
+    report.clamped = event.clamped;
+    report.silent_blocks = event.silent_blocks;
     const Descriptor &d = event.desc;
     static const char *const models[] = {"plane", "focused", "diverging", "model 3"};
-    char shape[200];
+    char shape[240];
     std::snprintf(shape, sizeof shape, "%s %s D%d, %d groups, %d beams, N %d, n0 %d, offset %d, length %d, bank %d%s",
                   models[d.tx_model & 3], d.iq ? "IQ" : "RF", d.decimation, d.groups, d.beams, d.count, d.start,
                   d.capture_offset, d.capture_length, d.bank, d.compound ? " accumulate" : "");
+    if (d.per_beam || d.set) {
+        std::string modes;
+        for (int b = 0; b < int(d.beam.size()); ++b)
+            modes += d.accumulates(b) ? 'a' : 'w';
+        std::snprintf(shape + std::strlen(shape), sizeof shape - std::strlen(shape), ", set %d%s%s", d.set,
+                      d.per_beam ? ", modes " : "", d.per_beam ? modes.c_str() : "");
+    }
     report.shape = shape;
     results_.events.push_back(report);
 
@@ -759,6 +799,13 @@ void Model::process(Event &event) {
     const int count_n = d.count;
     const int passes = (d.beams + units - 1) / units;
     std::vector<std::vector<int64_t>> sums(d.beams, std::vector<int64_t>(count_n, 0));
+    std::vector<std::vector<uint32_t>> tx_weight(d.beams);
+    for (int b = 0; b < d.beams; ++b) {
+        std::vector<uint8_t> silent;
+        transmit_weights(d, b, tables, tx_weight[b], silent);
+        for (uint8_t tile : silent)
+            event.silent_blocks += tile;
+    }
     bool range = false;
 
     for (int pass = 0; pass < passes; ++pass) {
@@ -771,8 +818,13 @@ void Model::process(Event &event) {
         std::vector<std::vector<uint16_t>> weight(beams.size());
         std::vector<std::vector<uint8_t>> mask(beams.size());
         for (size_t u = 0; u < beams.size(); ++u) {
-            focus_delays(d, beams[u], tables, build_, delay[u]);
+            std::vector<uint8_t> clamp;
+            focus_delays(d, beams[u], tables, build_, delay[u], &clamp);
             apod_weights(d, beams[u], tables, build_, weight[u], mask[u]);
+            const std::vector<uint32_t> &transmit = tx_weight[beams[u]];
+            if (d.virtual_source())
+                for (size_t k = 0; k < clamp.size(); ++k)
+                    event.clamped += clamp[k] && weight[u][k] != 0 && transmit[k / channels] != 0;
             for (int c = 0; c < channels; ++c)
                 for (int n = 1; n < count_n; ++n) {
                     const uint32_t previous = delay[u][size_t(n - 1) * channels + c];
@@ -785,8 +837,8 @@ void Model::process(Event &event) {
                 for (int n = 0; n < count_n; ++n)
                     for (int c = 0; c < channels; ++c) {
                         const size_t k = size_t(n) * channels + c;
-                        std::fprintf(dump_, "%d %d %d %d %u %u %u\n", event.ring_index, beams[u], n, c,
-                                     delay[u][k], weight[u][k], mask[u][size_t(n / 64) * channels + c]);
+                        std::fprintf(dump_, "%d %d %d %d %u %u %u %u\n", event.ring_index, beams[u], n, c,
+                                     delay[u][k], weight[u][k], mask[u][size_t(n / 64) * channels + c], transmit[n]);
                     }
         }
 
@@ -850,18 +902,22 @@ void Model::process(Event &event) {
 
     // RF or IQ per line
     for (int b = 0; b < d.beams; ++b) {
-        const std::vector<int64_t> &a = sums[b];
+        std::vector<int64_t> &a = sums[b];
+        if (d.virtual_source())
+            for (int n = 0; n < count_n; ++n)
+                a[n] = drain_weight(a[n], tx_weight[b][n]);
         const uint64_t line = d.beam[b].line;
+        const bool accumulate = d.accumulates(b);
         LineRegion &region = results_.lines[line];
         region.address = line;
         region.bytes = std::max(region.bytes, d.line_bytes());
-        if (d.compound == 0)
+        if (!accumulate)
             region.defined = true;
 
         if (!d.iq) {
             for (int n = 0; n < count_n; ++n) {
                 const int64_t out = saturate((a[n] * int64_t(d.rf_gain) + 128) >> 8, 24);
-                write_line_word(event, line, line + 4ull * n, int32_t(out));
+                write_line_word(event, accumulate, line, line + 4ull * n, int32_t(out));
             }
             continue;
         }
@@ -887,8 +943,8 @@ void Model::process(Event &event) {
             const int64_t t_q = (y_q + (1 << 14)) >> 15;
             const int64_t out_i = saturate((t_i * int64_t(d.iq_gain) + 128) >> 8, 24);
             const int64_t out_q = saturate((t_q * int64_t(d.iq_gain) + 128) >> 8, 24);
-            write_line_word(event, line, line + 8ull * m, int32_t(out_i));
-            write_line_word(event, line, line + 8ull * m + 4, int32_t(out_q));
+            write_line_word(event, accumulate, line, line + 8ull * m, int32_t(out_i));
+            write_line_word(event, accumulate, line, line + 8ull * m + 4, int32_t(out_q));
         }
     }
 }
@@ -897,8 +953,8 @@ void Model::forget_accumulated(uint64_t line, uint32_t bytes) {
     results_.accumulated.erase(results_.accumulated.lower_bound(line), results_.accumulated.lower_bound(line + bytes));
 }
 
-void Model::write_line_word(const Event &event, uint64_t line, uint64_t address, int32_t value) {
-    if (event.desc.compound == 0) {
+void Model::write_line_word(const Event &event, bool accumulate, uint64_t line, uint64_t address, int32_t value) {
+    if (!accumulate) {
         memory_.write32(address, uint32_t(value));
         results_.accumulated.erase(address);
         return;
@@ -941,6 +997,7 @@ static uint32_t table_mask(int table, int word) {
     case kWindow:
     case kFir:
     case kIqFir:
+    case kTxWindow:
         return 0xFFFFu;
     default:
         return 0xFFFFFFFFu;

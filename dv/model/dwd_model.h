@@ -41,6 +41,7 @@ constexpr int kCounters = 9;
 constexpr uint32_t kBankBusy = 0x064;
 constexpr uint32_t kSatBase = 0x0C000;
 constexpr uint32_t kTableBase = 0x10000;
+// Minor version 0 until retrospective transmit focusing is in the RTL, then 0x44570101
 constexpr uint32_t kIdValue = 0x44570100;
 }  // namespace reg
 
@@ -56,7 +57,7 @@ enum Counter {
     kInvalidEvents,
 };
 
-enum Table { kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTables };
+enum Table { kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow, kTables };
 
 enum StatusFlag : uint32_t {
     kDone = 1u << 0,
@@ -95,6 +96,7 @@ struct Beam {
     int32_t ap_centre = 0;
     int32_t ap_drift = 0;
     uint64_t line = 0;
+    uint32_t mode = 0;
 };
 
 // Decoded descriptor
@@ -128,7 +130,19 @@ struct Descriptor {
     uint32_t nco = 0;
     uint32_t rf_gain = 0;
     uint32_t iq_gain = 0;
+    bool per_beam = false;
+    int set = 0;
+    uint32_t focus = 0;
+    uint32_t zone = 0;
+    uint32_t tx_slope = 0;
+    int tx_lines = 0;
+    uint32_t focal_width = 0;
+    uint32_t line_spacing = 0;
+    uint32_t spacing_growth = 0;
     std::vector<Beam> beam;
+
+    bool virtual_source() const { return tx_model == 3; }
+    bool accumulates(int b) const { return per_beam ? (beam[b].mode & 1) != 0 : compound != 0; }
 
     int outputs() const { return iq ? (count + decimation - 1) / decimation : count; }
     uint32_t line_bytes() const { return uint32_t(outputs()) * (iq ? 8 : 4); }
@@ -143,15 +157,51 @@ struct TableBank {
     std::vector<uint32_t> word[kTables];
 };
 
-// Delays of one beam over a whole line, index n * channels + c
+// Delays of one beam over a whole line, index n * channels + c. The optional clamp marks the
+// outputs where the step clamp changed the delay.
 void focus_delays(const Descriptor &desc, int beam, const TableBank &tables, const Build &build,
-                  std::vector<uint32_t> &delay);
+                  std::vector<uint32_t> &delay, std::vector<uint8_t> *clamp = nullptr);
 // Weights at [n * channels + c], activity mask at [tile * channels + c]
 void apod_weights(const Descriptor &desc, int beam, const TableBank &tables, const Build &build,
                   std::vector<uint16_t> &weight, std::vector<uint8_t> &active);
 
+// Transmit model 3 constants of one beam, in the formats of the focusing chapter
+struct VirtualBeam {
+    int64_t zf = 0;      // 16 fraction bits
+    int64_t zs = 0;      // 16 fraction bits
+    int64_t sx = 0;      // P - F at m = 0, 16 fraction bits
+    int64_t sz = 0;
+    int64_t w0 = 0;      // 31 fraction bits
+    int64_t du = 0;      // 30 fraction bits
+    int64_t near_tiles = 0;  // Kin, tiles before the zone
+    int64_t far_tile = 0;    // Kfar, first tile of the far branch
+    int64_t near_offset = 0;  // e-, 16 fraction bits
+    int64_t far_offset = 0;   // e+
+};
+VirtualBeam virtual_beam(const Descriptor &desc, int beam);
+
+// Beam term of an anchor at depth index m of a block in the given tile: value at 27 fraction bits,
+// slope and curvature at 24
+struct BeamTerm {
+    int64_t value = 0;
+    int64_t slope = 0;
+    int64_t curve = 0;
+};
+BeamTerm virtual_term(const VirtualBeam &virt, const Beam &beam, int tile, int64_t m);
+
+// Transmit weight of one beam at every output (65536 when the event does not weight), and per
+// tile whether the weight is zero at all three anchors
+void transmit_weights(const Descriptor &desc, int beam, const TableBank &tables, std::vector<uint32_t> &weight,
+                      std::vector<uint8_t> &silent);
+
+// The transmit weight applied to a 28-bit beam sum at the drain
+int64_t drain_weight(int64_t sum, uint32_t weight);
+
 // Millimetres in Q7.12 to samples in Q.12
 int64_t to_samples(int64_t mm_q12, uint32_t scale);
+
+// Smallest ds*us + dc*uc of a model 3 beam, the cosine of 8 degrees at 30 fraction bits
+constexpr int64_t kVirtualMinDu = 1063283884;
 
 // A fire binds to an event only from this many cycles after the last beat of its descriptor
 constexpr uint64_t kFireAfterDescriptor = 3;
@@ -233,6 +283,10 @@ struct EventReport {
     uint64_t fire_sample = 0;
     uint32_t fire_seq = 0;
     uint32_t spread = 0;
+    // Model 3 outputs of pairs with receive and transmit weight where the step clamp acted, and
+    // (beam, block) pairs that left the activity mask on a zero transmit weight
+    uint64_t clamped = 0;
+    uint64_t silent_blocks = 0;
     std::string shape;
 };
 
@@ -294,6 +348,8 @@ private:
         int captured = 0;
         bool early = false;
         uint32_t spread = 0;
+        uint64_t clamped = 0;
+        uint64_t silent_blocks = 0;
         std::vector<std::pair<uint64_t, int>> dup_beats;
         std::vector<std::pair<uint64_t, int>> drop_beats;
         int cut_groups = -1;
@@ -327,7 +383,7 @@ private:
     int live() const;
 
     void process(Event &event);
-    void write_line_word(const Event &event, uint64_t line, uint64_t address, int32_t value);
+    void write_line_word(const Event &event, bool accumulate, uint64_t line, uint64_t address, int32_t value);
     void forget_accumulated(uint64_t line, uint32_t bytes);
 
     Build build_;
@@ -358,7 +414,7 @@ private:
     uint32_t counter_[reg::kCounters] = {};
     std::vector<uint32_t> saturation_;
     uint64_t now_sample_ = 0;
-    bool compound_broken_ = false;
+    bool compound_broken_[4] = {};
     // Events that stopped part way (OVERRUN, or ABORTED after their fire) since each counter was cleared.
     // Their spread and range counts depend on how far they got.
     uint32_t partial_events_[reg::kCounters] = {};

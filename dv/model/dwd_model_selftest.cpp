@@ -112,6 +112,109 @@ static void focusing_example() {
         expect("focusing delay", delay[size_t(14 + i) * channels], wanted[i]);
 }
 
+// Transmit model 3 example of the focusing chapter, and a transmit weight worked out by hand on it
+static Descriptor virtual_source_event() {
+    Descriptor d;
+    d.beams = 2;
+    d.groups = 1;
+    d.tx_model = 3;
+    d.count = 64 * 60;
+    d.scale = 46603378;
+    d.tx_sin = 0;
+    d.tx_cos = 32767;
+    d.tx_origin_x = 5530;
+    d.focus = 122880;
+    d.zone = 29491;
+    d.tx_slope = 10923;
+    d.tx_lines = 16;
+    d.focal_width = 1884;
+    d.line_spacing = 1229;
+    for (int32_t x : {-3686, 4301}) {
+        Beam beam;
+        beam.origin_x = x;
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    return d;
+}
+
+static void virtual_source_example() {
+    const Descriptor d = virtual_source_event();
+    const VirtualBeam v = virtual_beam(d, 0);
+    expect("model 3 zf", v.zf, 87381334);
+    expect("model 3 Zs", v.zs, 20971378);
+    expect("model 3 sx", v.sx, -6553600);
+    expect("model 3 du", v.du, 1073676289);
+    expect("model 3 Kin", v.near_tiles, 31);
+    expect("model 3 Kfar", v.far_tile, 52);
+    expect("model 3 e-", v.near_offset, 940950);
+    expect("model 3 e+", v.far_offset, 969980);
+    expect("model 3 near VT", virtual_term(v, d.beam[0], 30, 1984).value, 133146783744LL);
+    expect("model 3 zone VT", virtual_term(v, d.beam[0], 31, 1984).value, 133146783018LL);
+
+    // Hann over |u|, 16 lines 0.3 mm apart, k = 1/3, hw_min = 0.46 mm. The second beam is one line off the axis.
+    TableBank tables;
+    tables.word[kTxWindow].resize(256);
+    for (int j = 0; j < 256; ++j)
+        tables.word[kTxWindow][j] = uint32_t(std::lround(65535 * std::pow(std::cos(M_PI * j / 512), 2)));
+    std::vector<uint32_t> weight;
+    std::vector<uint8_t> silent;
+    transmit_weights(d, 1, tables, weight, silent);
+    expect("transmit weight at 1984", weight[1984], 7880);
+    expect("transmit weight at 2016", weight[2016], 7880);
+    expect("transmit weight at 2024", weight[2024], 7943);
+    expect("transmit weight at 2048", weight[2048], 8131);
+
+    // The beam 2.25 mm off the axis keeps a weight near the skin and has none around the focus
+    transmit_weights(d, 0, tables, weight, silent);
+    expect("transmit weight near the skin", weight[10], 79);
+    expect("beam silent in tile 0", silent[0], 0);
+    expect("beam silent in tile 41", silent[41], 1);
+    expect("transmit weight at the focus", weight[41 * 64 + 5], 0);
+
+    // Validation of model 3 fields
+    Build build;
+    Descriptor valid = virtual_source_event();
+    valid.cycles = 16;
+    valid.capture_length = 100;
+    valid.ap_slope = 10923;
+    expect("model 3 event valid", validate_descriptor(valid, build, nullptr), 1);
+    Descriptor broken = valid;
+    broken.tx_lines = 0;
+    expect("model 3 with M = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken.tx_lines = 33;
+    expect("model 3 with M = 33", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.zone = 0;
+    expect("model 3 with Z = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.focus = 0;
+    expect("model 3 with z_f = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.beam[1].dir_sin = 8917;
+    broken.beam[1].dir_cos = 31532;
+    expect("model 3 beam longer than one", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.tx_sin = 8917;
+    broken.tx_cos = 31532;
+    expect("model 3 transmit longer than one", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.beam[1].dir_sin = 4554;
+    broken.beam[1].dir_cos = 32450;
+    expect("model 3 beam 8 degrees off the axis", validate_descriptor(broken, build, nullptr), 1);
+    broken.beam[1].dir_cos = 32449;
+    expect("model 3 beam just past 8 degrees", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.tx_model = 2;
+    broken.tx_lines = 0;
+    broken.focus = 0;
+    expect("model 2 ignores the model 3 fields", validate_descriptor(broken, build, nullptr), 1);
+
+    expect("drain multiply", drain_weight(-1000001, 40000), -610352);
+    expect("drain bypass", drain_weight(-1000001, 65536), -1000001);
+}
+
 // Stepped delays against round(16 * delay) in double precision, plane wave, every pair
 static void focusing_reference() {
     Build build;
@@ -677,6 +780,7 @@ int main(int argc, char **argv) {
     }
     study_delays(study);
     focusing_example();
+    virtual_source_example();
     focusing_reference();
     near_skin_accuracy();
     apodization_example();
