@@ -7,6 +7,7 @@
 #include <cmath>
 #include <fstream>
 #include <iterator>
+#include <optional>
 #include <sstream>
 
 namespace dwd {
@@ -34,6 +35,17 @@ int32_t q15(double value) { return int32_t(std::max(-32768.0, std::min(32767.0, 
 
 uint32_t pack_direction(double radians) {
     return (uint32_t(q15(std::sin(radians))) & 0xFFFF) | (uint32_t(q15(std::cos(radians))) << 16);
+}
+
+// Rounded to nearest, then the larger component moves toward zero until sin^2 + cos^2 <= 2^30
+uint32_t pack_unit_direction(double radians) {
+    int64_t sine = q15(std::sin(radians));
+    int64_t cosine = q15(std::cos(radians));
+    while (sine * sine + cosine * cosine > (int64_t(1) << 30)) {
+        int64_t &larger = std::llabs(sine) > std::llabs(cosine) ? sine : cosine;
+        larger -= larger > 0 ? 1 : -1;
+    }
+    return (uint32_t(sine) & 0xFFFF) | (uint32_t(cosine) << 16);
 }
 
 }  // namespace
@@ -310,6 +322,33 @@ static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc,
     return true;
 }
 
+// Transmit window over |u| = j/256, both banks
+static bool build_tx_window(const CaseFile &file, Scenario &sc, std::mt19937_64 &rng, std::string *error) {
+    for (int bank = 0; bank < 2; ++bank) {
+        const std::string kind = file.text(bank ? "tx_window1" : "tx_window", file.text("tx_window", "hann"));
+        auto &window = sc.table[kTxWindow][bank];
+        window.assign(256, 0);
+        for (int j = 0; j < 256; ++j) {
+            const double u = j / 256.0;
+            double w = 0;
+            if (kind == "hann")
+                w = std::pow(std::cos(M_PI * u / 2), 2);
+            else if (kind == "rect")
+                w = 1;
+            else if (kind == "tukey")
+                w = u <= 0.5 ? 1 : (1 + std::cos(M_PI * (u - 0.5) / 0.5)) / 2;
+            else if (kind == "random")
+                w = double(rng() % 65536) / 65535.0;
+            else if (kind != "zero") {
+                *error = "unknown transmit window " + kind;
+                return false;
+            }
+            window[j] = uint32_t(std::lround(65535 * w));
+        }
+    }
+    return true;
+}
+
 // Lag bound and output bandwidth of one event, from the model's own delays and activity masks
 Rating rate_event(const Scenario &sc, const EventPlan &plan) {
     Rating rating;
@@ -382,7 +421,29 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.seed = uint64_t(file.integer("seed", 1));
     std::mt19937_64 rng(sc.seed * 7919 + 17);
 
-    const int events = int(file.integer("events", 1));
+    // A frame of retrospective transmit focusing steps its events across a set of image lines
+    const bool frame = file.integer("rtb_frame", 0) != 0;
+    int frame_lines = 0, frame_step = 1, frame_width = 0, per_frame = 1;
+    int events = 0;
+    if (frame) {
+        frame_lines = int(file.integer("rtb_lines", 32));
+        frame_step = int(file.integer("rtb_step", 1));
+        frame_width = int(file.integer("lines_per_event", std::min(16, build.beams_max())));
+        if (frame_width < 1 || frame_width > build.beams_max() || frame_step < 1 || frame_lines < frame_width ||
+            (frame_lines - frame_width) % frame_step) {
+            *error = "rtb_frame needs lines_per_event of 1 to BEAMS_MAX, rtb_step of 1 or more and rtb_lines - "
+                     "lines_per_event a multiple of rtb_step";
+            return false;
+        }
+        per_frame = (frame_lines - frame_width) / frame_step + 1;
+        events = int(file.integer("rtb_frames", 1)) * per_frame;
+        if (file.has("events") && file.integer("events", 0) != events) {
+            *error = "events must be left out of an rtb_frame or equal its " + std::to_string(events) + " events";
+            return false;
+        }
+    } else {
+        events = int(file.integer("events", 1));
+    }
     sc.extra_fires = int(file.integer("extra_fires", 0));
     const int late_events = sc.extra_fires > 0 ? sc.extra_fires + 1 : 0;
     const int total = events + late_events;
@@ -457,6 +518,27 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     if (!build_tables(file, build, sc, rng, error))
         return false;
+
+    // Model 3 events carry their own header fields once the case gives one of them
+    static const char *const virtual_keys[] = {"focus",       "zone",         "tx_slope",    "lines_per_event",
+                                               "focal_width", "line_spacing", "line_angle", "spacing_growth"};
+    auto virtual_event = [&](int i) {
+        if (frame)
+            return true;
+        if (!(file.has("tx_model") || file.has(event_key(i, "tx_model"))) || file.event_integer(i, "tx_model", 0) != 3)
+            return false;
+        for (const char *key : virtual_keys)
+            if (file.has(key) || file.has(event_key(i, key)))
+                return true;
+        return false;
+    };
+    sc.tx_window = frame || file.has("tx_window") || file.has("tx_window1");
+    for (int i = 0; i < total; ++i)
+        sc.tx_window = sc.tx_window || virtual_event(i);
+    if (sc.tx_window && !build_tx_window(file, sc, rng, error))
+        return false;
+    sc.clamp_free = file.integer("rtb_clamp_free", 0) != 0;
+    sc.min_silent = file.integer("min_masked_out", 0);
 
     sc.afe_groups = int(file.integer("afe_groups", envelope ? std::min(groups_used, sc.cycles) : groups_used));
     sc.amplitude = int(file.integer("amplitude", 2000));
@@ -646,7 +728,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     };
 
     uint64_t cursor = 0x200000000ull + 16 * (rng() % 128);
-    std::vector<std::vector<uint64_t>> set_lines;
+    std::optional<std::vector<uint64_t>> set_lines[4];
+    int latest_lines = 0;
     std::set<uint64_t> initialised;
 
     for (int i = 0; i < total; ++i) {
@@ -665,7 +748,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 draw_event(i, set_index == 0);
             plan = EventPlan();
 
-            beams = int(limit_or(leader, "beams", build.beams_max(), 8));
+            beams = frame ? frame_width : int(limit_or(leader, "beams", build.beams_max(), 8));
             const int groups = groups_of(leader);
             const std::string tx = file.event_text(leader, "tx", "");
             const bool iq = randomize && !file.has("mode") ? drawn[leader]["iq"] != 0
@@ -780,10 +863,101 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 plan.beams.push_back(w);
             }
 
+            // Model 3: the event's beams are lines of its transmit beam, and the transmit axis runs
+            // through the middle of them
+            if (virtual_event(i)) {
+                plan.virtual_fields = true;
+                const int line_count = frame ? frame_lines : beams;
+                const int first = frame ? (i % per_frame) * frame_step : 0;
+                const double angle_step = file.event_number(i, "line_angle", 0.5) * M_PI / 180;
+                const double spacing =
+                    file.event_number(i, "line_spacing", convex ? array.pitch / 2 : phased ? 0.0 : 0.3);
+                struct Line {
+                    double x, z, angle, aperture, drift;
+                };
+                auto line_at = [&](double place) {
+                    Line line{centre.x, 0.0, beam_steer, centre.x, 0.0};
+                    if (convex) {
+                        const double arc = centre.normal + place * spacing / array.radius;
+                        line.x = array.radius * std::sin(arc) + array.shift;
+                        line.z = array.radius * (std::cos(arc) - 1.0) + array.depth;
+                        line.aperture = array.radius * arc + array.shift;
+                        line.angle = arc + beam_steer;
+                    } else if (phased) {
+                        line.angle = beam_steer + place * angle_step;
+                    } else {
+                        line.x = centre.x + pick_number(i, "tx_origin_x", 0.0) + place * spacing;
+                        line.aperture = line.x;
+                        line.drift = std::sin(beam_steer);
+                    }
+                    return line;
+                };
+                const double middle_line = (line_count - 1) / 2.0;
+                for (int b = 0; b < beams; ++b) {
+                    const Line line = line_at(first + b - middle_line);
+                    const double drift = file.has("ap_drift") || file.has(event_key(i, "ap_drift"))
+                                             ? file.event_number(i, "ap_drift", 0.0)
+                                             : line.drift;
+                    auto &w = plan.beams[size_t(b)];
+                    w[0] = q12(line.x);
+                    w[1] = q12(line.z);
+                    w[2] = pack_unit_direction(line.angle);
+                    w[3] = q12(line.aperture + ap_shift);
+                    w[4] = uint32_t(q15(drift)) & 0xFFFF;
+                }
+                const Line axis = line_at(first + (beams - 1) / 2.0 - middle_line);
+                h[5] = pack_unit_direction(axis.angle + steer - beam_steer);
+                h[6] = q12(axis.x);
+                h[7] = q12(axis.z);
+
+                // Line spacing grows with depth on a sector or a convex array
+                const double growth = file.event_number(i, "spacing_growth", convex   ? spacing / array.radius
+                                                                              : phased ? angle_step
+                                                                                       : 0.0);
+                const double focus = file.event_number(i, "focus", 30.0);
+                const double focal_spacing = spacing + growth * focus;
+                const int lines = int(file.event_integer(i, "lines_per_event", beams));
+                const double slope = file.event_number(i, "tx_slope", 1.0 / 3);
+                const double zone = std::min(lines * focal_spacing / (2 * slope), focus);
+                h[0] = (h[0] & ~(3u << 11)) | 3u << 11;
+                h[15] = q12(focus);
+                h[16] = q12(file.event_number(i, "zone", zone));
+                h[17] = uint32_t(std::min(65535.0, std::round(slope * 32768))) | (uint32_t(lines) & 0x3F) << 16;
+                h[18] = q12(file.event_number(i, "focal_width", 1.5 * focal_spacing));
+                h[19] = q12(spacing);
+                h[20] = uint32_t(std::llround(growth * (1 << 20))) & 0xFFFFF;
+            }
+
+            // Per-beam write or accumulate, set identifier and compounding index
+            const bool per_beam = file.event_integer(i, "per_beam", frame ? 1 : 0) != 0;
+            h[0] |= uint32_t(file.event_integer(i, "set", 0) & 3) << 20 | uint32_t(per_beam) << 19;
+            if (frame)
+                h[0] = (h[0] & 0x00FFFFFFu) | uint32_t(i % per_frame ? 1 : 0) << 24;
+            if (file.has("index") || file.has(event_key(i, "index")))
+                h[0] = (h[0] & 0x00FFFFFFu) | uint32_t(file.event_integer(i, "index", 0) & 0xFF) << 24;
+            const std::string modes = file.event_text(i, "beam_modes", "");
+            if (per_beam || !modes.empty()) {
+                plan.beam_modes = true;
+                for (int b = 0; b < beams; ++b) {
+                    char mode = modes.empty() ? 'w' : modes[size_t(b) % modes.size()];
+                    if (frame && modes.empty()) {
+                        // The first event of the frame that forms a line writes it
+                        const int line = (i % per_frame) * frame_step + b;
+                        const int first_event = std::max(0, (line - frame_width + frame_step) / frame_step);
+                        mode = i % per_frame == first_event ? 'w' : 'a';
+                    }
+                    if (mode != 'w' && mode != 'a') {
+                        *error = "beam_modes takes w and a only";
+                        return false;
+                    }
+                    plan.beams[size_t(b)][7] = mode == 'a';
+                }
+            }
+
             // Transmit model field as the case gives it, reserved code 3 included. The model's own
             // descriptor check then decides whether the event is invalid.
-            if (file.has("tx_model") || file.has(event_key(i, "tx_model"))) {
-                h[0] = (h[0] & ~(3u << 11)) | (uint32_t(file.event_integer(i, "tx_model", 0)) & 3u) << 11;
+            if (plan.virtual_fields || file.has("tx_model") || file.has(event_key(i, "tx_model"))) {
+                h[0] = (h[0] & ~(3u << 11)) | (uint32_t(file.event_integer(i, "tx_model", (h[0] >> 11) & 3)) & 3u) << 11;
                 Memory scratch;
                 for (int w = 0; w < 32; ++w)
                     scratch.write32(4 * w, h[w]);
@@ -845,18 +1019,24 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 plan.abort_behind_status = plan.abort_behind_status_set ? int(behind) : 0;
             }
             {
-                std::stringstream names(file.event_text(i, "expect", ""));
-                std::string item;
-                while (std::getline(names, item, ',')) {
-                    item = trim(item);
-                    if (item.empty())
-                        continue;
-                    if (!flag_names().count(item)) {
-                        *error = "unknown status flag " + item;
-                        return false;
+                // Status flags by name, separated by commas
+                auto flags = [&](const std::string &key, uint32_t *mask) {
+                    std::stringstream names(file.event_text(i, key, ""));
+                    std::string item;
+                    while (std::getline(names, item, ',')) {
+                        item = trim(item);
+                        if (item.empty())
+                            continue;
+                        if (!flag_names().count(item)) {
+                            *error = "unknown status flag " + item;
+                            return false;
+                        }
+                        *mask |= flag_names().at(item);
                     }
-                    plan.expect |= flag_names().at(item);
-                }
+                    return true;
+                };
+                if (!flags("expect", &plan.expect) || !flags("expect_not", &plan.expect_not))
+                    return false;
             }
 
             // A rated case keeps every valid event inside the envelope. Random draws leave a margin for
@@ -891,26 +1071,31 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
         if (!plan.invalid && plan.rating.lag == 0)
             plan.rating = rate_event(sc, plan);
 
-        // Lines, shared across a compounding set
+        // Lines, shared across a compounding set of one set identifier, or by every event of a frame
         std::vector<uint64_t> lines;
-        if (set_index == 0) {
-            for (int b = 0; b < std::max(beams, 1); ++b) {
+        const int set_id = int(plan.header[0] >> 20) & 3;
+        const bool new_lines = frame ? i == 0 : (plan.header[0] >> 24) == 0 || !set_lines[set_id];
+        if (new_lines) {
+            for (int b = 0; b < (frame ? frame_lines : std::max(beams, 1)); ++b) {
                 uint64_t address = cursor + 16 * (rng() % 128);
                 address += (sc.line_remainder + sc.line_modulo - address % sc.line_modulo) % sc.line_modulo;
                 lines.push_back(address);
                 cursor = (address + line_bytes + 64 + 15) & ~15ull;
             }
-            set_lines.push_back(lines);
+            set_lines[set_id] = lines;
+            latest_lines = set_id;
         } else {
-            lines = set_lines.back();
+            lines = frame ? *set_lines[latest_lines] : *set_lines[set_id];
         }
         for (uint64_t line : lines)
             if (initialised.insert(line).second)
                 for (uint32_t k = 0; k < line_bytes; k += 4)
                     sc.line_init.push_back({line + k, uint32_t(rng())});
+        const size_t first_line = frame ? size_t((i % per_frame) * frame_step) : 0;
         for (int b = 0; b < int(plan.beams.size()); ++b) {
-            plan.beams[b][5] |= uint32_t(lines[b % lines.size()]);
-            plan.beams[b][6] = uint32_t(lines[b % lines.size()] >> 32);
+            const uint64_t line = lines[(first_line + size_t(b)) % lines.size()];
+            plan.beams[b][5] |= uint32_t(line);
+            plan.beams[b][6] = uint32_t(line >> 32);
         }
         sc.events.push_back(plan);
     }
@@ -952,13 +1137,15 @@ void descriptor_words(const Scenario &sc, int event, std::vector<std::pair<uint6
         uint32_t value = plan.header[w];
         if (w >= 15)
             value = junk();
+        if (plan.virtual_fields && w >= 15 && w <= 20)
+            value = plan.header[w];
         words.push_back({base + 4 * w, value});
     }
     for (size_t b = 0; b < plan.beams.size(); ++b)
         for (int w = 0; w < 8; ++w) {
             uint32_t value = plan.beams[b][w];
             if (w == 7)
-                value = junk();
+                value = plan.beam_modes ? uint32_t(junk() & ~1u) | plan.beams[b][7] : junk();
             if (w == 6)
                 value |= junk() & 0xFFFFFF00u;
             words.push_back({base + 0x80 + 32 * b + 4 * w, value});
@@ -993,7 +1180,8 @@ bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, s
 
     for (int t = 0; t < kTables; ++t)
         for (int bank = 0; bank < 2; ++bank) {
-            const int words[] = {4 * build.channels_max(), 256, 128, 16, build.channels_max(), build.channels_max() / 32};
+            const int words[] = {4 * build.channels_max(), 256, 128, 16, build.channels_max(), build.channels_max() / 32,
+                                 256};
             sc.table[t][bank].assign(words[t], 0);
         }
     std::ifstream tables;

@@ -94,6 +94,9 @@ struct EventPlan {
     bool overrun = false;
     bool overrun_expected = false;  // from the channel memory lag, no write stall
     uint32_t expect = 0;            // status flags the model must report for this event
+    uint32_t expect_not = 0;        // status flags it must not report
+    bool virtual_fields = false;    // header words 15 to 20 hold transmit model 3 fields, not junk
+    bool beam_modes = false;        // beam word 7 holds the MODE bit, not junk
     int fire_delay = 0;             // cycles between the event being ready and its fire
     int fire_after_descriptor = -1;  // fire exactly this many cycles after its descriptor's last beat
     int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
@@ -112,6 +115,7 @@ struct Scenario {
     // Tables, both banks
     std::vector<uint32_t> table[kTables][2];
     ArrayShape array[2];
+    bool tx_window = false;         // table 6 is loaded and read back
 
     // Ring and events
     uint64_t ring_base = 0;
@@ -167,6 +171,8 @@ struct Scenario {
     int overrun_release = -1;       // cycles from the next fire to the end of an overrun's write hold
     int status_wait = 300;          // AWREADY low this long after a status write is held behind line writes
     int min_active = 0;
+    bool clamp_free = false;        // no step clamp on a weighted pair of a model 3 event
+    long long min_silent = 0;       // (beam, tile) pairs of model 3 events without transmit weight
     int max_active = 100;
     uint64_t line_modulo = 16;      // line addresses are line_remainder modulo line_modulo
     uint64_t line_remainder = 0;

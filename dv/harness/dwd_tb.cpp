@@ -1312,9 +1312,11 @@ void Bench::do_reset(int cycles) {
 }
 
 void Bench::load_tables() {
-    static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute};
+    static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow};
     for (int bank = 0; bank < 2; ++bank)
         for (int table : order) {
+            if (table == kTxWindow && !sc_.tx_window)
+                continue;
             const auto &words = sc_.table[table][bank];
             for (size_t w = 0; w < words.size(); ++w)
                 apb_write(reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w]);
@@ -1587,6 +1589,8 @@ void Bench::program(bool with_reset_fault) {
             wait_until("capture running", [&] { return g0_beats_ >= fired + plan.capture_offset + 20; });
             apb(true, reg::kTableBase + 0x4000u * kWindow + 0x2000u * bank, 0x1234);
             apb(false, reg::kTableBase + 0x4000u * kFir + 0x2000u * bank + 4, 0);
+            if (sc_.tx_window)
+                apb(true, reg::kTableBase + 0x4000u * kTxWindow + 0x2000u * bank + 8, 0x4321);
         }
 
         if (plan.overrun && sc_.overrun_release >= 0) {
@@ -1703,7 +1707,8 @@ void Bench::program(bool with_reset_fault) {
     for (int c = 0; c < sc_.build.channels_max(); ++c)
         apb_read(reg::kSatBase + 4 * c);
     for (int t = 0; t < kTables; ++t)
-        apb_read(reg::kTableBase + 0x4000u * t + 0x2000u * (t & 1));
+        if (t != kTxWindow || sc_.tx_window)
+            apb_read(reg::kTableBase + 0x4000u * t + 0x2000u * (t & 1));
     const bool irq_pin = out_.irq;
     const uint32_t status = apb_read(reg::kIrqStatus);
     const uint32_t enable = apb_read(reg::kIrqEnable);
@@ -1854,6 +1859,32 @@ void Bench::compare(const Results &results, bool complete) {
             error(text);
         }
     }
+    for (size_t i = 0; i < sc_.events.size() && i < results.events.size(); ++i) {
+        const uint32_t unwanted = sc_.events[i].expect_not & results.events[i].flags;
+        if (unwanted) {
+            std::snprintf(text, sizeof text, "event %zu completed with flags 0x%03x, the case forbids 0x%03x", i,
+                          results.events[i].flags, sc_.events[i].expect_not);
+            error(text);
+        }
+    }
+
+    // Model 3 events: the step clamp on weighted pairs, and beams that left a block on their transmit weight
+    uint64_t clamped = 0, silent = 0;
+    for (const EventReport &event : results.events) {
+        if (event.shape.rfind("model 3", 0) != 0)
+            continue;
+        std::printf("event slot %d: step clamp on %" PRIu64 " outputs of weighted pairs, %" PRIu64
+                    " beam tiles without transmit weight\n",
+                    event.ring_index, event.clamped, event.silent_blocks);
+        clamped += event.clamped;
+        silent += event.silent_blocks;
+    }
+    if (sc_.clamp_free && clamped)
+        error("the step clamp acted on " + std::to_string(clamped) + " outputs of model 3 pairs with weight");
+    if (silent < uint64_t(sc_.min_silent))
+        error(std::to_string(silent) + " beam tiles without transmit weight, the case expects at least " +
+              std::to_string(sc_.min_silent));
+
     // Share of non-zero words in each event's expected lines, so that a case cannot pass on silence
     for (size_t i = 0; i < sc_.events.size(); ++i) {
         const EventPlan &plan = sc_.events[i];
