@@ -265,6 +265,125 @@ static void focusing_reference() {
     }
 }
 
+// Sum of the transmit weights that the 16 events of a frame give one interior line, from 3 mm to
+// 2 z_f + 20 mm: a Hann window with hw_min of 1.5 line spacings keeps the ripple within 1.1
+static void transmit_weight_sum() {
+    Descriptor d = virtual_source_event();
+    d.count = 7168;
+    d.beam.clear();
+    for (int line = 0; line < 16; ++line) {
+        Beam beam;
+        beam.origin_x = int32_t(std::lround((1.35 + (line - 7.5) * 0.3) * 4096));
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    d.beams = 16;
+    d.focal_width = 1843;
+    TableBank tables;
+    tables.word[kTxWindow].resize(256);
+    for (int j = 0; j < 256; ++j)
+        tables.word[kTxWindow][j] = uint32_t(std::lround(65535 * std::pow(std::cos(M_PI * j / 512), 2)));
+    std::vector<double> sum(size_t(d.count), 0.0);
+    for (int b = 0; b < d.beams; ++b) {
+        std::vector<uint32_t> weight;
+        std::vector<uint8_t> silent;
+        transmit_weights(d, b, tables, weight, silent);
+        for (int n = 0; n < d.count; ++n)
+            sum[size_t(n)] += weight[size_t(n)] / 65536.0;
+    }
+    const int first = int(std::ceil(2 * 3.0 * d.scale / 1048576.0));
+    const auto range = std::minmax_element(sum.begin() + first, sum.end());
+    std::printf("transmit weight sum from 3 mm: %.3f to %.3f\n", *range.first, *range.second);
+    if (*range.second > 1.1 * *range.first) {
+        std::printf("FAIL transmit weight sum ripple %.3f\n", *range.second / *range.first);
+        ++failures;
+    }
+}
+
+// Model 3 delays against the exact reference of the focusing chapter: branch per tile, with the
+// zone tiles and offsets in double precision on the quantized inputs
+static void virtual_source_reference() {
+    Build build;
+    Descriptor d = virtual_source_event();
+    d.groups = 4;
+    d.count = 4096;
+    d.start = 20;
+    d.capture_offset = 5;
+    d.delay_adjust = -13;
+    d.beam.clear();
+    for (double x : {-2.25, -0.45, 1.05}) {
+        Beam beam;
+        beam.origin_x = int32_t(std::lround((1.35 + x) * 4096));
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    d.beams = int(d.beam.size());
+    TableBank tables;
+    const int channels = d.groups * build.lanes;
+    tables.word[kElement].assign(4 * build.channels_max(), 0);
+    for (int e = 0; e < channels; ++e)
+        tables.word[kElement][4 * e] = uint32_t(std::lround((e - 31.5) * 0.3 * 4096)) & 0xFFFFF;
+
+    const double s = d.scale / 1048576.0;
+    const double us = d.tx_sin / 32768.0, uc = d.tx_cos / 32768.0;
+    const double zf = s * d.focus / 4096.0, zone = s * d.zone / 4096.0;
+    const double fx = s * d.tx_origin_x / 4096.0 + zf * us, fz = s * d.tx_origin_z / 4096.0 + zf * uc;
+    const int tiles = (d.count + 63) / 64;
+    long equal = 0, total = 0, worst = 0;
+    for (int b = 0; b < d.beams; ++b) {
+        const Beam &beam = d.beam[size_t(b)];
+        std::vector<uint32_t> delay;
+        focus_delays(d, b, tables, build, delay);
+        auto point = [&](int n, double *px, double *pz) {
+            const double t = (d.start + n) / 2.0;
+            *px = s * beam.origin_x / 4096.0 + t * beam.dir_sin / 32768.0;
+            *pz = s * beam.origin_z / 4096.0 + t * beam.dir_cos / 32768.0;
+        };
+        auto along = [&](int n) {
+            double px, pz;
+            point(n, &px, &pz);
+            return (px - fx) * us + (pz - fz) * uc;
+        };
+        auto distance = [&](int n) {
+            double px, pz;
+            point(n, &px, &pz);
+            return std::hypot(px - fx, pz - fz);
+        };
+        int near_tiles = 0, far_tile = 0;
+        while (near_tiles < tiles && along(64 * (near_tiles + 1)) <= -zone)
+            ++near_tiles;
+        far_tile = near_tiles;
+        while (far_tile < tiles && along(64 * far_tile) < zone)
+            ++far_tile;
+        const double near_offset = distance(64 * near_tiles) + along(64 * near_tiles);
+        const double far_offset = distance(64 * far_tile) - along(64 * far_tile);
+        for (int n = 0; n < d.count; ++n) {
+            const int tile = n / 64;
+            const double tx = tile < near_tiles ? zf - distance(n) + near_offset
+                              : tile >= far_tile ? zf + distance(n) - far_offset
+                                                 : zf + along(n);
+            double px, pz;
+            point(n, &px, &pz);
+            for (int c = 0; c < channels; ++c) {
+                const double ex = s * sign_extend(tables.word[kElement][4 * c], 20) / 4096.0;
+                const double value = tx + std::hypot(px - ex, pz) + d.delay_adjust / 16.0 - d.capture_offset;
+                const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
+                const long diff = std::labs(exact - long(delay[size_t(n) * channels + c]));
+                worst = std::max(worst, diff);
+                equal += diff == 0;
+                ++total;
+            }
+        }
+    }
+    if (worst > 1 || equal < total * 999 / 1000) {
+        std::printf("FAIL model 3 against double precision: %ld of %ld equal, worst %ld\n", equal, total, worst);
+        ++failures;
+    }
+    std::printf("model 3 against double precision: %ld of %ld delays equal, worst %ld step\n", equal, total, worst);
+}
+
 // Near-skin geometries: stepped delays against round(16 * delay) in double precision
 
 struct Geometry {
@@ -781,6 +900,8 @@ int main(int argc, char **argv) {
     study_delays(study);
     focusing_example();
     virtual_source_example();
+    virtual_source_reference();
+    transmit_weight_sum();
     focusing_reference();
     near_skin_accuracy();
     apodization_example();
