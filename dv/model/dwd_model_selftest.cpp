@@ -215,7 +215,29 @@ static void virtual_source_example() {
     expect("drain bypass", drain_weight(-1000001, 65536), -1000001);
 }
 
-// Stepped delays against round(16 * delay) in double precision, plane wave, every pair
+// Stepped delays against round(16 * delay) in double precision, ties up and clamped to 20 bits
+struct ExactTally {
+    long equal = 0, total = 0, worst = 0;
+
+    void add(double value, uint32_t delay) {
+        const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
+        const long diff = std::labs(exact - long(delay));
+        worst = std::max(worst, diff);
+        equal += diff == 0;
+        ++total;
+    }
+
+    void check(const char *what) const {
+        std::printf("%s against double precision: %ld of %ld delays equal, worst %ld step\n", what, equal, total,
+                    worst);
+        if (worst > 1 || equal < total * 999 / 1000) {
+            std::printf("FAIL %s against double precision\n", what);
+            ++failures;
+        }
+    }
+};
+
+// Plane wave, every pair
 static void focusing_reference() {
     Build build;
     Descriptor d;
@@ -242,7 +264,7 @@ static void focusing_reference() {
     std::vector<uint32_t> delay;
     focus_delays(d, 0, tables, build, delay);
 
-    long equal = 0, total = 0, worst = 0;
+    ExactTally tally;
     const double s = d.scale / 1048576.0;
     for (int n = 0; n < d.count; ++n)
         for (int c = 0; c < channels; ++c) {
@@ -252,17 +274,9 @@ static void focusing_reference() {
             const double ex = s * sign_extend(tables.word[kElement][4 * c], 20) / 4096.0;
             const double r = std::hypot(px - ex, pz);
             const double tx = px * d.tx_sin / 32768.0 + pz * d.tx_cos / 32768.0;
-            const double value = tx + r + d.delay_adjust / 16.0 - d.capture_offset;
-            const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
-            const long diff = std::labs(exact - long(delay[size_t(n) * channels + c]));
-            worst = std::max(worst, diff);
-            equal += diff == 0;
-            ++total;
+            tally.add(tx + r + d.delay_adjust / 16.0 - d.capture_offset, delay[size_t(n) * channels + c]);
         }
-    if (worst > 1 || equal < total * 999 / 1000) {
-        std::printf("FAIL focusing against double precision: %ld of %ld equal, worst %ld\n", equal, total, worst);
-        ++failures;
-    }
+    tally.check("plane wave");
 }
 
 // Sum of the transmit weights that the 16 events of a frame give one interior line, from 3 mm to
@@ -331,7 +345,7 @@ static void virtual_source_reference() {
     const double zf = s * d.focus / 4096.0, zone = s * d.zone / 4096.0;
     const double fx = s * d.tx_origin_x / 4096.0 + zf * us, fz = s * d.tx_origin_z / 4096.0 + zf * uc;
     const int tiles = (d.count + 63) / 64;
-    long equal = 0, total = 0, worst = 0;
+    ExactTally tally;
     for (int b = 0; b < d.beams; ++b) {
         const Beam &beam = d.beam[size_t(b)];
         std::vector<uint32_t> delay;
@@ -368,20 +382,12 @@ static void virtual_source_reference() {
             point(n, &px, &pz);
             for (int c = 0; c < channels; ++c) {
                 const double ex = s * sign_extend(tables.word[kElement][4 * c], 20) / 4096.0;
-                const double value = tx + std::hypot(px - ex, pz) + d.delay_adjust / 16.0 - d.capture_offset;
-                const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
-                const long diff = std::labs(exact - long(delay[size_t(n) * channels + c]));
-                worst = std::max(worst, diff);
-                equal += diff == 0;
-                ++total;
+                tally.add(tx + std::hypot(px - ex, pz) + d.delay_adjust / 16.0 - d.capture_offset,
+                          delay[size_t(n) * channels + c]);
             }
         }
     }
-    if (worst > 1 || equal < total * 999 / 1000) {
-        std::printf("FAIL model 3 against double precision: %ld of %ld equal, worst %ld\n", equal, total, worst);
-        ++failures;
-    }
-    std::printf("model 3 against double precision: %ld of %ld delays equal, worst %ld step\n", equal, total, worst);
+    tally.check("model 3");
 }
 
 // Near-skin geometries: stepped delays against round(16 * delay) in double precision
@@ -886,6 +892,118 @@ static void abort_status_issue() {
     }
 }
 
+// Two compounding sets interleaved, with a failure in set 1, and an index-0 event whose first beam
+// accumulates by its MODE word while its twin beam writes
+static void sets_and_modes() {
+    struct Ramp : StreamSource {
+        int adc(int channel, uint64_t t) const override { return int((channel * 37 + t * 101) % 2001) - 1000; }
+    } ramp;
+    const uint64_t ring = 0x100000000ull;
+    const uint64_t line_a = 0x200000000ull, line_b = 0x200001000ull, line_c = 0x200002000ull, line_d = 0x200003000ull;
+    const uint32_t initial = 0x01000000;
+    std::vector<Txn> log;
+    uint64_t cycle = 0, sample = 0;
+    auto add = [&](Op op, uint64_t address = 0, uint32_t data = 0) {
+        Txn t;
+        t.op = op;
+        t.cycle = cycle;
+        t.sample_time = sample;
+        t.samples_before = sample;
+        t.address = address;
+        t.data = data;
+        log.push_back(t);
+        cycle += 2;
+    };
+    auto table = [&](int code, int word, uint32_t value) {
+        add(Op::ApbWrite, reg::kTableBase + 0x4000u * uint32_t(code) + 4u * uint32_t(word), value);
+    };
+
+    // Tables of bank 0: eight elements 0.3 mm apart, flat window, a FIR that passes tap 3
+    const Build build;
+    for (int e = 0; e < build.lanes; ++e) {
+        const uint32_t x = uint32_t(std::lround((e - 3.5) * 0.3 * 4096)) & 0xFFFFF;
+        table(kElement, 4 * e, x);
+        table(kElement, 4 * e + 2, x);
+        table(kElement, 4 * e + 3, 32767u << 16);
+        table(kTrim, e, 4096u << 16);
+    }
+    for (int k = 0; k < 256; ++k)
+        table(kWindow, k, 65535);
+    for (int phase = 0; phase < 16; ++phase)
+        table(kFir, 8 * phase + 3, 32767);
+
+    // Set, index, per-beam bit and the lines of each beam with its MODE word
+    struct Plan {
+        int set, index;
+        bool valid, per_beam;
+        std::vector<std::pair<uint64_t, uint32_t>> beams;
+    };
+    const Plan plans[] = {
+        {1, 0, false, false, {}},
+        {0, 0, true, true, {{line_a, 1}, {line_b, 0}}},
+        {1, 1, true, false, {{line_c, 0}}},
+        {0, 1, true, false, {{line_d, 0}}},
+        {1, 0, true, false, {{line_c, 0}}},
+        {1, 1, true, false, {{line_c, 0}}},
+    };
+    const int events = int(sizeof plans / sizeof plans[0]);
+    add(Op::ApbWrite, reg::kRingBaseLo, uint32_t(ring));
+    add(Op::ApbWrite, reg::kRingBaseHi, uint32_t(ring >> 32));
+    add(Op::ApbWrite, reg::kRingSize, uint32_t(events + 1));
+    for (int n = 0; n < 16; ++n)
+        add(Op::MemWrite, line_a + 4 * n, initial);
+    for (int i = 0; i < events; ++i) {
+        const Plan &plan = plans[i];
+        const uint64_t slot = ring + 2048ull * i;
+        const uint32_t beams = uint32_t(plan.beams.size());
+        const uint32_t words[] = {beams | 1u << 6 | uint32_t(plan.per_beam) << 19 | uint32_t(plan.set) << 20 |
+                                      uint32_t(plan.index) << 24,
+                                  64u << 16, 15, 16, 27262976, 32767u << 16, 0, 0, 0, 0, 0, 16384, 4096, 0, 256};
+        for (int w = 0; w < 15; ++w)
+            add(Op::MemWrite, slot + 4 * w, words[w]);
+        for (uint32_t b = 0; b < beams; ++b) {
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 8, 32767u << 16);
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 20, uint32_t(plan.beams[b].first));
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 24, uint32_t(plan.beams[b].first >> 32));
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 28, plan.beams[b].second);
+        }
+    }
+    add(Op::ApbWrite, reg::kRingTail, uint32_t(events));
+    add(Op::ApbWrite, reg::kCtrl, 1);
+    for (int i = 0; i < events; ++i) {
+        const uint64_t slot = ring + 2048ull * i;
+        add(Op::FetchStart, slot);
+        add(Op::FetchDone, slot);
+        cycle += 10;
+        add(Op::Fire);
+        sample += 100;
+        add(Op::StatusIssued, slot + 0x70);
+        add(Op::StatusSeen, slot + 0x70);
+    }
+    add(Op::Quiesce);
+
+    Model model(build, ramp);
+    const Results results = model.run(log);
+    if (results.events.size() != size_t(events)) {
+        expect("events of the set test", (long long)results.events.size(), events);
+        return;
+    }
+    const uint32_t broken[] = {0, 0, kCompoundBroken, 0, 0, 0};
+    for (int i = 0; i < events; ++i) {
+        expect("INVALID of the set test", (results.events[i].flags & kInvalid) != 0, !plans[i].valid);
+        expect("COMPOUND_BROKEN by set", results.events[i].flags & kCompoundBroken, broken[i]);
+    }
+
+    // Line A took the initial word plus the value that its twin wrote on line B
+    bool any = false;
+    for (int n = 0; n < 16; ++n) {
+        const int32_t twin = int32_t(results.memory.read32(line_b + 4 * n));
+        any |= twin != 0;
+        expect("accumulated MODE word", int32_t(results.memory.read32(line_a + 4 * n)), int32_t(initial) + twin);
+    }
+    expect("set test lines not zero", any, 1);
+}
+
 int main(int argc, char **argv) {
     std::string study = std::string(__FILE__).substr(0, std::string(__FILE__).rfind('/') + 1) +
                         "../tests/cases/focus_study_delays.txt";
@@ -908,6 +1026,7 @@ int main(int argc, char **argv) {
     arithmetic_examples();
     nco_example();
     abort_status_issue();
+    sets_and_modes();
     std::printf("%s\n", failures ? "model self-test failed" : "model self-test passed");
     return failures ? 1 : 0;
 }
