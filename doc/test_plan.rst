@@ -619,3 +619,166 @@ Design review cases
      - ``focus-study`` (with ``--sweep``), ``model_selftest``,
        ``top_near_skin_*`` (pairs either side of the near limit, several
        passes, n0 of 63 and 64), ``delay_accuracy.py`` on the lines from output 0
+
+Retrospective transmit focusing
+-------------------------------
+
+Retrospective transmit focusing is verified the way release 1.0 is. The
+top-level testbench compares every line word, status record and register
+answer with the reference model, which now covers transmit model 3, the
+transmit weight and its multiply at the tile drain, transmit window table 6,
+per-beam write or accumulate, one broken bit per set identifier and the
+validation of model 3 descriptors. Expected values still come only from the
+model, written from ``focusing.rst`` "Transmit model 3" and
+``apodization.rst`` "Transmit weight".
+
+The case keys of the feature (``focus``, ``zone``, ``tx_slope``,
+``lines_per_event``, ``focal_width``, ``line_spacing``, ``line_angle``,
+``spacing_growth``, ``per_beam``, ``beam_modes``, ``set``, ``index``,
+``tx_window``, ``tx_window1`` and the frame keys ``rtb_frame``,
+``rtb_lines``, ``rtb_step``, ``rtb_frames``) are listed in
+``dv/README.rst``. A frame steps its events across a set of image lines by
+``rtb_step`` lines. Each event's beams are the ``M`` lines of its transmit
+beam, with its transmit axis through the middle of them, and a line shared
+by several events sits at one address. The first event of the frame that
+forms a line writes it and the later ones accumulate, through the MODE word
+with CONTROL bit 19 set, and the first event of every frame has compounding
+index 0. Directions of model 3 events are rounded so that ``sin^2 + cos^2``
+stays at or below ``2^30``.
+
+A case that gives none of these keys gets the stimulus of release 1.0, with
+the junk of that release in header words 15 to 27 and in beam word 7. On the
+small build ``top_random_1``, ``top_compound_broken`` and
+``top_iq_decimation`` print the same log with the model of this feature as
+with the model of release 1.0.
+
+Checks
+~~~~~~
+
+Three keys keep an RTB case from passing on something it was not written
+for. The testbench prints, for every model 3 event, how many outputs of
+pairs with receive and transmit weight the model's step clamp changed, and
+how many (beam, tile) pairs had a transmit weight of zero at all three
+anchors.
+
+=====================  =====================================================
+key                    the case fails when
+=====================  =====================================================
+``rtb_clamp_free``     the step clamp changed any such output
+``eN.expect_not``      event ``N`` completes with one of the flags named
+``min_masked_out``     fewer (beam, tile) pairs than this left the mask
+=====================  =====================================================
+
+Model self-test
+~~~~~~~~~~~~~~~
+
+``make run-model_selftest`` checks the model of the feature against values
+worked out from the specification, not from the model itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - check
+     - result
+   * - model 3 example of ``focusing.rst`` (60 MSPS, 1,350 m/s, focus 30 mm,
+       ``Z`` = 7.2 mm, beam 2.25 mm off the axis)
+     - ``zf``, ``Zs``, ``sx``, ``du``, ``Kin = 31``, ``Kfar = 52``,
+       ``e-``, ``e+`` and both ``VT`` values equal the chapter
+   * - transmit weight on the same geometry (16 lines 0.3 mm apart,
+       ``k = 1/3``, ``hw_min`` = 0.46 mm, Hann over ``|u|``), worked out by
+       hand from the chapter's formulas
+     - anchor weights 7,880, 7,880 and 8,131 in tile 31, stepped values
+       equal. The beam 2.25 mm off the axis has weight 79 at the skin and
+       none in tile 41 (mask)
+   * - drain multiply of ``s = -1,000,001`` by 40,000
+     - -610,352
+   * - model 3 delays of three lines (2.25, 0.45 and 1.05 mm off the axis)
+       on 64 channels over 4,096 outputs against the exact reference of
+       ``focusing.rst``
+     - 786,339 of 786,432 equal (99.988 %), none off by more than one step
+   * - sum of the transmit weights of the 16 events that reach one interior
+       line of a frame, from 3 mm to ``2 z_f + 20`` mm
+     - 0.984 to 1.007
+   * - validation: ``M`` of 0 and 33, ``z_f`` or ``Z`` of 0, a direction
+       longer than one (8,917, 31,532), ``du`` one step below the
+       8-degree limit
+     - INVALID, and the same event at the limit is valid
+   * - two sets interleaved, set 1 starting with an INVALID event, and an
+       index-0 event whose first beam accumulates by its MODE word
+     - COMPOUND_BROKEN only on the next event of set 1, and the
+       accumulated line equals its initial words plus its twin's values
+
+Cases
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 58 36
+
+   * - id
+     - what it checks
+     - case
+   * - V1
+     - Lines off the transmit axis cross the focal zone (linear array,
+       60 MSPS, ``Z`` = 3 mm, a line 0.45 mm off the focus). Bit-exact
+       lines, and the model's step clamp never acts on a pair with receive
+       and transmit weight (``rtb_clamp_free``).
+     - ``top_rtb_offaxis_zone``
+   * - V2
+     - Sixteen lines 0.3 mm apart in two passes, focus 30 mm at 30 MSPS.
+       No SPREAD, and beams without transmit weight over whole tiles leave
+       the mask (``min_masked_out``).
+     - ``top_rtb_two_pass_30``
+   * - V3
+     - RTB frames with a MISSED event and with an OVERRUN event in the
+       middle. Every event completes, COMPOUND_BROKEN follows on the rest
+       of that frame only, and the next frame is exact.
+     - ``top_rtb_frame_missed``, ``top_rtb_frame_overrun``
+   * - V4
+     - RTB events in set 1 interleaved with plane-wave events in set 0, with
+       a failure in each set. COMPOUND_BROKEN follows each event's own set.
+     - ``top_rtb_sets_interleaved``
+   * - V5
+     - A frame of short accumulating RF lines (64 outputs at 60 MSPS) and
+       then a write-mode frame into the same lines at 480 cycles of
+       latency. Every compounding read and write lands in event order.
+     - ``top_rtb_short_accumulate``
+   * - V6
+     - The transmit window bank is swapped between frames, and an APB
+       access to the bank in use fails with PSLVERR.
+     - ``top_rtb_window_swap``
+   * - V7
+     - RTB events back to back with events of release 1.0 (plane, focused
+       and diverging, per-beam modes on a plane wave). The release events
+       stay exact.
+     - ``top_rtb_mixed_release``
+   * -
+     - RTB in IQ mode with decimation, a zone edge inside a block, an abort
+       in the middle of a frame, a phased sector.
+     - ``top_rtb_iq``, ``top_rtb_zone_in_block``, ``top_rtb_abort_frame``,
+       ``top_rtb_phased``
+   * - W1
+     - A pass at 60 MSPS with ``Z = z_f`` and without SPREAD, and the same
+       event with the recommended ``Z`` and the SPREAD count the model
+       gives.
+     - ``top_rtb_spread_64x16``, ``top_rtb_spread_flagged``
+   * - W4
+     - Short lines at the cost limit with 480 cycles of latency, no growing
+       backlog.
+     - ``top_rtb_rate_short_16x160``
+   * -
+     - Rated frames, linear and sector, for ``make test-rate``.
+     - ``top_rate_rtb_*``, ``top_rtb_rate_short_*``
+   * -
+     - A short frame of three events on the small build, written to try the
+       harness keys before the RTL of the feature existed.
+     - ``top_rtb_smoke``
+
+Status
+~~~~~~
+
+The model self-test passes. ``top_rtb_smoke`` was run against the RTL of
+release 1.0, where every model 3 event is INVALID and table 6 is not mapped,
+so it fails there. No RTB case has yet been compared with an RTL that
+implements the feature.
