@@ -837,8 +837,11 @@ void Model::process(Event &event) {
                 for (int n = 0; n < count_n; ++n)
                     for (int c = 0; c < channels; ++c) {
                         const size_t k = size_t(n) * channels + c;
-                        std::fprintf(dump_, "%d %d %d %d %u %u %u %u\n", event.ring_index, beams[u], n, c,
-                                     delay[u][k], weight[u][k], mask[u][size_t(n / 64) * channels + c], transmit[n]);
+                        std::fprintf(dump_, "%d %d %d %d %u %u %u", event.ring_index, beams[u], n, c, delay[u][k],
+                                     weight[u][k], mask[u][size_t(n / 64) * channels + c]);
+                        if (dump_transmit_)
+                            std::fprintf(dump_, " %u", transmit[n]);
+                        std::fputc('\n', dump_);
                     }
         }
 

@@ -315,7 +315,11 @@ public:
 
     Results run(const std::vector<Txn> &log);
 
-    void set_dump(FILE *dump) { dump_ = dump; }
+    // The transmit weight goes into an eighth column when asked for, so that dumps of release 1.0 keep seven
+    void set_dump(FILE *dump, bool transmit_weight = false) {
+        dump_ = dump;
+        dump_transmit_ = transmit_weight;
+    }
 
     static int32_t nco_cos(int index);
     static int32_t nco_sin(int index);
@@ -390,6 +394,7 @@ private:
     const StreamSource &stream_;
     Rules rules_;
     FILE *dump_ = nullptr;
+    bool dump_transmit_ = false;
 
     Memory memory_;
     TableBank bank_[2];
