@@ -1195,6 +1195,7 @@ bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, s
             return false;
         }
         sc.table[code][bank][word] = uint32_t(std::stoul(value, nullptr, 16));
+        sc.tx_window = sc.tx_window || code == kTxWindow;
     }
 
     sc.events.assign(events, EventPlan());
@@ -1215,13 +1216,17 @@ bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, s
     std::mt19937_64 rng(7);
     for (int e = 0; e < events; ++e) {
         EventPlan &plan = sc.events[e];
+        // Words that the folder gives from the reserved range of release 1.0 are written as given
         for (int w = 0; w < 32; ++w)
             plan.header[w] = slot_words[e].count(w) ? slot_words[e][w] : 0;
+        for (int w = 15; w <= 20; ++w)
+            plan.virtual_fields = plan.virtual_fields || slot_words[e].count(w);
         const int beams = int(plan.header[0] & 0x3F);
         for (int b = 0; b < beams; ++b) {
             std::array<uint32_t, 8> beam{};
             for (int w = 0; w < 8; ++w)
                 beam[w] = slot_words[e].count(32 + 8 * b + w) ? slot_words[e][32 + 8 * b + w] : 0;
+            plan.beam_modes = plan.beam_modes || slot_words[e].count(32 + 8 * b + 7);
             plan.beams.push_back(beam);
         }
         plan.capture_offset = int(plan.header[1] & 0xFFFF);

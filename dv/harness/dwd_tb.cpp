@@ -1997,7 +1997,7 @@ int Bench::run() {
         dump = std::fopen(path.c_str(), "w");
         if (!dump)
             error("cannot write " + path);
-        model.set_dump(dump);
+        model.set_dump(dump, sc_.tx_window);
     }
     const Results results = model.run(log_);
     if (dump)
