@@ -1361,6 +1361,15 @@ void Bench::apb_error_checks() {
     apb(false, reg::kBuild + 2, 0);
     apb(false, reg::kTableBase + 0x4000 * 2 + 4, 0);
     apb(true, reg::kCounterBase + 8, 0x55, 0);
+
+    // Table 6 ends at word 255 of each bank, and nothing is mapped from 0x2C000
+    if (sc_.tx_window) {
+        apb(false, reg::kTableBase + 0x4000 * kTxWindow + 4 * 256, 0);
+        apb(true, reg::kTableBase + 0x4000 * kTxWindow + 0x2000 + 4 * 256, 0);
+        apb(true, reg::kTableBase + 0x4000 * kTxWindow + 0x2000 + 4, 0x1234, 0x3);
+        apb(false, reg::kTableBase + 0x4000 * kTables, 0);
+        apb(true, reg::kTableBase + 0x4000 * kTables + 0x3FFC, 0);
+    }
 }
 
 void Bench::program(bool with_reset_fault) {
