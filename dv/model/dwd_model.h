@@ -284,7 +284,7 @@ struct EventReport {
     uint32_t fire_seq = 0;
     uint32_t spread = 0;
     // Model 3 outputs of pairs with receive and transmit weight where the step clamp acted, and
-    // (beam, block) pairs that left the activity mask on a zero transmit weight
+    // (beam, tile) pairs that left the activity mask on a zero transmit weight
     uint64_t clamped = 0;
     uint64_t silent_blocks = 0;
     std::string shape;
