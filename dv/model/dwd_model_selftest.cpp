@@ -112,7 +112,132 @@ static void focusing_example() {
         expect("focusing delay", delay[size_t(14 + i) * channels], wanted[i]);
 }
 
-// Stepped delays against round(16 * delay) in double precision, plane wave, every pair
+// Transmit model 3 example of the focusing chapter, and a transmit weight worked out by hand on it
+static Descriptor virtual_source_event() {
+    Descriptor d;
+    d.beams = 2;
+    d.groups = 1;
+    d.tx_model = 3;
+    d.count = 64 * 60;
+    d.scale = 46603378;
+    d.tx_sin = 0;
+    d.tx_cos = 32767;
+    d.tx_origin_x = 5530;
+    d.focus = 122880;
+    d.zone = 29491;
+    d.tx_slope = 10923;
+    d.tx_lines = 16;
+    d.focal_width = 1884;
+    d.line_spacing = 1229;
+    for (int32_t x : {-3686, 4301}) {
+        Beam beam;
+        beam.origin_x = x;
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    return d;
+}
+
+static void virtual_source_example() {
+    const Descriptor d = virtual_source_event();
+    const VirtualBeam v = virtual_beam(d, 0);
+    expect("model 3 zf", v.zf, 87381334);
+    expect("model 3 Zs", v.zs, 20971378);
+    expect("model 3 sx", v.sx, -6553600);
+    expect("model 3 du", v.du, 1073676289);
+    expect("model 3 Kin", v.near_tiles, 31);
+    expect("model 3 Kfar", v.far_tile, 52);
+    expect("model 3 e-", v.near_offset, 940950);
+    expect("model 3 e+", v.far_offset, 969980);
+    expect("model 3 near VT", virtual_term(v, d.beam[0], 30, 1984).value, 133146783744LL);
+    expect("model 3 zone VT", virtual_term(v, d.beam[0], 31, 1984).value, 133146783018LL);
+
+    // Hann over |u|, 16 lines 0.3 mm apart, k = 1/3, hw_min = 0.46 mm. The second beam is one line off the axis.
+    TableBank tables;
+    tables.word[kTxWindow].resize(256);
+    for (int j = 0; j < 256; ++j)
+        tables.word[kTxWindow][j] = uint32_t(std::lround(65535 * std::pow(std::cos(M_PI * j / 512), 2)));
+    std::vector<uint32_t> weight;
+    std::vector<uint8_t> silent;
+    transmit_weights(d, 1, tables, weight, silent);
+    expect("transmit weight at 1984", weight[1984], 7880);
+    expect("transmit weight at 2016", weight[2016], 7880);
+    expect("transmit weight at 2024", weight[2024], 7943);
+    expect("transmit weight at 2048", weight[2048], 8131);
+
+    // The beam 2.25 mm off the axis keeps a weight near the skin and has none around the focus
+    transmit_weights(d, 0, tables, weight, silent);
+    expect("transmit weight near the skin", weight[10], 79);
+    expect("beam silent in tile 0", silent[0], 0);
+    expect("beam silent in tile 41", silent[41], 1);
+    expect("transmit weight at the focus", weight[41 * 64 + 5], 0);
+
+    // Validation of model 3 fields
+    Build build;
+    Descriptor valid = virtual_source_event();
+    valid.cycles = 16;
+    valid.capture_length = 100;
+    valid.ap_slope = 10923;
+    expect("model 3 event valid", validate_descriptor(valid, build, nullptr), 1);
+    Descriptor broken = valid;
+    broken.tx_lines = 0;
+    expect("model 3 with M = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken.tx_lines = 33;
+    expect("model 3 with M = 33", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.zone = 0;
+    expect("model 3 with Z = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.focus = 0;
+    expect("model 3 with z_f = 0", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.beam[1].dir_sin = 8917;
+    broken.beam[1].dir_cos = 31532;
+    expect("model 3 beam longer than one", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.tx_sin = 8917;
+    broken.tx_cos = 31532;
+    expect("model 3 transmit longer than one", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.beam[1].dir_sin = 4554;
+    broken.beam[1].dir_cos = 32450;
+    expect("model 3 beam 8 degrees off the axis", validate_descriptor(broken, build, nullptr), 1);
+    broken.beam[1].dir_cos = 32449;
+    expect("model 3 beam just past 8 degrees", validate_descriptor(broken, build, nullptr), 0);
+    broken = valid;
+    broken.tx_model = 2;
+    broken.tx_lines = 0;
+    broken.focus = 0;
+    expect("model 2 ignores the model 3 fields", validate_descriptor(broken, build, nullptr), 1);
+
+    expect("drain multiply", drain_weight(-1000001, 40000), -610352);
+    expect("drain bypass", drain_weight(-1000001, 65536), -1000001);
+}
+
+// Stepped delays against round(16 * delay) in double precision, ties up and clamped to 20 bits
+struct ExactTally {
+    long equal = 0, total = 0, worst = 0;
+
+    void add(double value, uint32_t delay) {
+        const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
+        const long diff = std::labs(exact - long(delay));
+        worst = std::max(worst, diff);
+        equal += diff == 0;
+        ++total;
+    }
+
+    void check(const char *what) const {
+        std::printf("%s against double precision: %ld of %ld delays equal, worst %ld step\n", what, equal, total,
+                    worst);
+        if (worst > 1 || equal < total * 999 / 1000) {
+            std::printf("FAIL %s against double precision\n", what);
+            ++failures;
+        }
+    }
+};
+
+// Plane wave, every pair
 static void focusing_reference() {
     Build build;
     Descriptor d;
@@ -139,7 +264,7 @@ static void focusing_reference() {
     std::vector<uint32_t> delay;
     focus_delays(d, 0, tables, build, delay);
 
-    long equal = 0, total = 0, worst = 0;
+    ExactTally tally;
     const double s = d.scale / 1048576.0;
     for (int n = 0; n < d.count; ++n)
         for (int c = 0; c < channels; ++c) {
@@ -149,17 +274,120 @@ static void focusing_reference() {
             const double ex = s * sign_extend(tables.word[kElement][4 * c], 20) / 4096.0;
             const double r = std::hypot(px - ex, pz);
             const double tx = px * d.tx_sin / 32768.0 + pz * d.tx_cos / 32768.0;
-            const double value = tx + r + d.delay_adjust / 16.0 - d.capture_offset;
-            const long exact = std::min(std::max(long(std::floor(16 * value + 0.5)), 0L), (1L << 20) - 1);
-            const long diff = std::labs(exact - long(delay[size_t(n) * channels + c]));
-            worst = std::max(worst, diff);
-            equal += diff == 0;
-            ++total;
+            tally.add(tx + r + d.delay_adjust / 16.0 - d.capture_offset, delay[size_t(n) * channels + c]);
         }
-    if (worst > 1 || equal < total * 999 / 1000) {
-        std::printf("FAIL focusing against double precision: %ld of %ld equal, worst %ld\n", equal, total, worst);
+    tally.check("plane wave");
+}
+
+// Sum of the transmit weights that the 16 events of a frame give one interior line, from 3 mm to
+// 2 z_f + 20 mm: a Hann window with hw_min of 1.5 line spacings keeps the ripple within 1.1
+static void transmit_weight_sum() {
+    Descriptor d = virtual_source_event();
+    d.count = 7168;
+    d.beam.clear();
+    for (int line = 0; line < 16; ++line) {
+        Beam beam;
+        beam.origin_x = int32_t(std::lround((1.35 + (line - 7.5) * 0.3) * 4096));
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    d.beams = 16;
+    d.focal_width = 1843;
+    TableBank tables;
+    tables.word[kTxWindow].resize(256);
+    for (int j = 0; j < 256; ++j)
+        tables.word[kTxWindow][j] = uint32_t(std::lround(65535 * std::pow(std::cos(M_PI * j / 512), 2)));
+    std::vector<double> sum(size_t(d.count), 0.0);
+    for (int b = 0; b < d.beams; ++b) {
+        std::vector<uint32_t> weight;
+        std::vector<uint8_t> silent;
+        transmit_weights(d, b, tables, weight, silent);
+        for (int n = 0; n < d.count; ++n)
+            sum[size_t(n)] += weight[size_t(n)] / 65536.0;
+    }
+    const int first = int(std::ceil(2 * 3.0 * d.scale / 1048576.0));
+    const auto range = std::minmax_element(sum.begin() + first, sum.end());
+    std::printf("transmit weight sum from 3 mm: %.3f to %.3f\n", *range.first, *range.second);
+    if (*range.second > 1.1 * *range.first) {
+        std::printf("FAIL transmit weight sum ripple %.3f\n", *range.second / *range.first);
         ++failures;
     }
+}
+
+// Model 3 delays against the exact reference of the focusing chapter: branch per tile, with the
+// zone tiles and offsets in double precision on the quantized inputs
+static void virtual_source_reference() {
+    Build build;
+    Descriptor d = virtual_source_event();
+    d.groups = 4;
+    d.count = 4096;
+    d.start = 20;
+    d.capture_offset = 5;
+    d.delay_adjust = -13;
+    d.beam.clear();
+    for (double x : {-2.25, -0.45, 1.05}) {
+        Beam beam;
+        beam.origin_x = int32_t(std::lround((1.35 + x) * 4096));
+        beam.dir_sin = 0;
+        beam.dir_cos = 32767;
+        d.beam.push_back(beam);
+    }
+    d.beams = int(d.beam.size());
+    TableBank tables;
+    const int channels = d.groups * build.lanes;
+    tables.word[kElement].assign(4 * build.channels_max(), 0);
+    for (int e = 0; e < channels; ++e)
+        tables.word[kElement][4 * e] = uint32_t(std::lround((e - 31.5) * 0.3 * 4096)) & 0xFFFFF;
+
+    const double s = d.scale / 1048576.0;
+    const double us = d.tx_sin / 32768.0, uc = d.tx_cos / 32768.0;
+    const double zf = s * d.focus / 4096.0, zone = s * d.zone / 4096.0;
+    const double fx = s * d.tx_origin_x / 4096.0 + zf * us, fz = s * d.tx_origin_z / 4096.0 + zf * uc;
+    const int tiles = (d.count + 63) / 64;
+    ExactTally tally;
+    for (int b = 0; b < d.beams; ++b) {
+        const Beam &beam = d.beam[size_t(b)];
+        std::vector<uint32_t> delay;
+        focus_delays(d, b, tables, build, delay);
+        auto point = [&](int n, double *px, double *pz) {
+            const double t = (d.start + n) / 2.0;
+            *px = s * beam.origin_x / 4096.0 + t * beam.dir_sin / 32768.0;
+            *pz = s * beam.origin_z / 4096.0 + t * beam.dir_cos / 32768.0;
+        };
+        auto along = [&](int n) {
+            double px, pz;
+            point(n, &px, &pz);
+            return (px - fx) * us + (pz - fz) * uc;
+        };
+        auto distance = [&](int n) {
+            double px, pz;
+            point(n, &px, &pz);
+            return std::hypot(px - fx, pz - fz);
+        };
+        int near_tiles = 0, far_tile = 0;
+        while (near_tiles < tiles && along(64 * (near_tiles + 1)) <= -zone)
+            ++near_tiles;
+        far_tile = near_tiles;
+        while (far_tile < tiles && along(64 * far_tile) < zone)
+            ++far_tile;
+        const double near_offset = distance(64 * near_tiles) + along(64 * near_tiles);
+        const double far_offset = distance(64 * far_tile) - along(64 * far_tile);
+        for (int n = 0; n < d.count; ++n) {
+            const int tile = n / 64;
+            const double tx = tile < near_tiles ? zf - distance(n) + near_offset
+                              : tile >= far_tile ? zf + distance(n) - far_offset
+                                                 : zf + along(n);
+            double px, pz;
+            point(n, &px, &pz);
+            for (int c = 0; c < channels; ++c) {
+                const double ex = s * sign_extend(tables.word[kElement][4 * c], 20) / 4096.0;
+                tally.add(tx + std::hypot(px - ex, pz) + d.delay_adjust / 16.0 - d.capture_offset,
+                          delay[size_t(n) * channels + c]);
+            }
+        }
+    }
+    tally.check("model 3");
 }
 
 // Near-skin geometries: stepped delays against round(16 * delay) in double precision
@@ -664,6 +892,118 @@ static void abort_status_issue() {
     }
 }
 
+// Two compounding sets interleaved, with a failure in set 1, and an index-0 event whose first beam
+// accumulates by its MODE word while its twin beam writes
+static void sets_and_modes() {
+    struct Ramp : StreamSource {
+        int adc(int channel, uint64_t t) const override { return int((channel * 37 + t * 101) % 2001) - 1000; }
+    } ramp;
+    const uint64_t ring = 0x100000000ull;
+    const uint64_t line_a = 0x200000000ull, line_b = 0x200001000ull, line_c = 0x200002000ull, line_d = 0x200003000ull;
+    const uint32_t initial = 0x01000000;
+    std::vector<Txn> log;
+    uint64_t cycle = 0, sample = 0;
+    auto add = [&](Op op, uint64_t address = 0, uint32_t data = 0) {
+        Txn t;
+        t.op = op;
+        t.cycle = cycle;
+        t.sample_time = sample;
+        t.samples_before = sample;
+        t.address = address;
+        t.data = data;
+        log.push_back(t);
+        cycle += 2;
+    };
+    auto table = [&](int code, int word, uint32_t value) {
+        add(Op::ApbWrite, reg::kTableBase + 0x4000u * uint32_t(code) + 4u * uint32_t(word), value);
+    };
+
+    // Tables of bank 0: eight elements 0.3 mm apart, flat window, a FIR that passes tap 3
+    const Build build;
+    for (int e = 0; e < build.lanes; ++e) {
+        const uint32_t x = uint32_t(std::lround((e - 3.5) * 0.3 * 4096)) & 0xFFFFF;
+        table(kElement, 4 * e, x);
+        table(kElement, 4 * e + 2, x);
+        table(kElement, 4 * e + 3, 32767u << 16);
+        table(kTrim, e, 4096u << 16);
+    }
+    for (int k = 0; k < 256; ++k)
+        table(kWindow, k, 65535);
+    for (int phase = 0; phase < 16; ++phase)
+        table(kFir, 8 * phase + 3, 32767);
+
+    // Set, index, per-beam bit and the lines of each beam with its MODE word
+    struct Plan {
+        int set, index;
+        bool valid, per_beam;
+        std::vector<std::pair<uint64_t, uint32_t>> beams;
+    };
+    const Plan plans[] = {
+        {1, 0, false, false, {}},
+        {0, 0, true, true, {{line_a, 1}, {line_b, 0}}},
+        {1, 1, true, false, {{line_c, 0}}},
+        {0, 1, true, false, {{line_d, 0}}},
+        {1, 0, true, false, {{line_c, 0}}},
+        {1, 1, true, false, {{line_c, 0}}},
+    };
+    const int events = int(sizeof plans / sizeof plans[0]);
+    add(Op::ApbWrite, reg::kRingBaseLo, uint32_t(ring));
+    add(Op::ApbWrite, reg::kRingBaseHi, uint32_t(ring >> 32));
+    add(Op::ApbWrite, reg::kRingSize, uint32_t(events + 1));
+    for (int n = 0; n < 16; ++n)
+        add(Op::MemWrite, line_a + 4 * n, initial);
+    for (int i = 0; i < events; ++i) {
+        const Plan &plan = plans[i];
+        const uint64_t slot = ring + 2048ull * i;
+        const uint32_t beams = uint32_t(plan.beams.size());
+        const uint32_t words[] = {beams | 1u << 6 | uint32_t(plan.per_beam) << 19 | uint32_t(plan.set) << 20 |
+                                      uint32_t(plan.index) << 24,
+                                  64u << 16, 15, 16, 27262976, 32767u << 16, 0, 0, 0, 0, 0, 16384, 4096, 0, 256};
+        for (int w = 0; w < 15; ++w)
+            add(Op::MemWrite, slot + 4 * w, words[w]);
+        for (uint32_t b = 0; b < beams; ++b) {
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 8, 32767u << 16);
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 20, uint32_t(plan.beams[b].first));
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 24, uint32_t(plan.beams[b].first >> 32));
+            add(Op::MemWrite, slot + 0x80 + 32 * b + 28, plan.beams[b].second);
+        }
+    }
+    add(Op::ApbWrite, reg::kRingTail, uint32_t(events));
+    add(Op::ApbWrite, reg::kCtrl, 1);
+    for (int i = 0; i < events; ++i) {
+        const uint64_t slot = ring + 2048ull * i;
+        add(Op::FetchStart, slot);
+        add(Op::FetchDone, slot);
+        cycle += 10;
+        add(Op::Fire);
+        sample += 100;
+        add(Op::StatusIssued, slot + 0x70);
+        add(Op::StatusSeen, slot + 0x70);
+    }
+    add(Op::Quiesce);
+
+    Model model(build, ramp);
+    const Results results = model.run(log);
+    if (results.events.size() != size_t(events)) {
+        expect("events of the set test", (long long)results.events.size(), events);
+        return;
+    }
+    const uint32_t broken[] = {0, 0, kCompoundBroken, 0, 0, 0};
+    for (int i = 0; i < events; ++i) {
+        expect("INVALID of the set test", (results.events[i].flags & kInvalid) != 0, !plans[i].valid);
+        expect("COMPOUND_BROKEN by set", results.events[i].flags & kCompoundBroken, broken[i]);
+    }
+
+    // Line A took the initial word plus the value that its twin wrote on line B
+    bool any = false;
+    for (int n = 0; n < 16; ++n) {
+        const int32_t twin = int32_t(results.memory.read32(line_b + 4 * n));
+        any |= twin != 0;
+        expect("accumulated MODE word", int32_t(results.memory.read32(line_a + 4 * n)), int32_t(initial) + twin);
+    }
+    expect("set test lines not zero", any, 1);
+}
+
 int main(int argc, char **argv) {
     std::string study = std::string(__FILE__).substr(0, std::string(__FILE__).rfind('/') + 1) +
                         "../tests/cases/focus_study_delays.txt";
@@ -677,12 +1017,16 @@ int main(int argc, char **argv) {
     }
     study_delays(study);
     focusing_example();
+    virtual_source_example();
+    virtual_source_reference();
+    transmit_weight_sum();
     focusing_reference();
     near_skin_accuracy();
     apodization_example();
     arithmetic_examples();
     nco_example();
     abort_status_issue();
+    sets_and_modes();
     std::printf("%s\n", failures ? "model self-test failed" : "model self-test passed");
     return failures ? 1 : 0;
 }
