@@ -3,7 +3,8 @@
 # coverage builds of dv/coverage/coverage.mk.
 
 DV_TOP_DIR     := $(BUILD_DIR)/dv_top
-DV_RATE_CASES  := $(sort $(wildcard dv/tests/cases/top_rate_*.case))
+# The short rated RTB cases run as rated cases too, with the utilization monitor
+DV_RATE_CASES  := $(sort $(wildcard dv/tests/cases/top_rate_*.case dv/tests/cases/top_rtb_rate_short_*.case))
 DV_TOP_CASES   := $(filter-out $(DV_RATE_CASES),$(sort $(wildcard dv/tests/cases/top_*.case)))
 DV_TOP_SOURCES := $(abspath dv/harness/dwd_tb.cpp dv/harness/dwd_case.cpp dv/model/dwd_model.cpp \
                     dv/model/dwd_focus.cpp dv/model/dwd_apod.cpp)
@@ -101,12 +102,15 @@ $(foreach b,$(BUILDS),$(foreach c,$(DV_RATE_$(b)),$(eval $(call DV_RATE_RUN,$(pa
 
 # Rated-point cases run long, so they have their own target. One short rated
 # case per build, a short one of random line lengths on the small build and
-# short versions of the dense-anchor scans also run in make test.
+# short versions of the dense-anchor scans and of the RTB frames also run in
+# make test.
 RATE_TESTS    := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(DV_RATE_$(b))))
 RATE_CI_TESTS := top_rate_128x8_60_large top_rate_short_64x4_60_small_small \
                  top_rate_random_short_small_small \
                  top_rate_sector_short_64x16_60_large top_rate_sector_short_64x4_60_small_small \
-                 top_rate_apex_short_128x8_60_large top_rate_apex_short_64x4_60_small_small
+                 top_rate_apex_short_128x8_60_large top_rate_apex_short_64x4_60_small_small \
+                 top_rtb_rate_short_64x16_60_large top_rtb_rate_short_32x8_60_small_small \
+                 top_rtb_rate_short_16x160_large top_rtb_rate_short_16x160_small
 TOP_TESTS     += $(filter $(RATE_CI_TESTS),$(RATE_TESTS))
 
 .PHONY: test-rate
