@@ -178,13 +178,15 @@ test-top-checked-large:
 include dv/coverage/coverage.mk
 
 # Phantom folders through the testbench: each run leaves lines.txt and delays.txt in its folder
-DV_PHANTOM_CASES := $(sort $(wildcard dv/tests/cases/phantom_*.case))
+DV_PHANTOM_RTB   := $(sort $(wildcard dv/tests/cases/phantom_rtb_*.case))
+DV_PHANTOM_CASES := $(filter-out $(DV_PHANTOM_RTB),$(sort $(wildcard dv/tests/cases/phantom_*.case)))
 
 # The large build runs its phantoms without bound checkers, like its other
 # cases, because with them a folder takes about 25 times as long.
 DV_PHANTOM_BINARY_large := $(DV_TOP_DIR)/large-bare
 DV_PHANTOM_BINARY_small := $(DV_TOP_DIR)/small
 
+.PHONY: phantom-rtb phantom-rtb-weights
 phantom-top: $(DV_PHANTOM_BINARY_large)/Vdwd_top $(DV_PHANTOM_BINARY_small)/Vdwd_top
 	rm -rf $(BUILD_DIR)/phantom
 	python3 dv/scripts/phantom.py $(DV_PHANTOM_CASES) --out $(BUILD_DIR)/phantom
@@ -197,3 +199,21 @@ phantom-top: $(DV_PHANTOM_BINARY_large)/Vdwd_top $(DV_PHANTOM_BINARY_small)/Vdwd
 	python3 dv/scripts/das_reference.py --split $(BUILD_DIR)/phantom/phantom_* || status=1; \
 	python3 dv/scripts/delay_accuracy.py $(BUILD_DIR)/phantom/phantom_* || status=1; \
 	exit $$status
+
+# RTB frames, scored as summed lines. The delay check of phantom-top does not
+# know transmit model 3, so these run on their own. phantom-rtb-weights checks
+# the transmit weight sum of the frames in double precision and needs no run.
+phantom-rtb: $(DV_PHANTOM_BINARY_large)/Vdwd_top $(DV_PHANTOM_BINARY_small)/Vdwd_top
+	rm -rf $(BUILD_DIR)/phantom-rtb
+	python3 dv/scripts/phantom.py $(DV_PHANTOM_RTB) --out $(BUILD_DIR)/phantom-rtb
+	status=0; for d in $(BUILD_DIR)/phantom-rtb/phantom_*; do \
+	  b=$$(sed -n 's/^build = //p' $$d/setup.txt); folder=$$(cd $$d && pwd); \
+	  case $$b in large) bin=$(DV_PHANTOM_BINARY_large) ;; *) bin=$(DV_PHANTOM_BINARY_small) ;; esac; \
+	  ( cd $$bin && ./Vdwd_top --phantom $$folder ) > $$d/run.log 2>&1 || status=1; \
+	  tail -n 1 $$d/run.log; \
+	done; \
+	python3 dv/scripts/das_reference.py $(BUILD_DIR)/phantom-rtb/phantom_* || status=1; \
+	exit $$status
+
+phantom-rtb-weights:
+	python3 dv/scripts/rtb_weights.py $(DV_PHANTOM_RTB)

@@ -10,11 +10,13 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import dwd_geometry as geo  # noqa: E402
+import rtb_reference as rtb  # noqa: E402
 
 BUILDS = {"large": (16, 8), "small": (8, 4)}
 CORE_MHZ = 480
 ADC_MAX = 8191
-TABLE_ELEMENT, TABLE_WINDOW, TABLE_FIR, TABLE_IQ_FIR, TABLE_TRIM, TABLE_MUTE = range(6)
+TABLE_ELEMENT, TABLE_WINDOW, TABLE_FIR, TABLE_IQ_FIR, TABLE_TRIM, TABLE_MUTE, TABLE_TX_WINDOW = range(7)
+CONTROL_PER_BEAM = 1 << 19
 HEADER_WORDS = 32
 BEAM_WORDS = 8
 LINE_BASE = 0x2_0000_0000
@@ -60,6 +62,14 @@ DEFAULTS = {
     "speckle": 0,
     "level": -20.0,
     "noise": 0.0,
+    "zone": 0.0,
+    "tx_slope": 0.333,
+    "focal_width": 0.0,
+    "line_spacing": 0.3,
+    "line_angle": 0.5,
+    "lines_per_event": 8,
+    "image_lines": 0,
+    "tx_window": "hann",
 }
 
 
@@ -90,6 +100,13 @@ def read_case(path):
             values[key] = float(text)
     if values["build"] not in BUILDS:
         raise ValueError(f"{path}: build must be large or small")
+    if values["tx"] == "rtb":
+        lines = values["lines_per_event"]
+        if values["array"] not in ("linear", "phased") or not 1 <= lines <= 32 or values["image_lines"] < lines:
+            raise ValueError(f"{path}: an RTB frame needs a linear or phased array, 1 to 32 lines per event "
+                             "and at least as many image lines")
+        values["events"] = values["image_lines"] - lines + 1
+        values["beams"] = lines
     return values
 
 
@@ -110,8 +127,25 @@ def spread_values(centre, span, count):
     return centre + span * (np.arange(count) - (count - 1) / 2.0) / (count - 1)
 
 
+def image_positions(case):
+    """Lateral position in mm (linear) or angle in degrees (phased) of every image line."""
+    lines = case["image_lines"]
+    step = case["line_spacing"] if case["array"] == "linear" else case["line_angle"]
+    return (np.arange(lines) - (lines - 1) / 2.0) * step
+
+
+def frame_lines(case, event):
+    return np.arange(event, event + case["lines_per_event"])
+
+
 def transmit(case, event):
     """Transmit origin, direction and virtual source in mm and radians for one event."""
+    if case["tx"] == "rtb":
+        # The transmit axis runs through the middle of the event's own lines
+        middle = float(np.mean(image_positions(case)[frame_lines(case, event)]))
+        if case["array"] == "linear":
+            return np.array([middle, 0.0]), 0.0, np.zeros(2)
+        return np.array([case["tx_x"], 0.0]), math.radians(middle), np.zeros(2)
     step = case["tx_step"] * (event - (case["events"] - 1) / 2.0)
     angle = math.radians(case["tx_angle"])
     origin = np.array([case["tx_x"], 0.0])
@@ -133,8 +167,15 @@ def transmit(case, event):
     return origin, angle, source
 
 
-def beam_fields(case, tx_origin, tx_angle):
+def beam_fields(case, tx_origin, tx_angle, event):
     count = case["beams"]
+    if case["tx"] == "rtb":
+        place = image_positions(case)[frame_lines(case, event)]
+        if case["array"] == "linear":
+            return geo.beams_linear(place, 0.0)
+        fields = geo.beams_sector(place, case["tx_x"])
+        fields["beam_drift"] = np.zeros(count, dtype=np.int64)
+        return fields
     layout = case["beam_layout"]
     if layout == "parallel":
         angle = case["beam_angle"] if case["tx"] == "plane" else math.degrees(tx_angle)
@@ -160,14 +201,31 @@ def pulse_sigma(case):
     return 1.0 / (2.0 * math.pi * sigma_f)
 
 
+def focus_fields(case):
+    """Transmit model 3 fields of every event of a frame."""
+    lines = case["lines_per_event"]
+    focus = case["focus_depth"]
+    if case["array"] == "linear":
+        spacing, growth = case["line_spacing"], 0.0
+    else:
+        spacing, growth = 0.0, math.radians(case["line_angle"])
+    at_focus = spacing + growth * focus
+    zone = case["zone"] or min(lines * at_focus / (2 * case["tx_slope"]), focus)
+    width = case["focal_width"] or 1.5 * at_focus
+    return rtb.Focus(focus=geo.to_pos(focus), zone=geo.to_pos(zone), slope=int(round(case["tx_slope"] * 32768)),
+                     lines=lines, focal_width=geo.to_pos(width), spacing=geo.to_pos(spacing),
+                     growth=int(round(growth * (1 << 20))))
+
+
 def geometry_event(case, event):
     """The event's quantized geometry as dwd_geometry sees it."""
     tx_origin, tx_angle, source = transmit(case, event)
-    tx_model = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING}[case["tx"]]
+    tx_model = {"plane": geo.TX_PLANE, "focused": geo.TX_FOCUSED, "diverging": geo.TX_DIVERGING,
+                "rtb": rtb.TX_VIRTUAL}[case["tx"]]
     # The pulse peak sits three envelope widths after the fire, rounded to 1/16 sample
     adjust = int(math.ceil(16 * 3 * pulse_sigma(case)))
     fields = dict(array_elements(case))
-    fields.update(beam_fields(case, tx_origin, tx_angle))
+    fields.update(beam_fields(case, tx_origin, tx_angle, event))
     accept = case["accept"]
     return geo.Event(
         tx_model=tx_model,
@@ -251,6 +309,7 @@ def tables(case, ev, channels_max):
         TABLE_IQ_FIR: iq_fir_table() & 0xFFFF,
         TABLE_TRIM: np.full(channels_max, 4096 << 16, dtype=np.int64),
         TABLE_MUTE: np.zeros(channels_max // 32, dtype=np.int64),
+        **({TABLE_TX_WINDOW: rtb.window_table(case["tx_window"])} if case["tx"] == "rtb" else {}),
     }
 
 
@@ -259,6 +318,7 @@ def line_address(event, beam):
 
 
 def descriptor(case, ev, event, lanes, capture_length):
+    """Slot words of one event. A frame event writes the lines it forms first and accumulates the rest."""
     groups = ev.elements // lanes
     cycles = CORE_MHZ // int(round(case["fs"]))
     words = [0] * (HEADER_WORDS + BEAM_WORDS * ev.beams)
@@ -276,9 +336,18 @@ def descriptor(case, ev, event, lanes, capture_length):
     words[11] = ev.slope | ev.accept_cos << 16
     words[12] = ev.ap_min & 0xFFFFF
     words[14] = case["rf_gain"] | 256 << 16
+    frame = case["tx"] == "rtb"
+    if frame:
+        words[0] |= CONTROL_PER_BEAM | (1 if event else 0) << 24
+        for index, value in focus_fields(case).header().items():
+            words[index] = value
     for b in range(ev.beams):
         base = HEADER_WORDS + BEAM_WORDS * b
         line = line_address(event, b)
+        if frame:
+            image_line = event + b
+            line = LINE_BASE + 0x10000 * image_line
+            words[base + 7] = 0 if event == max(0, image_line - case["lines_per_event"] + 1) else 1
         words[base + 0] = int(ev.beam_x[b]) & 0xFFFFF
         words[base + 1] = int(ev.beam_z[b]) & 0xFFFFF
         words[base + 2] = (int(ev.beam_sin[b]) & 0xFFFF) | (int(ev.beam_cos[b]) & 0xFFFF) << 16
@@ -452,10 +521,117 @@ def synthesize(case, ev, length, rng):
     return data, points
 
 
-def capture_length(ev):
+# Frames of retrospective transmit focusing
+
+
+def frame_first_event(case, line):
+    return max(0, line - case["lines_per_event"] + 1)
+
+
+def frame_targets(case, events):
+    """Point targets as (image line, output) on interior lines, one of them at twice the focal depth."""
+    lines, per_event = case["image_lines"], case["lines_per_event"]
+    interior = list(range(per_event - 1, lines - per_event + 1)) or [lines // 2]
+    ev = events[0]
+    outputs_per_mm = 2 * ev.samples_per_mm()
+    deep = 2 * case["focus_depth"] * outputs_per_mm - ev.n0
+    targets = []
+    if 0 <= deep < ev.count - 16:
+        targets.append((lines // 2, float(deep)))
+    count = case["points"]
+    spacing = 0.8 * ev.count / max(count, 1)
+    for k in range(count):
+        output = 0.15 * ev.count + spacing * k + 0.37
+        # Nothing within 3 mm of the deep target, whose lateral width is measured
+        if targets and abs(output - deep) < 3 * outputs_per_mm:
+            continue
+        targets.append((interior[(3 * k) % len(interior)], output))
+    return targets
+
+
+def beam_profile(ev, fields, px, pz):
+    """Relative insonification: half amplitude at the transmit beam's half-width."""
+    s = ev.samples_per_mm()
+    w, h = rtb.offsets(ev, fields, px, pz)
+    width = np.maximum(fields.focal_width / 4096.0 * s, fields.slope / 32768.0 * np.abs(w))
+    return np.exp(-math.log(2.0) * (h / width) ** 2)
+
+
+def receive_at(ev, px, pz):
+    s = ev.samples_per_mm()
+    ex = s * ev.element_x / 4096.0
+    ez = s * ev.element_z / 4096.0
+    return np.hypot(np.asarray(px)[:, None] - ex[None, :], np.asarray(pz)[:, None] - ez[None, :])
+
+
+def synthesize_frame(case, events, fields, spans, rng):
+    """Channel data of every event of a frame over one set of scatterers, and the targets as (event, beam, output).
+
+    A target on a line arrives, in an event that forms that line, after the exact model 3 delay of the line,
+    so it is in focus there. Every other arrival uses model 3 with the zone edges at exactly -Z and +Z.
+    """
+    sigma = pulse_sigma(case)
+    f0 = case["centre"] / case["fs"]
+    s = events[0].samples_per_mm()
+
+    targets = frame_targets(case, events)
+    place = []
+    for line, output in targets:
+        first = frame_first_event(case, line)
+        px, pz = geo.points(events[first], line - first, [output])
+        place.append((px[0], pz[0]))
+    place = np.array(place).reshape(-1, 2)
+
+    # Speckle over the whole image, cleared around each target
+    corners = [geo.points(ev, b, [0, ev.count - 1]) for ev in events for b in range(ev.beams)]
+    xs = np.concatenate([c[0] for c in corners]) / s
+    zs = np.concatenate([c[1] for c in corners]) / s
+    count = case["speckle"]
+    sx = rng.uniform(xs.min() - 1.0, xs.max() + 1.0, count)
+    sz = rng.uniform(max(zs.min(), 0.5), zs.max(), count)
+    amplitude = rng.normal(0.0, 1.0, count)
+    if len(place) and count:
+        near = np.hypot(sx[:, None] - place[None, :, 0] / s, sz[:, None] - place[None, :, 1] / s).min(axis=1)
+        keep = near >= case["clear"]
+        sx, sz, amplitude = sx[keep], sz[keep], amplitude[keep]
+    sx = np.array([geo.to_pos(v) for v in sx], dtype=np.int64) * s / 4096.0
+    sz = np.array([geo.to_pos(v) for v in sz], dtype=np.int64) * s / 4096.0
+
+    point_data, speckle_data = [], []
+    centre = events[0].adjust / 16.0
+    for e, (ev, span) in enumerate(zip(events, spans)):
+        transmit = np.empty(len(targets))
+        for k, (line, output) in enumerate(targets):
+            if e <= line < e + ev.beams:
+                transmit[k] = rtb.line_transmit(ev, fields, line - e, np.array([output]))[0]
+            else:
+                transmit[k] = rtb.point_transmit(ev, fields, place[k, 0], place[k, 1])
+        times = receive_at(ev, place[:, 0], place[:, 1]) + transmit[:, None] + centre
+        strength = case["point_amplitude"] * beam_profile(ev, fields, place[:, 0], place[:, 1])
+        point_data.append(echoes(times, strength, span, sigma, f0))
+        times = receive_at(ev, sx, sz) + rtb.point_transmit(ev, fields, sx, sz)[:, None] + centre
+        speckle_data.append(echoes(times, amplitude * beam_profile(ev, fields, sx, sz), span, sigma, f0))
+
+    # One speckle level for the whole frame, as the medium is the same for every event
+    power = np.mean(np.concatenate([d.reshape(-1) for d in speckle_data]) ** 2) if count else 0.0
+    gain = (ADC_MAX + 1) * 10 ** (case["level"] / 20) / math.sqrt(power) if power > 0 else 0.0
+    data = []
+    for points_part, speckle_part in zip(point_data, speckle_data):
+        part = points_part + gain * speckle_part
+        if case["noise"] > 0:
+            part = part + rng.normal(0.0, case["noise"], part.shape)
+        data.append(part)
+    found = [(frame_first_event(case, line), line - frame_first_event(case, line), output) for line, output in targets]
+    return data, found
+
+
+def capture_length(ev, fields=None):
     """Samples up to the last tap of the deepest pair, plus the interpolator's reach."""
     outputs = np.arange(ev.count)
-    deepest = max(float(np.max(geo.delay(ev, b, outputs))) for b in range(ev.beams))
+    if fields is None:
+        deepest = max(float(np.max(geo.delay(ev, b, outputs))) for b in range(ev.beams))
+    else:
+        deepest = max(float(np.max(rtb.line_delay(ev, fields, b, outputs))) for b in range(ev.beams))
     return int(min(65535, math.ceil(deepest) + 8))
 
 
@@ -478,7 +654,8 @@ def write_case(case, folder):
     rng = np.random.default_rng(case["seed"])
     folder.mkdir(parents=True, exist_ok=True)
     events = [geometry_event(case, e) for e in range(case["events"])]
-    lengths = [capture_length(ev) for ev in events]
+    fields = focus_fields(case) if case["tx"] == "rtb" else None
+    lengths = [capture_length(ev, fields) for ev in events]
 
     fires = []
     total = FIRST_FIRE
@@ -486,11 +663,15 @@ def write_case(case, folder):
         fires.append(total)
         total += ev.offset + length + FIRE_GAP
     stream = np.zeros((total, case["elements"]))
+    spans = [ev.offset + length + FIRE_GAP for ev, length in zip(events, lengths)]
     targets = []
-    for e, (ev, length) in enumerate(zip(events, lengths)):
-        span = ev.offset + length + FIRE_GAP
-        data, points = synthesize(case, ev, span, rng)
-        stream[fires[e]:fires[e] + span] = data
+    if fields is not None:
+        frame, targets = synthesize_frame(case, events, fields, spans, rng)
+        for e, data in enumerate(frame):
+            stream[fires[e]:fires[e] + spans[e]] = data
+    for e, ev in enumerate(events if fields is None else []):
+        data, points = synthesize(case, ev, spans[e], rng)
+        stream[fires[e]:fires[e] + spans[e]] = data
         targets += [(e, b, n) for b, n in points]
 
     adc = np.round(stream)
@@ -503,6 +684,9 @@ def write_case(case, folder):
         out.write(f"array = {case['array']}\ntx = {case['tx']}\nfs = {case['fs']:g}\n")
         out.write(f"centre = {case['centre']:g}\nevents = {case['events']}\nchannels = {case['elements']}\n")
         out.write(f"clipped = {clipped}\n")
+        if fields is not None:
+            out.write(f"image_lines = {case['image_lines']}\nlines_per_event = {case['lines_per_event']}\n")
+            out.write(f"tx_window = {case['tx_window']}\n")
     with open(folder / "tables.txt", "w") as out:
         for bank in (0, 1):
             for code in sorted(table):
