@@ -62,9 +62,9 @@ module dwd_seq #(
     output wire [`DWD_TAG_W-1:0] evt_tag,
 
     // header port of focus, and every header for the other readers
-    input  wire [`DWD_TAG_W-1:0] focus_hdr_tag,
-    output wire [     `DWD_HDR_W-1:0] focus_hdr,
-    output wire [   4*`DWD_HDR_W-1:0] event_headers,
+    input  wire [  `DWD_TAG_W-1:0] focus_hdr_tag,
+    output wire [  `DWD_HDR_W-1:0] focus_hdr,
+    output wire [4*`DWD_HDR_W-1:0] event_headers,
 
     // beam entry and line address ports
     input  wire                            focus_beam_rd,
@@ -78,6 +78,7 @@ module dwd_seq #(
     input  wire [          `DWD_TAG_W-1:0] dma_line_tag,
     input  wire [(UNITS == 8 ? 5 : 4)-1:0] dma_line_beam,
     output wire [     `DWD_AXI_ADDR_W-1:0] dma_line_addr,
+    output wire                            dma_line_accumulate,
 
     // unit reports
     input  wire                             flag_valid_window,
@@ -215,61 +216,68 @@ module dwd_seq #(
       .LANES(LANES),
       .UNITS(UNITS)
   ) u_fetch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fetch_enable    (fetch_enable),
-      .fetch_cancel    (fetch_cancel),
-      .fetch_abort     (ctrl_abort),
-      .fetch_load      (ring_start),
-      .ring_base       (ring_base),
-      .ring_size       (ring_size),
-      .ring_tail       (ring_tail),
-      .ring_head       (ring_head),
-      .alloc_tag       (alloc_tag),
-      .fetch_idle      (fetch_idle),
-      .commit          (commit),
-      .commit_ok       (commit_ok),
-      .commit_aborted  (commit_aborted),
-      .commit_index    (commit_index),
-      .commit_slot     (commit_slot),
-      .read_error      (read_error),
-      .fetch_bank_valid(fetch_bank_valid),
-      .fetch_bank      (fetch_bank),
-      .desc_rq_valid   (desc_rq_valid),
-      .desc_rq_ready   (desc_rq_ready),
-      .desc_rq_addr    (desc_rq_addr),
-      .desc_rq_len     (desc_rq_len),
-      .desc_rd_valid   (desc_rd_valid),
-      .desc_rd_data    (desc_rd_data),
-      .desc_rd_last    (desc_rd_last),
-      .desc_rd_err     (desc_rd_err),
-      .hdr_table       (hdr_table),
-      .focus_beam_rd   (focus_beam_rd),
-      .focus_beam_tag  (focus_beam_tag),
-      .focus_beam_index(focus_beam_index),
-      .focus_beam_words(focus_beam_words),
-      .apod_beam_rd    (apod_beam_rd),
-      .apod_beam_tag   (apod_beam_tag),
-      .apod_beam_index (apod_beam_index),
-      .apod_beam_words (apod_beam_words),
-      .dma_line_tag    (dma_line_tag),
-      .dma_line_beam   (dma_line_beam),
-      .dma_line_addr   (dma_line_addr)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fetch_enable       (fetch_enable),
+      .fetch_cancel       (fetch_cancel),
+      .fetch_abort        (ctrl_abort),
+      .fetch_load         (ring_start),
+      .ring_base          (ring_base),
+      .ring_size          (ring_size),
+      .ring_tail          (ring_tail),
+      .ring_head          (ring_head),
+      .alloc_tag          (alloc_tag),
+      .fetch_idle         (fetch_idle),
+      .commit             (commit),
+      .commit_ok          (commit_ok),
+      .commit_aborted     (commit_aborted),
+      .commit_index       (commit_index),
+      .commit_slot        (commit_slot),
+      .read_error         (read_error),
+      .fetch_bank_valid   (fetch_bank_valid),
+      .fetch_bank         (fetch_bank),
+      .desc_rq_valid      (desc_rq_valid),
+      .desc_rq_ready      (desc_rq_ready),
+      .desc_rq_addr       (desc_rq_addr),
+      .desc_rq_len        (desc_rq_len),
+      .desc_rd_valid      (desc_rd_valid),
+      .desc_rd_data       (desc_rd_data),
+      .desc_rd_last       (desc_rd_last),
+      .desc_rd_err        (desc_rd_err),
+      .hdr_table          (hdr_table),
+      .focus_beam_rd      (focus_beam_rd),
+      .focus_beam_tag     (focus_beam_tag),
+      .focus_beam_index   (focus_beam_index),
+      .focus_beam_words   (focus_beam_words),
+      .apod_beam_rd       (apod_beam_rd),
+      .apod_beam_tag      (apod_beam_tag),
+      .apod_beam_index    (apod_beam_index),
+      .apod_beam_words    (apod_beam_words),
+      .dma_line_tag       (dma_line_tag),
+      .dma_line_beam      (dma_line_beam),
+      .dma_line_addr      (dma_line_addr),
+      .dma_line_accumulate(dma_line_accumulate)
   );
 
   assign focus_hdr     = hdr_table[focus_hdr_tag*HDR_W+:HDR_W];
   assign event_headers = hdr_table;
 
   // header fields per entry
-  reg [EVENTS-1:0] entry_bank;
-  reg [EVENTS-1:0] entry_irq;
-  reg [EVENTS-1:0] entry_compound;
+  reg [  EVENTS-1:0] entry_bank;
+  reg [  EVENTS-1:0] entry_irq;
+  reg [  EVENTS-1:0] entry_compound;
+  reg [2*EVENTS-1:0] entry_set;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [        31:0] entry_control;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
     for (tag = 0; tag < EVENTS; tag = tag + 1) begin
-      entry_bank[tag] = hdr_table[tag*HDR_W+`DWD_CTL_BANK];
-      entry_irq[tag] = hdr_table[tag*HDR_W+`DWD_CTL_IRQ];
-      entry_compound[tag] = hdr_table[tag*HDR_W+24+:8] != 8'd0;
+      entry_control = hdr_table[tag*HDR_W+`DWD_HDR_CONTROL*32+:32];
+      entry_bank[tag] = entry_control[`DWD_CTL_BANK];
+      entry_irq[tag] = entry_control[`DWD_CTL_IRQ];
+      entry_compound[tag] = entry_control[`DWD_CTL_COMPOUND] != 8'd0;
+      entry_set[2*tag+:2] = entry_control[`DWD_CTL_SET];
     end
   end
 
@@ -467,6 +475,7 @@ module dwd_seq #(
       .head_missed    (missed_reg[head_tag]),
       .head_aborted   (aborted_reg[head_tag]),
       .head_compound  (entry_compound[head_tag]),
+      .head_set       (entry_set[2*head_tag+:2]),
       .head_slot      (slot_reg[head_tag]),
       .head_index     (index_reg[head_tag]),
       .head_spread    (spread_reg[head_tag]),
