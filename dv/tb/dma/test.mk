@@ -1,7 +1,7 @@
 # Output DMA testbench: both builds, short and long bus latency, checkers bound
 
 RTL_DIR     ?= rtl
-DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_order.v dwd_dma_events.v dwd_dma.v dwd_dma_stage.v \
+DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_hazard.v dwd_dma_order.v dwd_dma_send.v dwd_dma_events.v dwd_dma.v dwd_dma_stage.v \
   dwd_dma_bank.v dwd_dma_queue.v dwd_fifo.v dwd_ram_sp.v) dv/checkers/dwd_fifo_checker.sv \
   dv/checkers/dwd_dma_checker.sv dv/tb/dma/tb_dma.sv
 
@@ -51,3 +51,19 @@ UNIT_TESTS += dma_drop_in_flight_large dma_drop_in_flight_small
 
 run-dma_drop_in_flight_%:
 	$(call run_test,dma_drop_in_flight_$*,$(call DMA_SIM,$*,480) +case=drop_in_flight)
+
+# Per-beam modes and the write-after-write hold
+UNIT_TESTS += dma_per_beam_large dma_per_beam_small dma_write_after_write_large dma_write_after_write_small \
+  dma_partial_overlap_large dma_partial_overlap_small dma_drop_chain_large dma_drop_chain_small
+
+run-dma_per_beam_%:
+	$(call run_test,dma_per_beam_$*,$(call DMA_SIM,$*,64) +case=per_beam)
+
+run-dma_write_after_write_%:
+	$(call run_test,dma_write_after_write_$*,$(call DMA_SIM,$*,480) +case=write_after_write)
+
+run-dma_partial_overlap_%:
+	$(call run_test,dma_partial_overlap_$*,$(call DMA_SIM,$*,64) +case=partial_overlap)
+
+run-dma_drop_chain_%:
+	$(call run_test,dma_drop_chain_$*,$(call DMA_SIM,$*,480) +case=drop_chain)
