@@ -649,7 +649,8 @@ module dwd_top #(
       .ac_weight      (ac_weight),
       .ac_zero        (ac_zero),
       .ac_last        (ac_last),
-      .ac_tag         (ac_tag)
+      .ac_tag         (ac_tag),
+      .ac_tx_weight   ()
   );
 
   // The apodization generator does not drive the transmit weight yet
