@@ -440,7 +440,7 @@ module dwd_top #(
       .dma_line_tag       (dma_line_tag),
       .dma_line_beam      (dma_line_beam),
       .dma_line_addr      (dma_line_addr),
-      .dma_line_accumulate(),
+      .dma_line_accumulate(dma_line_accumulate),
       .flag_valid_window  (flag_valid_window),
       .flag_tag_window    (flag_tag_window),
       .flag_bits_window   (flag_bits_window),
@@ -650,11 +650,9 @@ module dwd_top #(
       .ac_zero        (ac_zero),
       .ac_last        (ac_last),
       .ac_tag         (ac_tag),
-      .ac_tx_weight   ()
+      .ac_tx_weight   (ac_tx_weight)
   );
 
-  // The apodization generator does not drive the transmit weight yet
-  assign ac_tx_weight = {(`DWD_WEIGHT_W * UNITS) {1'b0}};
 
   // Window bank
   dwd_window_bank #(
@@ -833,13 +831,6 @@ module dwd_top #(
       );
     end
   endgenerate
-
-  // Line mode from the compounding index, as for every beam without
-  // per-beam compounding
-  localparam integer COMPOUND_LSB = 24;
-
-  assign dma_line_accumulate =
-      (header_table[HDR_W*dma_line_tag+32*`DWD_HDR_CONTROL+COMPOUND_LSB+:8] != 8'd0);
 
   // DMA
   dwd_dma #(

@@ -11,7 +11,7 @@ module tb_gate_reset;
   localparam integer LANES = LARGE ? 16 : 8;
   localparam integer GROUP_W = LARGE ? 4 : 3;
   localparam logic [31:0] BUILD_VALUE = LARGE ? 32'h2010_0810 : 32'h1008_0408;
-  localparam logic [31:0] ID_VALUE = 32'h4457_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4457_0101;
   localparam logic [17:0] ID = 18'h000;
   localparam logic [17:0] BUILD = 18'h004;
   localparam logic [17:0] STATUS = 18'h00C;

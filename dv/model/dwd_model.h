@@ -42,7 +42,7 @@ constexpr uint32_t kBankBusy = 0x064;
 constexpr uint32_t kSatBase = 0x0C000;
 constexpr uint32_t kTableBase = 0x10000;
 // Minor version 0 until retrospective transmit focusing is in the RTL, then 0x44570101
-constexpr uint32_t kIdValue = 0x44570100;
+constexpr uint32_t kIdValue = 0x44570101;
 }  // namespace reg
 
 enum Counter {
