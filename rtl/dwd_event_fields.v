@@ -44,6 +44,9 @@ module dwd_event_fields (
   localparam integer START_W = 16;
   localparam integer SCALE_W = `DWD_SCALE_W;
   localparam integer APERTURE_MIN_W = `DWD_POS_W;
+  localparam integer POS_W = `DWD_POS_W;
+  localparam integer TX_APERTURE_W = 22;
+  localparam integer TRANSMIT_W = 32 + 6 * POS_W + TX_APERTURE_W;
 
   // Low bits of the fields in their header words
   localparam integer GROUPS_LSB = 6;
@@ -65,6 +68,7 @@ module dwd_event_fields (
   wire [       SCALE_W*EVENTS-1:0] scale_all;
   wire [            32*EVENTS-1:0] aperture_all;
   wire [APERTURE_MIN_W*EVENTS-1:0] aperture_min_all;
+  wire [    TRANSMIT_W*EVENTS-1:0] transmit_all;
 
   // Mirror of the table. The table holds data only, so neither is reset.
   genvar tag;
@@ -79,6 +83,14 @@ module dwd_event_fields (
       wire [31:0] aperture_min = event_headers[tag*HDR_W+32*`DWD_HDR_APERTURE_MIN+:32];
       wire [31:0] nco = event_headers[tag*HDR_W+32*`DWD_HDR_NCO+:32];
       wire [31:0] gain = event_headers[tag*HDR_W+32*`DWD_HDR_GAIN+:32];
+      wire [31:0] tx_direction = event_headers[tag*HDR_W+32*`DWD_HDR_TX_DIRECTION+:32];
+      wire [31:0] tx_origin_x = event_headers[tag*HDR_W+32*`DWD_HDR_TX_ORIGIN_X+:32];
+      wire [31:0] tx_origin_z = event_headers[tag*HDR_W+32*`DWD_HDR_TX_ORIGIN_Z+:32];
+      wire [31:0] focus = event_headers[tag*HDR_W+32*`DWD_HDR_FOCUS+:32];
+      wire [31:0] tx_aperture = event_headers[tag*HDR_W+32*`DWD_HDR_TX_APERTURE+:32];
+      wire [31:0] focal_width = event_headers[tag*HDR_W+32*`DWD_HDR_FOCAL_WIDTH+:32];
+      wire [31:0] line_spacing = event_headers[tag*HDR_W+32*`DWD_HDR_LINE_SPACING+:32];
+      wire [31:0] spacing_growth = event_headers[tag*HDR_W+32*`DWD_HDR_SPACING_GROWTH+:32];
       // verilator lint_on UNUSEDSIGNAL
 
       reg bank_reg;
@@ -95,6 +107,7 @@ module dwd_event_fields (
       reg [31:0] nco_reg;
       reg [15:0] gain_reg;
       reg virtual_reg;
+      reg [TRANSMIT_W-1:0] transmit_reg;
 
       always @(posedge clk) begin
         bank_reg         <= control[`DWD_CTL_BANK];
@@ -110,6 +123,16 @@ module dwd_event_fields (
         aperture_min_reg <= aperture_min[APERTURE_MIN_W-1:0];
         nco_reg          <= nco;
         virtual_reg      <= (control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL);
+        transmit_reg     <= {
+          spacing_growth[POS_W-1:0],
+          line_spacing[POS_W-1:0],
+          focal_width[POS_W-1:0],
+          tx_aperture[TX_APERTURE_W-1:0],
+          focus[POS_W-1:0],
+          tx_origin_z[POS_W-1:0],
+          tx_origin_x[POS_W-1:0],
+          tx_direction
+        };
 
         // The IQ demodulator only needs the gain of the event's own mode
         gain_reg         <= control[`DWD_CTL_IQ] ? gain[`DWD_GAIN_IQ] : gain[`DWD_GAIN_RF];
@@ -129,6 +152,7 @@ module dwd_event_fields (
       assign nco_all[32*tag+:32] = nco_reg;
       assign gain_all[16*tag+:16] = gain_reg;
       assign virtual_all[tag] = virtual_reg;
+      assign transmit_all[TRANSMIT_W*tag+:TRANSMIT_W] = transmit_reg;
     end
   endgenerate
 
@@ -140,11 +164,23 @@ module dwd_event_fields (
   assign gain_by_tag       = gain_all;
   assign virtual_by_tag    = virtual_all;
 
-  // Apodization header, with only the fields that the generator reads
-  reg [HDR_W-1:0] apod_words;
+  // Apodization header, with only the fields that the generator reads. The
+  // transmit model reads as 3 or 0, because only the transmit weight uses it.
+  reg [     HDR_W-1:0] apod_words;
+  reg [TRANSMIT_W-1:0] apod_transmit;
 
   always @(*) begin
+    apod_transmit = transmit_all[TRANSMIT_W*apod_tag+:TRANSMIT_W];
     apod_words = {HDR_W{1'b0}};
+    apod_words[32*`DWD_HDR_CONTROL+11+:2] = {2{virtual_all[apod_tag]}};
+    apod_words[32*`DWD_HDR_TX_DIRECTION+:32] = apod_transmit[0+:32];
+    apod_words[32*`DWD_HDR_TX_ORIGIN_X+:POS_W] = apod_transmit[32+:POS_W];
+    apod_words[32*`DWD_HDR_TX_ORIGIN_Z+:POS_W] = apod_transmit[32+POS_W+:POS_W];
+    apod_words[32*`DWD_HDR_FOCUS+:POS_W] = apod_transmit[32+2*POS_W+:POS_W];
+    apod_words[32*`DWD_HDR_TX_APERTURE+:TX_APERTURE_W] = apod_transmit[32+3*POS_W+:TX_APERTURE_W];
+    apod_words[32*`DWD_HDR_FOCAL_WIDTH+:POS_W] = apod_transmit[32+3*POS_W+TX_APERTURE_W+:POS_W];
+    apod_words[32*`DWD_HDR_LINE_SPACING+:POS_W] = apod_transmit[32+4*POS_W+TX_APERTURE_W+:POS_W];
+    apod_words[32*`DWD_HDR_SPACING_GROWTH+:POS_W] = apod_transmit[32+5*POS_W+TX_APERTURE_W+:POS_W];
     apod_words[32*`DWD_HDR_CONTROL+`DWD_CTL_BANK] = bank_all[apod_tag];
     apod_words[32*`DWD_HDR_CONTROL+:BEAMS_W] = beams_all[BEAMS_W*apod_tag+:BEAMS_W];
     apod_words[32*`DWD_HDR_CONTROL+GROUPS_LSB+:GROUPS_W] = groups_all[GROUPS_W*apod_tag+:GROUPS_W];

@@ -126,7 +126,17 @@ module dwd_top_checker #(
     mask[32*`DWD_HDR_SCALE+:`DWD_SCALE_W] = '1;
     mask[32*`DWD_HDR_APERTURE+:32] = '1;
     mask[32*`DWD_HDR_APERTURE_MIN+:`DWD_POS_W] = '1;
-    return header & mask;
+    mask[32*`DWD_HDR_TX_DIRECTION+:32] = '1;
+    mask[32*`DWD_HDR_TX_ORIGIN_X+:`DWD_POS_W] = '1;
+    mask[32*`DWD_HDR_TX_ORIGIN_Z+:`DWD_POS_W] = '1;
+    mask[32*`DWD_HDR_FOCUS+:`DWD_POS_W] = '1;
+    mask[32*`DWD_HDR_TX_APERTURE+:22] = '1;
+    mask[32*`DWD_HDR_FOCAL_WIDTH+:`DWD_POS_W] = '1;
+    mask[32*`DWD_HDR_LINE_SPACING+:`DWD_POS_W] = '1;
+    mask[32*`DWD_HDR_SPACING_GROWTH+:`DWD_POS_W] = '1;
+    apod_fields = header & mask;
+    // The generator sees the transmit model only as 3 or not 3
+    apod_fields[32*`DWD_HDR_CONTROL+11+:2] = {2{header[32*`DWD_HDR_CONTROL+11+:2] == 2'd3}};
   endfunction
 
   function automatic logic [HDR_W-1:0] dma_fields(input logic [HDR_W-1:0] header);
