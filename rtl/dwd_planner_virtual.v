@@ -222,41 +222,42 @@ module dwd_planner_virtual #(
     for (u = 0; u < UNITS; u = u + 1) begin : g_unit
       localparam [2:0] UNIT = u;
       wire signed [51:0] probe = probe_values[52*u+:52];
-      reg signed [LIMIT_W-1:0] near_limit_reg;
-      reg signed [LIMIT_W-1:0] far_limit_reg;
-      reg [LIMIT_W-2:0] step_reg;
-      reg [LIMIT_W-2:0] near_sum_reg;
-      reg [LIMIT_W-2:0] far_sum_reg;
+      wire signed [LIMIT_W-1:0] probe_wide = {{(LIMIT_W - 52) {probe[51]}}, probe};
+      reg signed [LIMIT_W-1:0] near_rest_reg;
+      reg signed [LIMIT_W-1:0] far_rest_reg;
+      reg signed [LIMIT_W-1:0] step_reg;
       reg [TILE_K_W-1:0] near_bits_reg;
       reg [TILE_K_W-1:0] far_bits_reg;
+      integer place;
 
-      wire [LIMIT_W-2:0] near_trial = near_sum_reg + step_reg;
-      wire [LIMIT_W-2:0] far_trial = far_sum_reg + step_reg;
-      wire near_fits = $signed({1'b0, near_trial}) <= near_limit_reg;
-      wire far_fits = $signed({1'b0, far_trial}) <= far_limit_reg;
+      // Restoring search: a bit is set where the rest stays non-negative. A
+      // negative limit never takes a bit and leaves the rest negative.
+      wire signed [LIMIT_W-1:0] near_trial = near_rest_reg - step_reg;
+      wire signed [LIMIT_W-1:0] far_trial = far_rest_reg - step_reg;
+      wire near_fits = !near_trial[LIMIT_W-1];
+      wire far_fits = !far_trial[LIMIT_W-1];
 
       always @(posedge clk) begin
         if (probe_ours && !probe_second) begin
-          near_limit_reg <= -zone_edge - {{(LIMIT_W - 52) {probe[51]}}, probe};
-          far_limit_reg  <= zone_edge - {{(LIMIT_W - 52) {probe[51]}}, probe} - 1'b1;
+          near_rest_reg <= -zone_edge - probe_wide;
+          far_rest_reg  <= zone_edge - probe_wide - 1'b1;
+        end else if (search_count_reg > 4'd1) begin
+          near_rest_reg <= near_fits ? near_trial : near_rest_reg;
+          far_rest_reg  <= far_fits ? far_trial : far_rest_reg;
         end
         if (probe_ours && probe_second) begin
-          step_reg      <= {{(LIMIT_W - 1 - 47) {1'b0}}, probe[32:0], 14'd0};
-          near_sum_reg  <= {(LIMIT_W - 1) {1'b0}};
-          far_sum_reg   <= {(LIMIT_W - 1) {1'b0}};
+          step_reg      <= {{(LIMIT_W - 47) {1'b0}}, probe[32:0], 14'd0};
           near_bits_reg <= {TILE_K_W{1'b0}};
           far_bits_reg  <= {TILE_K_W{1'b0}};
         end else if (search_count_reg > 4'd1) begin
-          step_reg      <= step_reg >> 1;
-          near_sum_reg  <= near_fits ? near_trial : near_sum_reg;
-          far_sum_reg   <= far_fits ? far_trial : far_sum_reg;
+          step_reg      <= step_reg >>> 1;
           near_bits_reg <= {near_bits_reg[TILE_K_W-2:0], near_fits};
           far_bits_reg  <= {far_bits_reg[TILE_K_W-2:0], far_fits};
         end
       end
 
       // Held to the tile count, and the far tile one past the quotient
-      wire [TILE_K_W:0] far_quotient = (far_limit_reg < 0) ? {(TILE_K_W + 1) {1'b0}} :
+      wire [TILE_K_W:0] far_quotient = far_rest_reg[LIMIT_W-1] ? {(TILE_K_W + 1) {1'b0}} :
           {1'b0, far_bits_reg} + 1'b1;
       wire [TILE_K_W-1:0] near_tile = (near_bits_reg > tiles_reg) ? tiles_reg : near_bits_reg;
       wire [TILE_K_W-1:0] far_tile = (far_quotient > {1'b0, tiles_reg}) ? tiles_reg :
@@ -268,14 +269,10 @@ module dwd_planner_virtual #(
           next_far_reg[{search_pass_reg, UNIT}]  <= far_tile;
         end
         if (promote) begin
-          near_tiles_reg[{2'd0, UNIT}] <= next_near_reg[{2'd0, UNIT}];
-          near_tiles_reg[{2'd1, UNIT}] <= next_near_reg[{2'd1, UNIT}];
-          near_tiles_reg[{2'd2, UNIT}] <= next_near_reg[{2'd2, UNIT}];
-          near_tiles_reg[{2'd3, UNIT}] <= next_near_reg[{2'd3, UNIT}];
-          far_tiles_reg[{2'd0, UNIT}]  <= next_far_reg[{2'd0, UNIT}];
-          far_tiles_reg[{2'd1, UNIT}]  <= next_far_reg[{2'd1, UNIT}];
-          far_tiles_reg[{2'd2, UNIT}]  <= next_far_reg[{2'd2, UNIT}];
-          far_tiles_reg[{2'd3, UNIT}]  <= next_far_reg[{2'd3, UNIT}];
+          for (place = 0; place < 4; place = place + 1) begin
+            near_tiles_reg[{place[1:0], UNIT}] <= next_near_reg[{place[1:0], UNIT}];
+            far_tiles_reg[{place[1:0], UNIT}]  <= next_far_reg[{place[1:0], UNIT}];
+          end
         end
       end
 
