@@ -1111,9 +1111,11 @@ slope       0, 0                  1                         ``g = du``
 
 The two probes go back to the planner with their pass, which finds ``Kin``
 and ``Kfar`` of every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
-quotient from bit 8 down, keeping a trial sum of ``D << b`` wherever the sum
-stays at or below ``-(Zs << 15) - base`` for ``Kin`` and ``(Zs << 15) - base -
-1`` for ``Kfar - 1``. Both quotients saturate at 511 and are then held to the
+quotient from bit 8 down as a restoring division. The rest starts at
+``-(Zs << 15) - base`` for ``Kin`` and at ``(Zs << 15) - base - 1`` for ``Kfar -
+1``, and bit ``b`` is set, and ``D << b`` taken off the rest, wherever the rest
+stays non-negative. A negative start takes no bit, which gives 0 for ``Kin``
+and for ``Kfar``. Both quotients saturate at 511 and are then held to the
 tile count. The probes of consecutive passes issue at least 11 cycles apart,
 so that one search per unit and edge ends before the next pass's results
 come back. The offset evaluations' results stay in the pool unit, one pair of 36-bit registers per tag and
