@@ -762,7 +762,9 @@ held to the tile count), a line that ends before its zone (``Kin`` held to
 the tile count), a line that starts beyond its zone (``Kin = Kfar = 0``),
 one line inside its zone beside lines that cross into the far branch or
 start near, a drop in the hold pass followed by a model 3 event, four
-passes of model 3 and of model 1 into an idle unit, a phased sector around
+passes of model 3 and of model 1 into an idle unit, a four-pass model 3
+event dropped in its hold pass 140 cycles after its take, a model 3 event
+dropped after 300 outputs, each followed by another model 3 event, a phased sector around
 a transmit steered 6 degrees, convex lines along the normals, a transmit
 steered -7 degrees from an offset origin with lines at -3 degrees from
 ``n0 = 500``, and a focus of 100 mm at 60 MSPS with a line from
