@@ -983,19 +983,18 @@ sixteenths in one output.
 Inputs
 ~~~~~~
 
-=============  ====================  =======================================
-quantity       source                format
-=============  ====================  =======================================
-model          CONTROL ``[12:11]``   transmit model, value 3
+=============  =====================  ======================================
+quantity       source                 format
+=============  =====================  ======================================
+model          CONTROL ``[12:11]``    transmit model, value 3
 ``z_f``        header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
 ``Z``          header w16 ``[19:0]``  zone half-length, mm, unsigned Q7.12
-=============  ====================  =======================================
+=============  =====================  ======================================
 
 ``A``, ``u``, ``S`` and the beam words are used as for the other models.
 The source position (w8, w9) is not used.
 
-The sequencer marks a model 3 event INVALID, and the generator never sees
-it, unless all of these hold: ``M`` (w17 ``[21:16]``) is 1 to 32, ``z_f`` and
+The sequencer marks a model 3 event INVALID unless all of these hold: ``M`` (w17 ``[21:16]``) is 1 to 32, ``z_f`` and
 ``Z`` are not zero, the transmit direction and every beam direction have
 ``sin^2 + cos^2 <= 2^30``, and every beam lies within 8 degrees of the
 transmit axis, that is ``du >= 1063283884`` (``cos 8`` in Q30). The
@@ -1043,7 +1042,7 @@ before its zone (``Kin = tiles``) is on the near branch throughout and takes
 likewise a line that ends inside its zone takes ``e+`` there, where it is never
 used. For example, a line of 250 outputs at 10 MSPS that ends at 19 mm in front
 of a zone that begins at 35 mm has ``tiles = 4`` and ``Kin = Kfar = 4`` (7 and
-9 without the hold).
+10 without the hold).
 
 Model 3 evaluates ``|P - F|`` as the diverging model evaluates ``|P - V|``,
 with the evaluation of "Evaluation of one anchor" started from ``(sx, sz)``
@@ -1089,9 +1088,10 @@ Generator
 
 ``dwd_planner_virtual`` takes the model 3 fields at intake. Two multipliers
 of the pool's kind scale ``z_f`` and ``Z``, and two more form ``fx`` and
-``fz`` from ``zf``. Their operands are the intake registers, so the fields are
-ready 20 cycles after intake, and the first probes wait for them. ``zf << 11`` is then added to the event constant ``C`` of the tag, so
-that the pool's beam terms carry ``VT - (zf << 11)``. The evaluation takes a
+``fz`` from ``zf``. Their operands are the intake registers, so the fields
+are ready 20 cycles after intake, and the first probes wait for them.
+``zf << 11`` is then added to the event constant ``C`` of the tag, so that
+the pool's beam terms carry ``VT - (zf << 11)``. The evaluation takes a
 start offset in samples beside ``(Dx, Dz)``, ``vx = sx + start + m*ds``, and
 model 3 passes ``-fx`` and ``-fz`` there with ``(Dx, Dz) = O_b - A``. Every
 other evaluation passes 0, so models 0 to 2 evaluate exactly as before.
@@ -1111,9 +1111,10 @@ slope       0, 0                  1                         ``g = du``
 ``e+``      ``-f``, ``O_b - A``   ``n0 + 64*Kfar``          ``R - (|g| >> 15)``
 ==========  ====================  ========================  ===================
 
-The two probes go back to the planner with their pass, which finds ``Kin``
-and ``Kfar`` of every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
-quotient from bit 8 down as a restoring division. The rest starts at
+The two probes go back to the planner with their pass, and the planner
+finds ``Kin`` and ``Kfar`` of every unit in 9 cycles without a divider. With
+``D = 64*du`` it builds each quotient from bit 8 down as a restoring
+division. The rest starts at
 ``-(Zs << 15) - base`` for ``Kin`` and at ``(Zs << 15) - base - 1`` for ``Kfar -
 1``, and bit ``b`` is set, and ``D << b`` taken off the rest, wherever the rest
 stays non-negative. A negative start takes no bit, which gives 0 for ``Kin``
