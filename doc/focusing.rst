@@ -1111,21 +1111,21 @@ slope       0, 0                  1                         ``g = du``
 ``e+``      ``-f``, ``O_b - A``   ``n0 + 64*Kfar``          ``R - (|g| >> 15)``
 ==========  ====================  ========================  ===================
 
-The two probes go back to the planner with their pass, and the planner
-finds ``Kin`` and ``Kfar`` of every unit in 9 cycles without a divider. With
-``D = 64*du`` it builds each quotient from bit 8 down as a restoring
-division. The rest starts at
-``-(Zs << 15) - base`` for ``Kin`` and at ``(Zs << 15) - base - 1`` for ``Kfar -
-1``, and bit ``b`` is set, and ``D << b`` taken off the rest, wherever the rest
-stays non-negative. A negative start takes no bit, which gives 0 for ``Kin``
-and for ``Kfar``. Both quotients saturate at 511 and are then held to the
-tile count. The probes of consecutive passes issue at least 11 cycles apart,
-so that one search per unit and edge ends before the next pass's results
-come back. The offset evaluations' results stay in the pool unit, one pair of 36-bit registers per tag and
-pass. They issue before the pass's hold rounds, and every pipeline has the
-same latency, so the offsets of a pass are in place before the first of its
-beam terms leaves the pool, in the hold pass and in every block. None of the
-four evaluations takes a store round or counts as a round.
+The two probes go back to the planner with their pass, and the planner finds
+``Kin`` and ``Kfar`` of every unit in 9 cycles without a divider. With ``D =
+64*du`` it builds each quotient from bit 8 down as a restoring division. The
+rest starts at ``-(Zs << 15) - base`` for ``Kin`` and at ``(Zs << 15) - base -
+1`` for ``Kfar - 1``, and bit ``b`` is set, and ``D << b`` taken off the rest,
+wherever the rest stays non-negative. A negative start takes no bit, which
+gives 0 for ``Kin`` and for ``Kfar``. Both quotients saturate at 511 and are
+then held to the tile count. The probes of consecutive passes issue at least
+11 cycles apart, so that one search per unit and edge ends before the next
+pass's results come back. The offset evaluations' results stay in the pool
+unit, one pair of 36-bit registers per tag and pass. They issue before the
+pass's hold rounds, and every pipeline has the same latency, so the offsets of
+a pass are in place before the first of its beam terms leaves the pool, in the
+hold pass and in every block. None of the four evaluations takes a store round
+or counts as a round.
 
 Each unit of a beam term carries a branch code beside the kind. The planner
 takes it from the block's tile and the unit's ``Kin`` and ``Kfar``, or from
@@ -1135,16 +1135,16 @@ and a near or far term evaluates with ``(ks, kc) = d_b`` and takes the
 unit's offset of that side. A model 3 block therefore issues as many
 evaluations as a model 1 block.
 
-What the offsets cost is mostly one wait of the hold pass for the probes
-of pass 0, one pool latency and the search, and a second load of the beams
-of pass 0 when the event has more than one pass. In ``focus_rtb.json`` a
-320-output event of four passes taken into an idle unit has its first
-header 505 cycles after its take in the small build and 679 in the large
-one, against 376 and 555 for the same lines as a model 1 event. A one-pass
-event of 400 outputs has it after 410 and 451 cycles. With a pool latency
-per pass instead (probes and offsets of each pass before its rounds) the
-four-pass event took 836 and 1,003 cycles. Behind a running event the hold pass takes the pool cycles that event
-leaves free, as for the other models.
+What the offsets cost is mostly one wait of the hold pass for the probes of
+pass 0, one pool latency and the search, and a second load of the beams of
+pass 0 when the event has more than one pass. In ``focus_rtb.json`` a
+320-output event of four passes taken into an idle unit has its first header
+505 cycles after its take in the small build and 679 in the large one, against
+376 and 555 for the same lines as a model 1 event. A one-pass event of 400
+outputs has it after 410 and 451 cycles. With a pool latency per pass instead
+(probes and offsets of each pass before its rounds) the four-pass event took
+836 and 1,003 cycles. Behind a running event the hold pass takes the pool
+cycles that event leaves free, as for the other models.
 
 Zone half-length
 ~~~~~~~~~~~~~~~~
