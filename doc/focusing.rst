@@ -774,6 +774,16 @@ are issued before its hold rounds, every pass's before the first block, that
 ``Kin <= Kfar <=`` tiles, and that a unit's branch holds while its tile and
 pass do.
 
+``dv/tb/focus_virtual`` (``make run-focus_virtual-small
+run-focus_virtual-large``) drives ``dwd_planner_virtual`` alone with 400
+random events, from field values at the ends of their ranges to scan
+geometries, and four passes of probes each. The probes sit on either side of
+a tile edge of the search, on it, past 511 tiles and past the tile count,
+and ``du`` is also drawn outside the rated range. ``gen_vectors.py`` works
+out ``zf``, the start offsets, ``Kin`` and ``Kfar`` as written above, and the
+testbench checks them, the branch at tile 0 and, after the hand-off, the
+branch of every unit at every tile and pass.
+
 A further set of case files drives the hand-off and the drops the way the
 sequencer does, one make target per file and build (``make
 run-focus-drop-hold-large`` for ``focus_drop_hold.json``, and so on). An
