@@ -762,7 +762,9 @@ held to the tile count), a line that ends before its zone (``Kin`` held to
 the tile count), a line that starts beyond its zone (``Kin = Kfar = 0``),
 one line inside its zone beside lines that cross into the far branch or
 start near, a drop in the hold pass followed by a model 3 event, four
-passes of model 3 and of model 1 into an idle unit, a phased sector around
+passes of model 3 and of model 1 into an idle unit, a four-pass model 3
+event dropped in its hold pass 140 cycles after its take, a model 3 event
+dropped after 300 outputs, each followed by another model 3 event, a phased sector around
 a transmit steered 6 degrees, convex lines along the normals, a transmit
 steered -7 degrees from an offset origin with lines at -3 degrees from
 ``n0 = 500``, and a focus of 100 mm at 60 MSPS with a line from
@@ -771,6 +773,16 @@ must equal the model's, and the checker asserts that each pass's offsets
 are issued before its hold rounds, every pass's before the first block, that
 ``Kin <= Kfar <=`` tiles, and that a unit's branch holds while its tile and
 pass do.
+
+``dv/tb/focus_virtual`` (``make run-focus_virtual-small
+run-focus_virtual-large``) drives ``dwd_planner_virtual`` alone with 400
+random events, from field values at the ends of their ranges to scan
+geometries, and four passes of probes each. The probes sit on either side of
+a tile edge of the search, on it, past 511 tiles and past the tile count,
+and ``du`` is also drawn outside the rated range. ``gen_vectors.py`` works
+out ``zf``, the start offsets, ``Kin`` and ``Kfar`` as written above, and the
+testbench checks them, the branch at tile 0 and, after the hand-off, the
+branch of every unit at every tile and pass.
 
 A further set of case files drives the hand-off and the drops the way the
 sequencer does, one make target per file and build (``make
@@ -981,19 +993,18 @@ sixteenths in one output.
 Inputs
 ~~~~~~
 
-=============  ====================  =======================================
-quantity       source                format
-=============  ====================  =======================================
-model          CONTROL ``[12:11]``   transmit model, value 3
+=============  =====================  ======================================
+quantity       source                 format
+=============  =====================  ======================================
+model          CONTROL ``[12:11]``    transmit model, value 3
 ``z_f``        header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
 ``Z``          header w16 ``[19:0]``  zone half-length, mm, unsigned Q7.12
-=============  ====================  =======================================
+=============  =====================  ======================================
 
 ``A``, ``u``, ``S`` and the beam words are used as for the other models.
 The source position (w8, w9) is not used.
 
-The sequencer marks a model 3 event INVALID, and the generator never sees
-it, unless all of these hold: ``M`` (w17 ``[21:16]``) is 1 to 32, ``z_f`` and
+The sequencer marks a model 3 event INVALID unless all of these hold: ``M`` (w17 ``[21:16]``) is 1 to 32, ``z_f`` and
 ``Z`` are not zero, the transmit direction and every beam direction have
 ``sin^2 + cos^2 <= 2^30``, and every beam lies within 8 degrees of the
 transmit axis, that is ``du >= 1063283884`` (``cos 8`` in Q30). The
@@ -1041,7 +1052,7 @@ before its zone (``Kin = tiles``) is on the near branch throughout and takes
 likewise a line that ends inside its zone takes ``e+`` there, where it is never
 used. For example, a line of 250 outputs at 10 MSPS that ends at 19 mm in front
 of a zone that begins at 35 mm has ``tiles = 4`` and ``Kin = Kfar = 4`` (7 and
-9 without the hold).
+10 without the hold).
 
 Model 3 evaluates ``|P - F|`` as the diverging model evaluates ``|P - V|``,
 with the evaluation of "Evaluation of one anchor" started from ``(sx, sz)``
@@ -1087,9 +1098,10 @@ Generator
 
 ``dwd_planner_virtual`` takes the model 3 fields at intake. Two multipliers
 of the pool's kind scale ``z_f`` and ``Z``, and two more form ``fx`` and
-``fz`` from ``zf``. Their operands are the intake registers, so the fields are
-ready 20 cycles after intake, and the first probes wait for them. ``zf << 11`` is then added to the event constant ``C`` of the tag, so
-that the pool's beam terms carry ``VT - (zf << 11)``. The evaluation takes a
+``fz`` from ``zf``. Their operands are the intake registers, so the fields
+are ready 20 cycles after intake, and the first probes wait for them.
+``zf << 11`` is then added to the event constant ``C`` of the tag, so that
+the pool's beam terms carry ``VT - (zf << 11)``. The evaluation takes a
 start offset in samples beside ``(Dx, Dz)``, ``vx = sx + start + m*ds``, and
 model 3 passes ``-fx`` and ``-fz`` there with ``(Dx, Dz) = O_b - A``. Every
 other evaluation passes 0, so models 0 to 2 evaluate exactly as before.
@@ -1109,18 +1121,21 @@ slope       0, 0                  1                         ``g = du``
 ``e+``      ``-f``, ``O_b - A``   ``n0 + 64*Kfar``          ``R - (|g| >> 15)``
 ==========  ====================  ========================  ===================
 
-The two probes go back to the planner with their pass, which finds ``Kin``
-and ``Kfar`` of every unit in 9 cycles without a divider. With ``D = 64*du`` it builds each
-quotient from bit 8 down, keeping a trial sum of ``D << b`` wherever the sum
-stays at or below ``-(Zs << 15) - base`` for ``Kin`` and ``(Zs << 15) - base -
-1`` for ``Kfar - 1``. Both quotients saturate at 511 and are then held to the
-tile count. The probes of consecutive passes issue at least 11 cycles apart,
-so that one search per unit and edge ends before the next pass's results
-come back. The offset evaluations' results stay in the pool unit, one pair of 36-bit registers per tag and
-pass. They issue before the pass's hold rounds, and every pipeline has the
-same latency, so the offsets of a pass are in place before the first of its
-beam terms leaves the pool, in the hold pass and in every block. None of the
-four evaluations takes a store round or counts as a round.
+The two probes go back to the planner with their pass, and the planner finds
+``Kin`` and ``Kfar`` of every unit in 9 cycles without a divider. With ``D =
+64*du`` it builds each quotient from bit 8 down as a restoring division. The
+rest starts at ``-(Zs << 15) - base`` for ``Kin`` and at ``(Zs << 15) - base -
+1`` for ``Kfar - 1``, and bit ``b`` is set, and ``D << b`` taken off the rest,
+wherever the rest stays non-negative. A negative start takes no bit, which
+gives 0 for ``Kin`` and for ``Kfar``. Both quotients saturate at 511 and are
+then held to the tile count. The probes of consecutive passes issue at least
+11 cycles apart, so that one search per unit and edge ends before the next
+pass's results come back. The offset evaluations' results stay in the pool
+unit, one pair of 36-bit registers per tag and pass. They issue before the
+pass's hold rounds, and every pipeline has the same latency, so the offsets of
+a pass are in place before the first of its beam terms leaves the pool, in the
+hold pass and in every block. None of the four evaluations takes a store round
+or counts as a round.
 
 Each unit of a beam term carries a branch code beside the kind. The planner
 takes it from the block's tile and the unit's ``Kin`` and ``Kfar``, or from
@@ -1130,16 +1145,16 @@ and a near or far term evaluates with ``(ks, kc) = d_b`` and takes the
 unit's offset of that side. A model 3 block therefore issues as many
 evaluations as a model 1 block.
 
-What the offsets cost is mostly one wait of the hold pass for the probes
-of pass 0, one pool latency and the search, and a second load of the beams
-of pass 0 when the event has more than one pass. In ``focus_rtb.json`` a
-320-output event of four passes taken into an idle unit has its first
-header 505 cycles after its take in the small build and 679 in the large
-one, against 376 and 555 for the same lines as a model 1 event. A one-pass
-event of 400 outputs has it after 410 and 451 cycles. With a pool latency
-per pass instead (probes and offsets of each pass before its rounds) the
-four-pass event took 836 and 1,003 cycles. Behind a running event the hold pass takes the pool cycles that event
-leaves free, as for the other models.
+What the offsets cost is mostly one wait of the hold pass for the probes of
+pass 0, one pool latency and the search, and a second load of the beams of
+pass 0 when the event has more than one pass. In ``focus_rtb.json`` a
+320-output event of four passes taken into an idle unit has its first header
+505 cycles after its take in the small build and 679 in the large one, against
+376 and 555 for the same lines as a model 1 event. A one-pass event of 400
+outputs has it after 410 and 451 cycles. With a pool latency per pass instead
+(probes and offsets of each pass before its rounds) the four-pass event took
+836 and 1,003 cycles. Behind a running event the hold pass takes the pool
+cycles that event leaves free, as for the other models.
 
 Zone half-length
 ~~~~~~~~~~~~~~~~
