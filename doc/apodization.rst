@@ -530,18 +530,17 @@ With the cap the window spans the event's lines there instead.
 Inputs
 ~~~~~~
 
-=================  =====================  ======================================
-name               source                 format
-=================  =====================  ======================================
-``z_f``            header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
-``k``              header w17 ``[15:0]``  transmit aperture slope, unsigned Q1.15
-``M``              header w17 ``[21:16]`` lines per event, 1 to 32
-``hw_min``         header w18 ``[19:0]``  focal half-width, mm, unsigned Q7.12
-``Delta0``         header w19 ``[19:0]``  line spacing at depth 0, mm, unsigned Q7.12
-``g``              header w20 ``[19:0]``  spacing growth per unit depth, unsigned,
-                                          in units of 2^-20
-``win_tx[j]``      table 6, j = 0..255    unsigned 16 bits
-=================  =====================  ======================================
+=============  ======================  ==============================================
+name           source                  format
+=============  ======================  ==============================================
+``z_f``        header w15 ``[19:0]``   focal distance, mm, unsigned Q7.12
+``k``          header w17 ``[15:0]``   transmit aperture slope, unsigned Q1.15
+``M``          header w17 ``[21:16]``  lines per event, 1 to 32
+``hw_min``     header w18 ``[19:0]``   focal half-width, mm, unsigned Q7.12
+``Delta0``     header w19 ``[19:0]``   line spacing at depth 0, mm, unsigned Q7.12
+``g``          header w20 ``[19:0]``   spacing growth per unit depth, unsigned, 2^-20
+``win_tx[j]``  table 6, j = 0..255     unsigned 16 bits
+=============  ======================  ==============================================
 
 ``win_tx[j]`` is ``W_tx`` at ``|u| = j/256``. Like the element and window
 tables, table 6 is read from the bank named in the event's CONTROL word. The
