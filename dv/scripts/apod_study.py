@@ -455,6 +455,9 @@ RTB_EVENTS = {
     "rtb_m1": (10.0, 0.5, 1, 0.46, 0.3, "hann"),
     "rtb_m32": (10.0, 0.3, 32, 0.46, 0.3, "hann"),
     "rtb_sector": (10.0, 0.16, 16, 0.15, 0.5, "hann"),
+    # Widths below two samples near the focus, and a width and spacing of 0
+    "rtb_narrow": (10.0, 0.01, 4, 0.02, 0.05, "hann"),
+    "rtb_zero": (10.0, 0.0, 8, 0.0, 0.0, "hann"),
 }
 
 
