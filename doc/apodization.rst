@@ -657,8 +657,9 @@ every output, besides the mask and the pair weights. The events put their
 beams on the lines of one transmit beam over outputs around the focus, where
 the outer lines have ``|u| >= 1`` and leave blocks (8 beam-blocks small and
 48 large in the first event). They cover Hann and Tukey transmit windows in
-the two banks, ``M`` of 1, 16 and 32, a sector with ``g > 0``, random bits
-in every model 3 field, drops during the beam walk and while the weights
+the two banks, ``M`` of 1, 4, 16 and 32, a sector with ``g > 0``, widths
+below two samples (normalized by a left shift) and of 0, random bits in
+every model 3 field, drops during the beam walk and while the weights
 stream, rows of one group, and a model 0 to 2 event with random bits in the
 model 3 header words. Every other apodization test also checks that
 ``ac_tx_weight`` is 0 at each output.
