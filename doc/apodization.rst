@@ -632,8 +632,21 @@ In the tests below, every model 3 event without back pressure delivers one
 weight per cycle after its first, in rows of one group as well. Sets of
 models 0 to 2 never wait for the transmit pipeline, which takes no items of
 theirs. Because the pipeline is longer than the discard window of a drop,
-it removes items of a dropped tag at every stage. The pipeline has not been
-through synthesis yet, so its timing at 480 MHz is not known.
+it removes items of a dropped tag at every stage.
+
+Synthesis of ``dwd_apod`` alone at the slow corner against 2.083 ns gives
+the figures below. The release column of the small build is the release RTL
+through the same synthesis, and that of the large build is the figure of
+``syn/README.rst``. Of the 14,086 registers that the small build gains,
+8,192 are table 6, whose two RAMs of 4,096 bits stay in flops under the RAM
+wrapper's rule, and 3,663 are the transmit pipeline. No layout has been run.
+
+=======  ==============  ==============  ==================
+build    release cells   cells           worst slack (ps)
+=======  ==============  ==============  ==================
+small    326,707         386,250         +8.7
+large    567,902         637,310         +23.3
+=======  ==============  ==============  ==================
 
 The stepper holds the three anchor weights of every unit in the plan slot
 and steps them like a pair weight. ``ac_tx_weight`` carries one 16-bit
