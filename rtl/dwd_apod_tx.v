@@ -46,7 +46,7 @@ module dwd_apod_tx #(
   localparam integer LINES_MAX = 32;
   localparam [16:0] FACTOR_ONE = 17'h10000;
 
-  // Event constants, settled five cycles after the fields change, well
+  // Event constants, settled four cycles after the fields change, well
   // before the first item of the event needs them
   reg [32:0] focus_high_reg;
   reg [32:0] focus_low_reg;
