@@ -282,8 +282,9 @@ module tb_apod;
     if (data !== elements[23]) fail($sformatf("element word 3 read back %h", data));
     table_access(`DWD_TABLE_WINDOW, bank, 77, 1'b0, 32'd0, 1'b1, data);
     if (data !== {16'd0, window[77]}) fail($sformatf("window read back %h", data));
+    // Every entry of table 6, while the event before may read the other bank
     if (!$isunknown(tx_window[0])) begin
-      for (int entry = 254; entry < 256; entry++) begin
+      for (int entry = 0; entry < 256; entry++) begin
         table_access(`DWD_TABLE_TX_WINDOW, bank, entry, 1'b0, 32'd0, 1'b1, data);
         if (data !== {16'd0, tx_window[entry]})
           fail($sformatf("transmit window entry %0d read back %h", entry, data));
