@@ -674,8 +674,11 @@ the two banks, ``M`` of 1, 4, 16 and 32, a sector with ``g > 0``, widths
 below two samples (normalized by a left shift) and of 0, random bits in
 every model 3 field, drops during the beam walk and while the weights
 stream, rows of one group, and a model 0 to 2 event with random bits in the
-model 3 header words. Every other apodization test also checks that
-``ac_tx_weight`` is 0 at each output.
+model 3 header words. The testbench reads every entry of table 6 back after
+loading it, and one bank is loaded while a long line on the other still
+plans. A count added to the testbench for one run found 67 (small) and 184
+(large) cycles in which a table 6 read waited for the pipeline. Every other
+apodization test also checks that ``ac_tx_weight`` is 0 at each output.
 
 ``make run-apod_runs_rtb_large run-apod_runs_rtb_small`` runs the events of
 ``apod_runs`` as model 3 events. Every event has exactly the idle cycles
