@@ -530,18 +530,17 @@ With the cap the window spans the event's lines there instead.
 Inputs
 ~~~~~~
 
-=================  =====================  ======================================
-name               source                 format
-=================  =====================  ======================================
-``z_f``            header w15 ``[19:0]``  focal distance, mm, unsigned Q7.12
-``k``              header w17 ``[15:0]``  transmit aperture slope, unsigned Q1.15
-``M``              header w17 ``[21:16]`` lines per event, 1 to 32
-``hw_min``         header w18 ``[19:0]``  focal half-width, mm, unsigned Q7.12
-``Delta0``         header w19 ``[19:0]``  line spacing at depth 0, mm, unsigned Q7.12
-``g``              header w20 ``[19:0]``  spacing growth per unit depth, unsigned,
-                                          in units of 2^-20
-``win_tx[j]``      table 6, j = 0..255    unsigned 16 bits
-=================  =====================  ======================================
+=============  ======================  ==============================================
+name           source                  format
+=============  ======================  ==============================================
+``z_f``        header w15 ``[19:0]``   focal distance, mm, unsigned Q7.12
+``k``          header w17 ``[15:0]``   transmit aperture slope, unsigned Q1.15
+``M``          header w17 ``[21:16]``  lines per event, 1 to 32
+``hw_min``     header w18 ``[19:0]``   focal half-width, mm, unsigned Q7.12
+``Delta0``     header w19 ``[19:0]``   line spacing at depth 0, mm, unsigned Q7.12
+``g``          header w20 ``[19:0]``   spacing growth per unit depth, unsigned, 2^-20
+``win_tx[j]``  table 6, j = 0..255     unsigned 16 bits
+=============  ======================  ==============================================
 
 ``win_tx[j]`` is ``W_tx`` at ``|u| = j/256``. Like the element and window
 tables, table 6 is read from the bank named in the event's CONTROL word. The
@@ -633,8 +632,21 @@ In the tests below, every model 3 event without back pressure delivers one
 weight per cycle after its first, in rows of one group as well. Sets of
 models 0 to 2 never wait for the transmit pipeline, which takes no items of
 theirs. Because the pipeline is longer than the discard window of a drop,
-it removes items of a dropped tag at every stage. The pipeline has not been
-through synthesis yet, so its timing at 480 MHz is not known.
+it removes items of a dropped tag at every stage.
+
+Synthesis of ``dwd_apod`` alone at the slow corner against 2.083 ns gives
+the figures below. The release column of the small build is the release RTL
+through the same synthesis, and that of the large build is the figure of
+``syn/README.rst``. Of the 14,086 registers that the small build gains,
+8,192 are table 6, whose two RAMs of 4,096 bits stay in flops under the RAM
+wrapper's rule, and 3,663 are the transmit pipeline. No layout has been run.
+
+=======  ==============  ==============  ==================
+build    release cells   cells           worst slack (ps)
+=======  ==============  ==============  ==================
+small    326,707         386,250         +8.7
+large    567,902         637,310         +23.3
+=======  ==============  ==============  ==================
 
 The stepper holds the three anchor weights of every unit in the plan slot
 and steps them like a pair weight. ``ac_tx_weight`` carries one 16-bit
@@ -658,11 +670,15 @@ every output, besides the mask and the pair weights. The events put their
 beams on the lines of one transmit beam over outputs around the focus, where
 the outer lines have ``|u| >= 1`` and leave blocks (8 beam-blocks small and
 48 large in the first event). They cover Hann and Tukey transmit windows in
-the two banks, ``M`` of 1, 16 and 32, a sector with ``g > 0``, random bits
-in every model 3 field, drops during the beam walk and while the weights
+the two banks, ``M`` of 1, 4, 16 and 32, a sector with ``g > 0``, widths
+below two samples (normalized by a left shift) and of 0, random bits in
+every model 3 field, drops during the beam walk and while the weights
 stream, rows of one group, and a model 0 to 2 event with random bits in the
-model 3 header words. Every other apodization test also checks that
-``ac_tx_weight`` is 0 at each output.
+model 3 header words. The testbench reads every entry of table 6 back after
+loading it, and one bank is loaded while a long line on the other still
+plans. A count added to the testbench for one run found 67 (small) and 184
+(large) cycles in which a table 6 read waited for the pipeline. Every other
+apodization test also checks that ``ac_tx_weight`` is 0 at each output.
 
 ``make run-apod_runs_rtb_large run-apod_runs_rtb_small`` runs the events of
 ``apod_runs`` as model 3 events. Every event has exactly the idle cycles
