@@ -137,8 +137,11 @@ module dwd_dma_events #(
   genvar tag_index;
   generate
     for (tag_index = 0; tag_index < 4; tag_index = tag_index + 1) begin : g_event
+      // The beam count is latched a cycle after the hand-off, so that cycle
+      // does not count as delivered
       assign event_delivered[tag_index] = event_dropped_reg[tag_index] ||
-          (event_lines_reg[tag_index] == event_beams_reg[tag_index]);
+          ((event_lines_reg[tag_index] == event_beams_reg[tag_index]) &&
+          !(accept_pending_reg && (accept_tag_reg == tag_index)));
       assign event_finished[tag_index] = event_open_reg[tag_index] &&
           !(accept_pending_reg && (accept_tag_reg == tag_index)) &&
           event_delivered[tag_index] && (event_slots_reg[tag_index] == {(SLOT_W + 1) {1'b0}}) &&

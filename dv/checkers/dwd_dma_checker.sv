@@ -343,6 +343,11 @@ module dwd_dma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_wq_valid |-> event_live[aw_tag])
   else $error("write request of closed tag %0d", aw_tag);
 
+  delivered_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (event_live & $past(event_live) & $past(event_delivered) & ~event_delivered) == 4'd0)
+  else $error("an open event's delivery fell, %b", event_delivered);
+
   queues_of_open_events :
   assert property (@(posedge clk) disable iff (!rst_n) (event_queued & ~event_live) == 4'd0)
   else $error("send queue of a closed tag holds a slot, %b", event_queued);
