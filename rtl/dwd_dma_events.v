@@ -51,8 +51,8 @@ module dwd_dma_events #(
     input wire             land_frees,
 
     // Bursts and read-backs on the bus
-    input wire       aw_accept,
-    input wire [1:0] aw_tag,
+    input wire       burst_start,
+    input wire [1:0] burst_tag,
     input wire       m_wb_valid,
     input wire       m_wb_err,
     input wire [1:0] response_tag,
@@ -234,7 +234,9 @@ module dwd_dma_events #(
         event_lines_reg[word_tag] <= event_lines_reg[word_tag] + 6'd1;
       end
 
-      // Slot, write and read counts
+      // Slot, write and read counts. A burst counts from its start, because a
+      // short one frees its slot before its address is accepted, and the
+      // event must not complete with a burst still in the send register.
       for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
         event_slots_reg[tag_scan] <= event_slots_reg[tag_scan] +
             {{SLOT_W{1'b0}}, (word_write && word_allocate && (word_tag == tag_scan[1:0]))} -
@@ -245,7 +247,7 @@ module dwd_dma_events #(
             {{SLOT_W{1'b0}}, (skip_frees && (read_tag == tag_scan[1:0]))} -
             {{SLOT_W{1'b0}}, (land_frees && (landed_tag == tag_scan[1:0]))};
         event_writes_reg[tag_scan] <= event_writes_reg[tag_scan] +
-            ((aw_accept && (aw_tag == tag_scan[1:0])) ? 4'd1 : 4'd0) -
+            ((burst_start && (burst_tag == tag_scan[1:0])) ? 4'd1 : 4'd0) -
             ((m_wb_valid && (response_tag == tag_scan[1:0])) ? 4'd1 : 4'd0);
         event_reads_reg[tag_scan] <= event_reads_reg[tag_scan] +
             ((m_rq_valid && m_rq_ready && (read_tag == tag_scan[1:0])) ? 4'd1 : 4'd0) -
