@@ -1255,7 +1255,8 @@ Requests that meet
    * - compounding read or line write of an event that follows an INVALID,
        MISSED, aborted or overrun event
      - The earlier event counts as delivered, so the read or write waits
-       only for the bursts that it already has on the bus.
+       only for that event's bursts already on the bus and for its staged
+       segments until they are discarded.
    * - status write of slot ``i`` and a later fetch of slot ``i`` after the
        ring wraps
      - Software may write a new descriptor into a slot only after the head
