@@ -7,8 +7,8 @@
 // each line, first reads its bytes back from frame memory. That read, and
 // every burst, waits until every earlier event has delivered its last output
 // to staging and no staged or outstanding write of an earlier event touches
-// the same 2 KiB block, which keeps reads and writes behind the writes they
-// depend on.
+// its bytes (for a read, its 2 KiB block), which keeps reads and writes behind
+// the writes they depend on.
 `include "dwd_defs.vh"
 
 module dwd_dma #(
@@ -308,6 +308,8 @@ module dwd_dma #(
   wire [              1:0] response_tag;
   wire [              7:0] writes_used;
   wire [    8*BLOCK_W-1:0] writes_blocks;
+  wire [             55:0] writes_firsts;
+  wire [             55:0] writes_lasts;
   wire [             15:0] writes_tags;
 
   // Burst whose address is not yet accepted
@@ -316,17 +318,24 @@ module dwd_dma #(
   reg  [              1:0] aw_tag_reg;
   reg  [              6:0] aw_first_reg;
   reg  [              7:0] aw_len_reg;
+  reg  [              6:0] aw_last_reg;
   wire                     aw_accept = m_wq_valid && m_wq_ready;
 
   // Slot and event tables seen by the ordering check
   wire [      2*SLOTS-1:0] slot_tags;
   wire [BLOCK_W*SLOTS-1:0] slot_blocks;
+  wire [      7*SLOTS-1:0] slot_firsts;
+  wire [      7*SLOTS-1:0] slot_ends;
+  wire [      7*SLOTS-1:0] slot_lasts;
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_view
       assign slot_tags[2*slot+:2] = slot_tag_reg[slot];
       assign slot_blocks[BLOCK_W*slot+:BLOCK_W] = slot_block_reg[slot];
+      assign slot_firsts[7*slot+:7] = slot_first_reg[slot];
+      assign slot_ends[7*slot+:7] = slot_end_reg[slot];
+      assign slot_lasts[7*slot+:7] = slot_last_reg[slot];
     end
   endgenerate
 
@@ -343,6 +352,8 @@ module dwd_dma #(
       .slot_used       (slot_used_reg),
       .slot_tags       (slot_tags),
       .slot_blocks     (slot_blocks),
+      .slot_firsts     (slot_firsts),
+      .slot_ends       (slot_ends),
       .read_head       (read_head),
       .read_tag        (read_tag),
       .read_first      (slot_first_reg[read_head]),
@@ -354,6 +365,8 @@ module dwd_dma #(
       .event_ages      (event_ages),
       .sending         (sending_reg),
       .aw_block        (aw_block_reg),
+      .aw_first        (aw_first_reg),
+      .aw_last         (aw_last_reg),
       .aw_tag          (aw_tag_reg),
       .aw_accept       (aw_accept),
       .m_wb_valid      (m_wb_valid),
@@ -361,6 +374,8 @@ module dwd_dma #(
       .response_tag    (response_tag),
       .writes_used     (writes_used),
       .writes_blocks   (writes_blocks),
+      .writes_firsts   (writes_firsts),
+      .writes_lasts    (writes_lasts),
       .writes_tags     (writes_tags),
       .m_rq_valid      (m_rq_valid),
       .m_rq_ready      (m_rq_ready),
@@ -406,6 +421,9 @@ module dwd_dma #(
       .slot_used      (slot_used_reg),
       .slot_tags      (slot_tags),
       .slot_blocks    (slot_blocks),
+      .slot_firsts    (slot_firsts),
+      .slot_ends      (slot_ends),
+      .slot_lasts     (slot_lasts),
       .slot_read_done (slot_read_done),
       .event_open     (event_open),
       .event_dropped  (event_dropped),
@@ -413,9 +431,13 @@ module dwd_dma #(
       .event_ages     (event_ages),
       .sending        (sending_reg),
       .aw_block       (aw_block_reg),
+      .aw_first       (aw_first_reg),
+      .aw_last        (aw_last_reg),
       .aw_tag         (aw_tag_reg),
       .writes_used    (writes_used),
       .writes_blocks  (writes_blocks),
+      .writes_firsts  (writes_firsts),
+      .writes_lasts   (writes_lasts),
       .writes_tags    (writes_tags),
       .head_valid     (send_head_valid),
       .head_go        (send_read_ok),
@@ -459,6 +481,7 @@ module dwd_dma #(
       aw_tag_reg   <= send_tag;
       aw_first_reg <= slot_first_reg[send_head];
       aw_len_reg   <= {1'b0, slot_last_reg[send_head] - slot_first_reg[send_head]};
+      aw_last_reg  <= slot_last_reg[send_head];
     end
   end
 

@@ -26,6 +26,8 @@ module dwd_dma_order #(
     input wire [        SLOTS-1:0] slot_used,
     input wire [      2*SLOTS-1:0] slot_tags,
     input wire [BLOCK_W*SLOTS-1:0] slot_blocks,
+    input wire [      7*SLOTS-1:0] slot_firsts,
+    input wire [      7*SLOTS-1:0] slot_ends,
 
     // head of the queue and its word range
     output wire [SLOT_W-1:0] read_head,
@@ -43,6 +45,8 @@ module dwd_dma_order #(
     // write bursts
     input  wire               sending,
     input  wire [BLOCK_W-1:0] aw_block,
+    input  wire [        6:0] aw_first,
+    input  wire [        6:0] aw_last,
     input  wire [        1:0] aw_tag,
     input  wire               aw_accept,
     input  wire               m_wb_valid,
@@ -50,6 +54,8 @@ module dwd_dma_order #(
     output wire [        1:0] response_tag,
     output wire [        7:0] writes_used,
     output wire [8*BLOCK_W-1:0] writes_blocks,
+    output wire [         55:0] writes_firsts,
+    output wire [         55:0] writes_lasts,
     output wire [       15:0] writes_tags,
 
     // read client
@@ -94,6 +100,8 @@ module dwd_dma_order #(
   // outstanding write bursts
   reg [   BLOCK_W-1:0] write_block_reg[0:WRITES_MAX-1];
   reg [           1:0] write_tag_reg  [0:WRITES_MAX-1];
+  reg [           6:0] write_first_reg[0:WRITES_MAX-1];
+  reg [           6:0] write_last_reg [0:WRITES_MAX-1];
   reg [WRITES_MAX-1:0] write_used_reg;
   reg [           2:0] write_head_reg;
   reg [           2:0] write_tail_reg;
@@ -108,6 +116,8 @@ module dwd_dma_order #(
         write_used_reg[write_tail_reg]  <= 1'b1;
         write_block_reg[write_tail_reg] <= aw_block;
         write_tag_reg[write_tail_reg]   <= aw_tag;
+        write_first_reg[write_tail_reg] <= aw_first;
+        write_last_reg[write_tail_reg]  <= aw_last;
         write_tail_reg                  <= write_tail_reg + 3'd1;
       end
       if (m_wb_valid) begin
@@ -128,6 +138,8 @@ module dwd_dma_order #(
     for (write_index = 0; write_index < WRITES_MAX; write_index = write_index + 1) begin : g_write_view
       assign writes_blocks[BLOCK_W*write_index+:BLOCK_W] = write_block_reg[write_index];
       assign writes_tags[2*write_index+:2] = write_tag_reg[write_index];
+      assign writes_firsts[7*write_index+:7] = write_first_reg[write_index];
+      assign writes_lasts[7*write_index+:7] = write_last_reg[write_index];
     end
   endgenerate
 
@@ -188,11 +200,12 @@ module dwd_dma_order #(
   assign read_head = head_slot_reg;
   assign read_tag  = head_tag_reg;
 
-  // The hazard is registered, so a read goes out on the state of the cycle
-  // before. That is safe because a hazard never appears for a waiting head. An
-  // older event adds a slot only before it has delivered, and a write moves
-  // from its slot to the send register and on to the table with one of them
-  // always showing it.
+  // A read gives the whole block as its range, so it waits for any earlier
+  // write to the block, as it always has. The hazard is registered, so a read
+  // goes out on the state of the cycle before. That is safe because a hazard
+  // never appears for a waiting head. An older event adds a slot only before
+  // it has delivered, and a write moves from its slot to the send register
+  // and on to the table with one of them always showing it.
   wire read_blocked;
 
   dwd_dma_hazard #(
@@ -201,18 +214,26 @@ module dwd_dma_order #(
       .HEADS  (1)
   ) u_hazard (
       .head_blocks    (head_block_reg),
+      .head_firsts    (7'd0),
+      .head_lasts     (7'd127),
       .head_ages      (event_ages[3*head_tag_reg+:3]),
       .slot_used      (slot_used),
       .slot_tags      (slot_tags),
       .slot_blocks    (slot_blocks),
+      .slot_firsts    (slot_firsts),
+      .slot_ends      (slot_ends),
       .event_open     (event_open),
       .event_delivered(event_delivered),
       .event_ages     (event_ages),
       .sending        (sending),
       .aw_block       (aw_block),
+      .aw_first       (aw_first),
+      .aw_last        (aw_last),
       .aw_tag         (aw_tag),
       .writes_used    (writes_used),
       .writes_blocks  (writes_blocks),
+      .writes_firsts  (writes_firsts),
+      .writes_lasts   (writes_lasts),
       .writes_tags    (writes_tags),
       .blocked        (read_blocked)
   );

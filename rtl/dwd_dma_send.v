@@ -2,7 +2,7 @@
 // event, so slots of one event leave in the order they completed and an event
 // never waits behind a younger one. A head may start once every earlier event
 // has delivered its outputs and no staged, pending or outstanding write of an
-// earlier event touches its 2 KiB block, the rule that holds compounding
+// earlier event touches its words, with the compares that hold compounding
 // reads. The oldest head that may start goes first, and heads of a dropped
 // event are discarded ahead of any start.
 
@@ -24,6 +24,9 @@ module dwd_dma_send #(
     input wire [        SLOTS-1:0] slot_used,
     input wire [      2*SLOTS-1:0] slot_tags,
     input wire [BLOCK_W*SLOTS-1:0] slot_blocks,
+    input wire [      7*SLOTS-1:0] slot_firsts,
+    input wire [      7*SLOTS-1:0] slot_ends,
+    input wire [      7*SLOTS-1:0] slot_lasts,
     input wire [        SLOTS-1:0] slot_read_done,
 
     // event state
@@ -35,9 +38,13 @@ module dwd_dma_send #(
     // writes past their slot
     input wire                 sending,
     input wire [  BLOCK_W-1:0] aw_block,
+    input wire [          6:0] aw_first,
+    input wire [          6:0] aw_last,
     input wire [          1:0] aw_tag,
     input wire [          7:0] writes_used,
     input wire [8*BLOCK_W-1:0] writes_blocks,
+    input wire [         55:0] writes_firsts,
+    input wire [         55:0] writes_lasts,
     input wire [         15:0] writes_tags,
 
     // chosen head
@@ -66,6 +73,8 @@ module dwd_dma_send #(
   reg     [       3:0] held_blocked_reg;
   reg     [SLOT_W-1:0] held_slot_reg[0:3];
   reg     [BLOCK_W-1:0] held_block_reg[0:3];
+  reg     [       6:0] held_first_reg[0:3];
+  reg     [       6:0] held_last_reg [0:3];
 
   genvar queue;
   generate
@@ -116,6 +125,8 @@ module dwd_dma_send #(
       if (queue_pop[tag_scan]) begin
         held_slot_reg[tag_scan]  <= queue_slot[tag_scan];
         held_block_reg[tag_scan] <= slot_blocks[BLOCK_W*queue_slot[tag_scan]+:BLOCK_W];
+        held_first_reg[tag_scan] <= slot_firsts[7*queue_slot[tag_scan]+:7];
+        held_last_reg[tag_scan]  <= slot_lasts[7*queue_slot[tag_scan]+:7];
       end
     end
   end
@@ -126,11 +137,15 @@ module dwd_dma_send #(
   // its slot to the send register and on to the outstanding table with one
   // of them always showing it.
   wire [4*BLOCK_W-1:0] held_blocks;
+  wire [         27:0] held_firsts;
+  wire [         27:0] held_lasts;
   wire [          3:0] blocked;
 
   generate
     for (queue = 0; queue < 4; queue = queue + 1) begin : g_block
       assign held_blocks[BLOCK_W*queue+:BLOCK_W] = held_block_reg[queue];
+      assign held_firsts[7*queue+:7] = held_first_reg[queue];
+      assign held_lasts[7*queue+:7] = held_last_reg[queue];
     end
   endgenerate
 
@@ -140,18 +155,26 @@ module dwd_dma_send #(
       .HEADS  (4)
   ) u_hazard (
       .head_blocks    (held_blocks),
+      .head_firsts    (held_firsts),
+      .head_lasts     (held_lasts),
       .head_ages      (event_ages),
       .slot_used      (slot_used),
       .slot_tags      (slot_tags),
       .slot_blocks    (slot_blocks),
+      .slot_firsts    (slot_firsts),
+      .slot_ends      (slot_ends),
       .event_open     (event_open),
       .event_delivered(event_delivered),
       .event_ages     (event_ages),
       .sending        (sending),
       .aw_block       (aw_block),
+      .aw_first       (aw_first),
+      .aw_last        (aw_last),
       .aw_tag         (aw_tag),
       .writes_used    (writes_used),
       .writes_blocks  (writes_blocks),
+      .writes_firsts  (writes_firsts),
+      .writes_lasts   (writes_lasts),
       .writes_tags    (writes_tags),
       .blocked        (blocked)
   );
