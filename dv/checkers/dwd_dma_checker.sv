@@ -60,14 +60,22 @@ module dwd_dma_checker #(
     input logic                                beat_room,
     input logic                                write_start,
     input logic [                        28:0] write_block,
+    input logic [                         6:0] write_first,
+    input logic [                         6:0] write_last,
     input logic [                         1:0] write_tag,
     input logic [                        28:0] aw_block,
+    input logic [                         6:0] aw_first,
+    input logic [                         6:0] aw_last,
     input logic [                         1:0] aw_tag,
     input logic [                        63:0] slot_used,
     input logic [                       127:0] slot_tags,
     input logic [                    29*64-1:0] slot_blocks,
+    input logic [                     7*64-1:0] slot_firsts,
+    input logic [                     7*64-1:0] slot_ends,
     input logic [                         7:0] writes_used,
     input logic [                       231:0] writes_blocks,
+    input logic [                        55:0] writes_firsts,
+    input logic [                        55:0] writes_lasts,
     input logic [                        15:0] writes_tags,
     input logic [                         3:0] event_live,
     input logic [                         3:0] event_delivered,
@@ -281,7 +289,8 @@ module dwd_dma_checker #(
 
   // write after write: a burst starts, and its address goes out, only when
   // every earlier event has delivered and no write of an earlier event to
-  // the same 2 KiB block is staged or outstanding
+  // its words is staged or outstanding. A staged slot counts up to the end of
+  // its line in the block, which it may still reach.
   localparam integer SLOTS = (LANES == 16) ? 64 : 32;
 
   function automatic logic earlier(input logic [1:0] tag_a, input logic [1:0] tag_b);
@@ -290,29 +299,40 @@ module dwd_dma_checker #(
     return (distance != 3'd0) && !distance[2];
   endfunction
 
-  function automatic logic write_waits(input logic [28:0] block, input logic [1:0] tag);
+  function automatic logic shares_words(input logic [28:0] block_a, input logic [6:0] first_a,
+                                        input logic [6:0] last_a, input logic [28:0] block_b,
+                                        input logic [6:0] first_b, input logic [6:0] last_b);
+    return (block_a == block_b) && (first_a <= last_b) && (first_b <= last_a);
+  endfunction
+
+  function automatic logic write_waits(input logic [28:0] block, input logic [6:0] first,
+                                       input logic [6:0] last, input logic [1:0] tag);
     write_waits = 1'b0;
     for (int other = 0; other < 4; other++)
       if (event_live[other] && !event_delivered[other] && earlier(other[1:0], tag)) write_waits = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++)
-      if (slot_used[slot] && (slot_blocks[29*slot+:29] == block) && earlier(slot_tags[2*slot+:2], tag))
+      if (slot_used[slot] && earlier(slot_tags[2*slot+:2], tag) &&
+          shares_words(slot_blocks[29*slot+:29], slot_firsts[7*slot+:7], slot_ends[7*slot+:7], block,
+                       first, last))
         write_waits = 1'b1;
     for (int entry = 0; entry < 8; entry++)
-      if (writes_used[entry] && (writes_blocks[29*entry+:29] == block) &&
-          earlier(writes_tags[2*entry+:2], tag))
+      if (writes_used[entry] && earlier(writes_tags[2*entry+:2], tag) &&
+          shares_words(writes_blocks[29*entry+:29], writes_firsts[7*entry+:7], writes_lasts[7*entry+:7],
+                       block, first, last))
         write_waits = 1'b1;
   endfunction
 
   write_start_after_earlier_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_start |-> !write_waits(write_block, write_tag) &&
-      !(m_wq_valid && (aw_block == write_block) && earlier(aw_tag, write_tag)))
-  else $error("burst of block %h started while an earlier event still writes it", write_block);
+      write_start |-> !write_waits(write_block, write_first, write_last, write_tag) &&
+      !(m_wq_valid && earlier(aw_tag, write_tag) &&
+        shares_words(aw_block, aw_first, aw_last, write_block, write_first, write_last)))
+  else $error("burst of block %h started while an earlier event still writes its words", write_block);
 
   write_issue_after_earlier_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wq_valid |-> !write_waits(aw_block, aw_tag))
-  else $error("burst at %h issued while an earlier event still writes its block", m_wq_addr);
+      m_wq_valid |-> !write_waits(aw_block, aw_first, aw_last, aw_tag))
+  else $error("burst at %h issued while an earlier event still writes its words", m_wq_addr);
 
   // The rules that the formal proof of the hold assumes of the rest of the DMA
   slot_for_undelivered_event :
@@ -469,14 +489,22 @@ bind dwd_dma dwd_dma_checker #(
     .beat_room(u_stage.u_beats.s_ready),
     .write_start(send_start),
     .write_block(slot_block_reg[send_head]),
+    .write_first(slot_first_reg[send_head]),
+    .write_last(slot_last_reg[send_head]),
     .write_tag(send_tag),
     .aw_block(aw_block_reg),
+    .aw_first(aw_first_reg),
+    .aw_last(aw_last_reg),
     .aw_tag(aw_tag_reg),
     .slot_used(64'(slot_used_reg)),
     .slot_tags(128'(slot_tags)),
     .slot_blocks((29 * 64)'(slot_blocks)),
+    .slot_firsts((7 * 64)'(slot_firsts)),
+    .slot_ends((7 * 64)'(slot_ends)),
     .writes_used(writes_used),
     .writes_blocks(writes_blocks),
+    .writes_firsts(writes_firsts),
+    .writes_lasts(writes_lasts),
     .writes_tags(writes_tags),
     .event_live(event_open),
     .event_delivered(event_delivered),
