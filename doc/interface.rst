@@ -892,8 +892,8 @@ order is free, with three guarantees:
 * the write bursts of one beam's line are issued in address order,
 * a compounding read or a write burst of a segment is issued only after every
   earlier event has delivered its last output to the DMA, and while no write
-  of an earlier event to the same 2 KiB block is waiting in the DMA or
-  outstanding on the bus.
+  of an earlier event to the same bytes (for a read, to the same 2 KiB block)
+  is waiting in the DMA or outstanding on the bus.
 
 The last rule holds for reads and writes alike, for every mode and beam
 index. Wherever lines of two events overlap, the later event's read sees the
@@ -901,11 +901,14 @@ earlier event's result and its write lands after the earlier event's write
 has its response. So memory always ends as if the events had run one after
 another. For example, when the last accumulating event of a frame and the
 first writing event of the next frame share a line, the new write waits for
-the response of the accumulated write and then replaces it. The rule works on
-2 KiB blocks, so lines of two events that share a block without sharing bytes
-also wait, which costs time but never changes the result. Bursts of one event
-leave in the order their segments are complete, and bursts of different
-events may leave in any order that the rule allows.
+the response of the accumulated write and then replaces it. A read compares
+whole 2 KiB blocks, so it also waits for an earlier write that shares its
+block but not its bytes, which costs time but never changes the result. A
+burst compares the 16-byte words of its segment with the words that an
+earlier event's segment in the same block covers or may still cover, up to
+the end of that line in the block. Bursts of one event leave in the order
+their segments are complete, and bursts of different events may leave in
+any order that the rule allows.
 
 Events without outputs count as delivered and never hold a later event. An
 INVALID or MISSED event, or one aborted before its hand-off, never reaches
