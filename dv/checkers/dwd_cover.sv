@@ -74,11 +74,24 @@ module dwd_cover #(
     input logic                   dma_read_waits,
     input logic                   dma_read_blocked,
 
-    // write address port
+    // retrospective transmit focusing
+    input logic [            3:0] virtual_tags,
+    input logic                   ac_valid,
+    input logic                   ac_ready,
+    input logic                   ac_last,
+    input logic [            1:0] ac_tag,
+    input logic [16*UNITS-1:0]    ac_tx_weight,
+    input logic                   record_valid,
+    input logic                   record_broken,
+    input logic [            1:0] record_set,
+
+    // write address and response ports
     input logic                       m_axi_awvalid,
     input logic                       m_axi_awready,
     input logic [`DWD_AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic [                7:0] m_axi_awlen
+    input logic [                7:0] m_axi_awlen,
+    input logic                       m_axi_bvalid,
+    input logic                       m_axi_bready
 );
 
   localparam integer GROUPS_LIMIT = (LANES == 16) ? 16 : 8;
@@ -172,6 +185,7 @@ module dwd_cover #(
   logic [31:0] beam_direction[BEAMS_LIMIT];
   logic [19:0] beam_centre   [BEAMS_LIMIT];
   logic [15:0] beam_drift    [BEAMS_LIMIT];
+  logic        beam_mode     [BEAMS_LIMIT];
 
   assign beat_addr   = request_addr[request_head] + {28'd0, beat_count, 4'd0};
   assign slot_offset = beat_addr[10:0];
@@ -198,6 +212,7 @@ module dwd_cover #(
             beam_centre[beam_index]    <= desc_rd_data[115:96];
           end else begin
             beam_drift[beam_index] <= desc_rd_data[15:0];
+            beam_mode[beam_index]  <= desc_rd_data[96+`DWD_BEAM_ACCUMULATE];
           end
         end
       end
@@ -211,6 +226,7 @@ module dwd_cover #(
   logic one_centre;
   logic drifting;
   logic fanned;
+  logic modes_mixed;
   logic [5:0] beam_count;
   logic [8:0] channel_count;
   logic table_bank;
@@ -230,6 +246,7 @@ module dwd_cover #(
     one_centre  = 1'b1;
     drifting    = 1'b0;
     fanned      = 1'b0;
+    modes_mixed = 1'b0;
     for (int b = 0; b < BEAMS_LIMIT; b++) begin
       if (b < beam_count) begin
         if (beam_slot[b] != commit_slot) beams_whole = 1'b0;
@@ -237,6 +254,7 @@ module dwd_cover #(
         if (beam_centre[b] != beam_centre[0]) one_centre = 1'b0;
         if (beam_drift[b] != 16'd0) drifting = 1'b1;
         if (beam_direction[b] != beam_direction[0]) fanned = 1'b1;
+        if (beam_mode[b] != beam_mode[0]) modes_mixed = 1'b1;
       end
     end
   end
@@ -405,6 +423,85 @@ module dwd_cover #(
   back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) evt_accept && (engine_open & ~(4'd1 << evt_tag)) != 4'd0);
 
+  // Retrospective transmit focusing
+  tx_virtual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_TX_MODEL] == `DWD_TX_VIRTUAL);
+  per_beam_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && control[`DWD_CTL_PER_BEAM] && beams_whole && modes_mixed);
+
+  // A beam of a model 3 event with no transmit weight at any output of a
+  // block, beside a beam that has some
+  logic [UNITS-1:0] unit_weighted;
+  logic [UNITS-1:0] unit_weighted_next;
+  logic             weights_beat;
+
+  assign weights_beat = ac_valid && ac_ready && virtual_tags[ac_tag];
+
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) unit_weighted_next[u] = unit_weighted[u] || ac_tx_weight[16*u+:16] != 16'd0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unit_weighted <= '0;
+    else if (weights_beat) unit_weighted <= ac_last ? '0 : unit_weighted_next;
+  end
+
+  tx_beam_out_of_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      weights_beat && ac_last && unit_weighted_next != '0 && unit_weighted_next != '1);
+
+  // Broken bit of each set, as the status record of an event of that set shows it
+  set_broken_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid && record_broken && record_set == 2'd0);
+  set_broken_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid && record_broken && record_set == 2'd1);
+  set_broken_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid && record_broken && record_set == 2'd2);
+  set_broken_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid && record_broken && record_set == 2'd3);
+
+  // A line write whose address is taken within 16 cycles of the response to an
+  // earlier write of the same 2 KiB block. Responses come in order, as every
+  // write carries ID 0, so a queue of the blocks taken gives each response's.
+  localparam integer WRITES_LIMIT = 16;
+
+  logic [`DWD_AXI_ADDR_W-12:0] write_blocks[WRITES_LIMIT];
+  logic [                 3:0] write_head;
+  logic [                 3:0] write_tail;
+  logic [`DWD_AXI_ADDR_W-12:0] answered_block;
+  logic [                 4:0] since_answer;
+  logic                        aw_taken;
+  logic                        line_write;
+
+  assign aw_taken   = m_axi_awvalid && m_axi_awready;
+  assign line_write = !(m_axi_awlen == 8'd0 && m_axi_awaddr[10:0] == 11'h070);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_head   <= 4'd0;
+      write_tail   <= 4'd0;
+      since_answer <= 5'd31;
+    end else begin
+      if (aw_taken) begin
+        write_blocks[write_tail] <= m_axi_awaddr[`DWD_AXI_ADDR_W-1:11];
+        write_tail <= write_tail + 4'd1;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        answered_block <= write_blocks[write_head];
+        write_head <= write_head + 4'd1;
+        since_answer <= 5'd0;
+      end else if (since_answer != 5'd31) begin
+        since_answer <= since_answer + 5'd1;
+      end
+    end
+  end
+
+  write_after_write_response :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_taken && line_write && since_answer < 5'd16 && m_axi_awaddr[`DWD_AXI_ADDR_W-1:11] == answered_block);
+
   // Aborts against a status write queued on AW behind a line write that waits
   // there. A status write is the single beat at slot offset 0x070.
   localparam logic [7:0] LONG_WAIT = 8'd100;
@@ -507,8 +604,19 @@ bind dwd_top dwd_cover #(
     .ab_active        (u_apod.ab_active),
     .dma_read_waits   (u_dma.u_order.read_head_valid),
     .dma_read_blocked (u_dma.u_order.read_blocked),
+    .virtual_tags     (virtual_by_tag),
+    .ac_valid         (ac_valid),
+    .ac_ready         (ac_ready),
+    .ac_last          (ac_last),
+    .ac_tag           (ac_tag),
+    .ac_tx_weight     (ac_tx_weight),
+    .record_valid     (u_seq.stat_wd_valid),
+    .record_broken    (u_seq.stat_wd_data[`DWD_ST_COMPOUND_BROKEN]),
+    .record_set       (u_seq.entry_set[2*u_seq.head_tag+:2]),
     .m_axi_awvalid    (m_axi_awvalid),
     .m_axi_awready    (m_axi_awready),
     .m_axi_awaddr     (m_axi_awaddr),
-    .m_axi_awlen      (m_axi_awlen)
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready)
 );
