@@ -158,6 +158,7 @@ module                       unit             job
 ``dwd_block_planner``        focus            next event's hold pass, block walk, anchor rounds
 ``dwd_planner_issue``        focus            transmit fields, beam and element terms, pool
                                               issue, hold per tag
+``dwd_planner_virtual``      focus            transmit model 3 event fields, zone tiles per beam
 ``dwd_planner_rows``         focus            anchor rows, row memory, row registers of the block
 ``dwd_sqrt_pool``            focus            one evaluation pipeline per unit, anchor store,
                                               a converter per unit
@@ -182,6 +183,9 @@ module                       unit             job
 ``dwd_apod_tables``          apod             element words, window table
 ``dwd_apod_beam``            apod             beam terms of one (unit, anchor) per cycle
 ``dwd_apod_beam_sets``       apod             two sets of beam terms (current and next row)
+``dwd_apod_tx``              apod             transmit weight of one (unit, anchor) per cycle,
+                                              transmit window table
+``dwd_apod_bit_length``      apod             leading-one position for the normalized reciprocal
 ``dwd_apod_pair``            apod             plan of one (element, beam) pair per cycle
 ``dwd_apod_recip``           apod             normalized reciprocal
 ``dwd_apod_conv``            apod             millimetres to Q.12 sample units
@@ -197,6 +201,7 @@ module                       unit             job
 ``dwd_lane_sum``             beam units       4:2 compressor tree and final add
 ``dwd_compressor_4to2``      beam units       row of 4:2 compressors
 ``dwd_tile_acc``             beam units       double-buffered tile accumulator, drain
+``dwd_drain_weight``         beam units       transmit weight multiply at the drain
 ``dwd_iq_demod``             IQ               RF scaling or NCO mix and decimating FIR, per unit
 ``dwd_iq_fir_table``         IQ               IQ FIR coefficients, two banks, shared
 ``dwd_sine_table``           IQ               cosine and sine ROM (generated)
@@ -208,6 +213,9 @@ module                       unit             job
 ``dwd_dma_bank``             DMA              one staging bank, its queues and port arbitration
 ``dwd_dma_queue``            DMA              write queue of a bank with an address match
 ``dwd_dma_order``            DMA              read-back issue order against pending writes
+``dwd_dma_send``             DMA              send queue per event, write-after-write hold,
+                                              head choice
+``dwd_dma_hazard``           DMA              ordering compares of a read or send head
 ``dwd_axi_master``           AXI master       two read and two write clients, AXI4 port
 ``dwd_ram_sp``               shared           single-port RAM wrapper
 ``dwd_ram_1r1w``             shared           one-read one-write RAM wrapper
@@ -460,17 +468,17 @@ Event table reads
 The sequencer holds the descriptors of the four tags and serves three kinds of
 read port.
 
-A header is 16 words, 512 bits with word 0 lowest. The focus port is
-combinational: focus drives a tag and gets the header of that tag. The
-sequencer also brings out the whole table (``event_headers``, tag ``t`` at
-``[512 t +: 512]``), for the other readers. The window bank reads no header.
+A header is 24 words, 768 bits with word 0 lowest (``DWD_HDR_W``). The focus
+port is combinational: focus drives a tag and gets the header of that tag.
+The sequencer also brings out the whole table (``event_headers``, tag ``t`` at
+``[768 t +: 768]``), for the other readers. The window bank reads no header.
 
 ===================  =====  ====  ============================================
 signal (sequencer)   width  dir   meaning
 ===================  =====  ====  ============================================
 ``focus_hdr_tag``    2      in    tag to read
-``focus_hdr``        512    out   header words 0 to 15
-``event_headers``    2048   out   headers of tags 0 to 3
+``focus_hdr``        768    out   header words 0 to 23
+``event_headers``    3072   out   headers of tags 0 to 3
 ``<r>_beam_rd``      1      in    beam entry read (focus, apod)
 ``<r>_beam_tag``     2      in    tag
 ``<r>_beam_index``   B      in    beam
@@ -479,6 +487,8 @@ signal (sequencer)   width  dir   meaning
 ``dma_line_tag``     2      in    tag
 ``dma_line_beam``    B      in    beam
 ``dma_line_addr``    40     out   line address, combinational
+``dma_line_accumulate``  1  out   the line accumulates, combinational like the
+                                  address
 ===================  =====  ====  ============================================
 
 At the readers the beam ports are ``beam_req``, ``beam_tag``, ``beam_index``,
@@ -489,7 +499,7 @@ Event fields
 ~~~~~~~~~~~~
 
 Most header readers need only a few fields, and they need them in the cycle
-in which their own tag arrives. Selecting a 512-bit header from the table by
+in which their own tag arrives. Selecting a 768-bit header from the table by
 that tag put the table, a wide multiplexer and the reader's logic on one path,
 which failed timing in the large build. So ``dwd_event_fields`` in the top
 keeps a registered copy of every field that these readers use, for each tag,
@@ -518,9 +528,10 @@ vector                   width  field                            readers
 ``nco_by_tag``           128    NCO step                         IQ
 ``gain_by_tag``          64     GAIN, IQ half in IQ mode and     IQ
                                 RF half otherwise
+``virtual_by_tag``       4      transmit model is 3              beam units (drain)
 =======================  =====  ===============================  ==========================
 
-The apodization generator and the DMA keep their 512-bit header inputs, and
+The apodization generator and the DMA keep their 768-bit header inputs, and
 only the bits they read are driven, the others are zero. The apodization
 header is selected from the copies by the generator's own tag, as before. The
 DMA reads its header only in the cycle after the hand-off (it latches the
@@ -566,6 +577,9 @@ signal                 width   dir   meaning
                                      is 0)
 ``ac_last``            1       out   last output of the block
 ``ac_tag``             2       out   event tag of the beat
+``ac_tx_weight``       16 U    out   transmit weight of the output, unit ``u`` at
+                                     ``[16u +: 16]``, zero unless the event is
+                                     model 3
 =====================  ======  ====  =============================================
 
 The window bank starts on a header when ``fb_valid`` and ``ab_valid`` are both
@@ -596,6 +610,7 @@ signal             width     dir   meaning
 ``ln_phase``       4 P       out   delay fraction, per pair
 ``ln_weight``      16 P      out   weight, per pair
 ``ln_zero``        P         out   zero weight or inactive pair, the lane is gated
+``ln_tx_weight``   16 U      out   transmit weight of the output, per unit
 ``acc_free``       U         in    unit ``u`` has a free accumulator buffer
 =================  ========  ====  ==================================================
 
@@ -1302,6 +1317,130 @@ appears for a head that is already waiting. An earlier event adds a slot only
 before it has delivered, and that event's open delivery already holds the
 read. A write moves from its slot to the send register and on to the table
 of outstanding writes, and in every cycle at least one of them shows it.
+
+Retrospective transmit focusing
+-------------------------------
+
+Transmit model 3, the transmit weight, per-beam compounding and compounding
+sets add logic to five units and leave the engine's schedule alone. This
+section says where each piece sits.
+
+Sequencer and register file (retrospective transmit focusing)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dwd_seq_fetch`` feeds TX_DIRECTION (header beat 1) and each beam direction
+(first beat of its entry) into a two-stage check. Stage one registers four
+16 x 16 products (``sin^2``, ``cos^2`` and the two with the transmit
+direction), stage two adds and compares them, and a sticky flag cleared while
+the fetch is idle collects earlier beams. The commit still comes two cycles
+after the last beat. Each beam's write or accumulate is settled at the fetch
+and kept beside its line address, so ``dma_line_accumulate`` is a table read
+like ``dma_line_addr``. ``dwd_seq_status`` keeps four broken bits and updates
+only the bit of the completing event's set. The register file forwards table 6
+(0x28000 to 0x2BFFC) like the other tables, and the saturation counters moved
+from table bus code 6 to code 7 (the ingest row of the owner table changes).
+
+Transmit model 3 in the focusing generator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Model 3 lives in ``dwd_planner_virtual`` (under ``dwd_planner_issue``) and in
+the pool's beam-term registers. At intake four pipelined multipliers scale
+``z_f`` and ``Z`` and form ``fx`` and ``fz``, ready 20 cycles later, and
+``zf << 11`` is folded into the tag's event constant. Each context keeps
+``-fx`` and ``-fz``, which the evaluation adds beside the scaled position as a
+start offset (0 for every other evaluation).
+
+The hold pass first loads each pass's beams and issues two probes per unit
+(``w(n0)`` and ``du``, as ``g`` with ``k = u``), 11 cycles at least from pass
+to pass. A probe pair that is back starts a restoring search per unit and
+edge, 9 cycles, saturating at 511 and held to the tile count. ``Kin`` and
+``Kfar`` go into 9-bit registers per (pass, unit), 32 places per context,
+copied at the hand-off. The hold pass then returns to pass 0, and each pass
+issues its two offset evaluations per unit once its search is done, then its
+hold rounds. The pool unit keeps ``e-`` and ``e+`` in 36-bit registers per
+(tag, pass), and in-order pipelines of one latency put them in place before
+any beam term of that pass leaves.
+
+Beam terms carry a 2-bit branch code per unit and the pass. The code comes
+from ``tile_reg`` against ``Kin`` and ``Kfar``, or from tile 0 in the hold
+pass. Zone terms are plane terms with ``k = u``, near and far terms evaluate
+``|P - F|`` with ``k = d_b``. Probes and offsets are hold evaluations and take
+no store round. A model 3 block costs what a model 1 block costs, and the hold
+pass waits about 130 cycles more (505 against 376 cycles to the first header
+for four passes small, 679 against 555 large).
+
+Transmit weight (apodization generator)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In transmit model 3 every beam gets a transmit weight at the three anchors
+of a block. ``dwd_apod_tx`` sits beside the beam pipeline in
+``dwd_apod_beam_sets`` and takes the same (unit, anchor) items, one per
+cycle, only for model 3 events. It forms the point relative to the focus,
+takes ``w`` and ``h`` as its projections on the transmit direction and its
+normal, and works out the capped width and one reciprocal of its own, which
+gives the window position and the spacing factor. One read of table 6 (two
+256 x 16 RAMs, even and odd entries) gives both neighbours of a position.
+The pipeline is 33 stages, 18 more than the beam terms, and clears items of
+a dropped tag at every stage because it outlasts the discard window.
+
+A model 3 beam set becomes ready with its last transmit weight, so the first
+weight of a model 3 event comes 18 cycles later (75 small, 111 large). Sets
+of models 0 to 2 never wait for it. A beam whose three anchor weights are
+zero reads as absent from the set, so its pairs are inactive. The stepper
+steps the three weights per unit like a pair weight onto ``ac_tx_weight``.
+The focusing pool evaluates no transmit reciprocal (W5). ``dwd_apod`` alone
+synthesizes to 386,250 cells at +8.7 ps (small, release RTL 326,707) and
+637,310 cells at +23.3 ps (large). Table 6 stays in flops (8,192 of the
+14,086 new registers of the small build).
+
+Transmit weight in the beam units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The apodization generator sends one transmit weight per beam unit with each
+per-output beat (``ac_tx_weight``, unit ``u`` at ``[16u +: 16]``). The window
+bank registers it with the lane weights at the offset stage and at the
+advance, so ``ln_tx_weight`` reaches the beam units with its ``ln_*`` beat.
+Each unit carries its 16 bits (``tx_weight``) through the eight lane and sum
+stages in data registers beside the control word. The tile accumulator keeps
+a weight store of 128 x 16 flops beside the sums, written only by the first
+group of a pass, and drains the weight with the sum (``m_sm_tx_weight``).
+
+``dwd_drain_weight`` sits between the drain register and the IQ
+demodulator. Its first stage forms the partial products of the upper and
+lower 14 bits of the sum, and its second adds them with 2^15, shifts by 16
+and picks the weighted or the plain sum by ``virtual_by_tag``. Every event
+passes both stages, so ``sm_*`` is two cycles later than in release 1.0 and
+the drain keeps one output per cycle. A skid register at the input takes a
+beat while the stages are held, so the accumulator's ready comes from a flop
+and not from the IQ demodulator, at the cost of one idle cycle after a stall.
+A drop clears the skid and both stages in its cycle. Per unit this adds
+2,048 flops of store, 128 of weight pipeline and about 230 in the drain
+stages, and the window bank adds 32U.
+
+Line modes and write ordering in the DMA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer answers each line lookup with ``line_accumulate`` beside
+``line_addr``. Stage B registers it with the address, and a slot takes its
+read-back from it when allocated, so beams of one event can write and
+accumulate side by side. The event bookkeeping no longer reads the
+compounding index.
+
+Complete slots wait in ``dwd_dma_send``, in one queue per tag, and each
+queue's head is copied into a register with its block. ``dwd_dma_hazard``
+holds the compares that used to sit in the read-back issue: an earlier event
+that has not delivered, or an earlier event's slot, send register or
+outstanding burst in the same 2 KiB block and word range. A slot's range runs
+from its first word to its line's end in the block, and a read gives the
+whole block, so reads wait exactly as before. The read head uses one copy and
+the four send heads use four, each registered, so a head starts at the
+earliest in its second cycle in the register, as a read does. The oldest
+head that may start is taken, and a dropped event's head is discarded first.
+An event waits only for earlier events and never sits behind a later one, so
+the oldest open event always drains, provided its outputs still find free
+slots (as for the compounding read). An event's bursts now count from their
+start rather than from their address acceptance, so an event no longer
+completes with its last burst still in the send register.
 
 Shared leaf modules
 -------------------
