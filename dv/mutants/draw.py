@@ -496,6 +496,29 @@ def candidates(path):
     return found
 
 
+def changed_lines(path, revision):
+    """Numbers of the lines of path that were added or changed since revision."""
+    tracked = subprocess.run(["git", "ls-files", "--error-unmatch", "--", path],
+                             capture_output=True, text=True)
+    if tracked.returncode != 0:
+        sys.exit("{}: not tracked by git, so its changes cannot be listed".format(path))
+    result = subprocess.run(
+        ["git", "diff", "--no-ext-diff", "--no-color", "-U0", revision, "--", path],
+        capture_output=True,
+        text=True,
+    )
+    if result.returncode != 0:
+        sys.exit("git diff {} -- {}: {}".format(revision, path, result.stderr.strip()))
+    numbers = set()
+    for text in result.stdout.splitlines():
+        hunk = re.match(r"@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", text)
+        if hunk:
+            start = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            numbers.update(range(start, start + count))
+    return numbers
+
+
 def random_source(seed, directory):
     path = os.path.join(directory, "random")
     stream = hashlib.shake_256("dwd-mutants-{}".format(seed).encode()).digest(1 << 16)
@@ -547,6 +570,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--add", action="store_true", help="draw again for a unit with rows")
     parser.add_argument("--dry-run", action="store_true", help="print rows, leave the table")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only on lines added or changed since git revision REV")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -554,10 +579,22 @@ def main():
     if any(row["unit"] == args.unit for row in rows) and not args.add:
         sys.exit("{} already has rows in {}; use --add with a new seed".format(args.unit, args.table))
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
 
     found = []
     for path in args.files:
-        found += [item for item in candidates(path) if (item["file"], str(item["line"])) not in taken]
+        items = [item for item in candidates(path) if (item["file"], str(item["line"])) not in taken]
+        if args.changed_since:
+            # Rows drawn before the change may have moved, so their text marks them too
+            changed = changed_lines(path, args.changed_since)
+            items = [item for item in items if item["line"] in changed and
+                     (item["file"], item["old"]) not in taken_text]
+        found += items
+    if args.changed_since:
+        counts = {kind: sum(1 for item in found if item["class"] == kind)
+                  for kind in ("control", "datapath")}
+        print("{}: {} control and {} datapath lines to mutate changed since {}".format(
+            args.unit, counts["control"], counts["datapath"], args.changed_since), file=sys.stderr)
     control = args.control if args.control is not None else (args.share + 1) // 2
     wanted = {"control": control, "datapath": args.share - control}
 
