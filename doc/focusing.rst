@@ -1277,12 +1277,11 @@ Pool budget
 ~~~~~~~~~~~
 
 Model 3 costs the pool one evaluation per beam and anchor, as models 1 and 2
-do, plus two probes and the two offset evaluations per beam and event. With the transmit
-weight's reciprocal of the apodization chapter, a 64-cycle block of the large
-build needs 3 x 128 pair evaluations, 8 x 3 transmit terms, 8 x 3 receive
-reciprocals and 8 x 3 transmit reciprocals, 456 of the pool's 512. The
-receive reciprocal is counted here although the apodization generator of
-this release computes it itself, and without it the count is 432. The four
+do, plus two probes and the two offset evaluations per beam and event. Both
+reciprocals, receive and transmit, are computed in the apodization generator
+(see its chapter), so the pool evaluates none. A 64-cycle block of the large
+build needs 3 x 128 pair evaluations and 8 x 3 transmit terms, 408 of the
+pool's 512, for every model. The four
 evaluations per pass go out with the first-tile hold pass, which already
 evaluates every pair of the first tile twice. They cost few pool cycles, but
 the hold pass waits about 130 cycles for them (see "Generator" above).
