@@ -9,6 +9,7 @@ checkers/dwd_stepper_checker.sv
 checkers/dwd_apod_checker.sv
 checkers/dwd_window_bank_checker.sv
 checkers/dwd_lane_checker.sv
+checkers/dwd_beam_unit_checker.sv
 checkers/dwd_tile_acc_checker.sv
 checkers/dwd_tile_acc_properties.sv
 checkers/dwd_drain_weight_checker.sv
