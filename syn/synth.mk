@@ -150,7 +150,7 @@ PNR_UNITS ?= dwd_dma dwd_apod_tables dwd_focus_eval dwd_iq_demod dwd_seq dwd_chm
              dwd_near_store dwd_apod_stepper dwd_ingest_trim dwd_apod_beam_sets dwd_apod_pair \
              dwd_coef_table dwd_tile_acc dwd_ingest_pack dwd_span_scheduler dwd_focus_convert \
              dwd_lane dwd_apod_beam dwd_window_lane dwd_block_planner dwd_delay_pair dwd_regs \
-             dwd_iq_fir_table dwd_axi_master dwd_window_prep dwd_lane_sum
+             dwd_iq_fir_table dwd_axi_master dwd_window_prep dwd_lane_sum dwd_drain_weight
 
 .PHONY: pnr-units pnr-table
 # PNR_JOBS units run side by side, each on PNR_CORES cores
