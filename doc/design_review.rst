@@ -518,8 +518,10 @@ This review covers the plan for retrospective transmit focusing as its
 numerical study changed it ("Transmit model 3" in ``focusing.rst`` and
 "Transmit weight" in ``apodization.rst``), read against the requirements and
 the RTL of the focusing and apodization generators, the beam units, the DMA
-and the sequencer. The feature is not built yet, so the last column names the
-case or run to be written for it. ``make run-rtb-study`` was run again and
+and the sequencer, before the feature was built. The last column names the
+case or run that now covers each row. Rows V1 to V7 are the review of the
+plan itself, and rows W1 to W5 the faults that the numerical study and a
+second reading found in it. ``make run-rtb-study`` was run again and
 reproduces every figure of both sections. The other figures come from the
 study's own functions run on the geometries that each row names, and for W4
 from a cycle count of the DMA's bus rules (eight reads and eight writes
@@ -546,6 +548,88 @@ from 144 outputs at 60 MSPS, within the plan's 150).
      - severity
      - fix
      - covered by
+   * - V1
+     - Linear array, 60 MSPS, a focal zone of 3 mm, a line 0.45 mm off the
+       focus. An ideal virtual source rises by ``2 sqrt(Z^2 + h^2)`` across
+       the zone while the line advances ``2Z``, so a continuous blend
+       exceeds one sample per output, the clamp holds the delay, and it stays
+       1.3 samples short after the zone.
+     - high
+     - Model 3 is the projection ``z_f + w`` inside the zone, and each
+       virtual-source branch outside it is moved toward the focal plane by
+       its beam's offset, so ``T`` is continuous with a slope of at most one.
+       Zone edges sit on tile edges. The focusing study reports the
+       departure from an ideal virtual source.
+     - ``make run-rtb-study`` (14 geometries, worst 99.962 %, none off by
+       more than one step, no clamp on a counted pair), ``focus-rtb-*``
+       against the study's bit-exact model 3, ``top_rtb_offaxis_zone`` with
+       ``rtb_clamp_free`` (the model counts every clamp on a pair with
+       receive and transmit weight and the case fails on any).
+   * - V2
+     - Large build, 16 lines 0.3 mm apart in two passes, focus 30 mm. At the
+       zone entry the outer line of a pass (weight zero) has the smallest
+       delay and sets the window base, the heaviest line's taps fall outside
+       the 24-sample spread, and SPREAD is flagged on an ordinary event.
+     - high
+     - A beam whose transmit weight is zero at all three anchors of a block
+       leaves the block's activity mask, so it sets no window base, takes
+       part in no spread check and its lanes gate. The apodization chapter
+       gives the spread of an RTB pass.
+     - ``top_rtb_two_pass_30`` (no SPREAD, beams out of the mask over whole
+       tiles, ``min_masked_out``), ``apod_rtb_*`` (removal exactly when the
+       three anchor weights are zero, checked by the apodization checker).
+   * - V3
+     - An RTB frame with a MISSED or an overrun event in the middle. The next
+       event's accumulating reads wait for every earlier event to deliver,
+       which an event without outputs never does, and the block would hang.
+     - high
+     - Events without outputs (INVALID, MISSED, dropped) count as delivered
+       in event order. The interface says so.
+     - ``top_rtb_frame_missed``, ``top_rtb_frame_overrun`` (every event
+       completes, COMPOUND_BROKEN where due, the next frame bit-exact),
+       ``dma_drop_chain_*``.
+   * - V4
+     - RTB events interleaved with a plane-wave set, ``R0(0) R1(1) P0(0)
+       P1(1) R2(1)``. R1 overruns, P0's index 0 ends the broken run, and R2
+       accumulates onto lines that R1 skipped with a clean status, while a
+       plane-wave failure flags RTB events.
+     - high
+     - A two-bit set identifier in CONTROL and one broken bit per set.
+     - ``top_rtb_sets_interleaved``, ``top_rtb_sets_four``, ``seq_*``
+       (interleaved sets with a failure in each, two rounds).
+   * - V5
+     - RF lines of 64 outputs at 60 MSPS, one segment each, accumulating.
+       A line's last accumulating write can be 10,000 cycles late, and the
+       next frame's plain write of that line, which needs no read, is sent
+       first and is overwritten by the stale sum.
+     - high
+     - A write waits while an earlier event's write to overlapping bytes is
+       staged or outstanding, with the read comparators.
+     - ``top_rtb_short_accumulate`` (480 cycles of latency, bit-exact),
+       ``dma_write_after_write_*``, ``dma_partial_overlap_*``, the DMA
+       checker's write hold assertion.
+   * - V6
+     - With 16 lines per event the count of overlapping events stops growing
+       at a half-width of ``8 Delta`` while ``min(1, Delta/hw)`` keeps
+       falling, so the sum of the weights drops to 0.37 at 12.5 mm, and on a
+       sector scan a constant ``Delta`` makes it fall as ``1/r``.
+     - medium
+     - The factor caps the width at ``M Delta / 2`` and the spacing grows
+       with depth. The window position uses the same capped width. The
+       apodization chapter states a ripple of at most 1.1 for a Hann window
+       with a focal half-width of at least 1.25 spacings.
+     - The model self-test (0.984 to 1.007 over a 16-event frame), the
+       NumPy check of the weight sums over the RTB phantoms
+       (``dv/scripts/rtb_weights.py``), ``make run-rtb-study``.
+   * - V7
+     - The transmit reciprocal is not the receive one, so the pool needs
+       456 of 512 evaluations per block, not 432.
+     - low
+     - Both reciprocals are computed in the apodization generator (W5), so
+       the pool evaluates 408 of 512 per block plus the probes and offsets
+       of each event.
+     - The rated RTB frames of ``make test-rate`` (``top_rate_rtb_*``) and
+       their short versions in ``make test`` (``top_rtb_rate_short_*``).
    * - W1
      - 64 channels x 16 beams at 60 MSPS, a rated example with ``G = 4``
        and ``P = 2``, on a 64-element linear array of 0.3 mm pitch. The event
