@@ -554,6 +554,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
     for (long long event : file.list("abort_event"))
         sc.abort_events.insert(int(event));
+    const std::vector<long long> missed_list = file.list("missed_event");
+    const std::set<long long> missed_set(missed_list.begin(), missed_list.end());
     {
         const std::string restart = file.text("abort_restart", "quiet");
         if (restart != "quiet" && restart != "fast" && restart != "missed") {
@@ -1009,6 +1011,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
             plan.fire_after_descriptor = int(file.event_integer(i, "fire_after_descriptor", -1));
+            plan.missed = missed_set.count(i) != 0;
             plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
             {
                 const long long before = file.event_integer(i, "abort_to_status", LLONG_MIN);
@@ -1037,6 +1040,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 };
                 if (!flags("expect", &plan.expect) || !flags("expect_not", &plan.expect_not))
                     return false;
+                if (plan.missed)
+                    plan.expect |= kMissed;
             }
 
             // A rated case keeps every valid event inside the envelope. Random draws leave a margin for
@@ -1106,6 +1111,26 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     if (sc.abort_fetch >= int(sc.ring_size) || sc.abort_fetch >= total) {
         *error = "abort_fetch must name a descriptor of the first pass around the ring";
+        return false;
+    }
+
+    // A held descriptor beat must be the only thing that keeps its event from binding
+    for (long long i : missed_set) {
+        if (i < 0 || i >= total || sc.events[size_t(i)].late) {
+            *error = "missed_event must name a descriptor of the ring";
+            return false;
+        }
+        const EventPlan &plan = sc.events[size_t(i)];
+        if (plan.invalid || plan.overrun || plan.early_at >= 0 || plan.fire_after_descriptor >= 0 ||
+            sc.abort_events.count(int(i))) {
+            *error = "missed_event takes a valid descriptor without overrun_event, early, fire_after_descriptor or "
+                     "abort_event";
+            return false;
+        }
+    }
+    if (!missed_set.empty() && (sc.abort_fetch >= 0 || sc.stall_fetch_fires > 0 || sc.extra_fires > 0 ||
+                                sc.reset_at >= 0 || sc.desc_error >= 0 || sc.stop_after >= 0)) {
+        *error = "missed_event takes no abort_fetch, stall_fetch_fires, extra_fires, reset_at, desc_error or stop_after";
         return false;
     }
 

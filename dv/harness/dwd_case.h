@@ -99,6 +99,7 @@ struct EventPlan {
     bool beam_modes = false;        // beam word 7 holds the MODE bit, not junk
     int fire_delay = 0;             // cycles between the event being ready and its fire
     int fire_after_descriptor = -1;  // fire exactly this many cycles after its descriptor's last beat
+    bool missed = false;            // fired while the last beat of its descriptor is held, so it pays a fire debt
     int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
     bool abort_to_status_set = false;
     int abort_to_status = 0;        // cycles from the abort to the first AWVALID of its status write

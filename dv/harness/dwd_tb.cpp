@@ -150,6 +150,7 @@ private:
         apb(true, address, data);
     }
     bool fetched(int event) const;
+    bool last_beat_held() const;
     uint32_t apb_read(uint32_t address) { return apb(false, address, 0); }
     void fire(bool at_slot = true);
     void write_descriptor(int event, uint32_t slot);
@@ -906,10 +907,7 @@ uint32_t Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strb, 
 void Bench::abort_at_fetch() {
     wait_until("events before the abort", [&] { return int(statuses_seen_) >= sc_.abort_fires; });
     if (sc_.abort_fetch_after >= 0) {
-        wait_until("last descriptor beat held", [&] {
-            return !reads_.empty() && reads_.front().hold_last && reads_.front().sent == reads_.front().beats - 1 &&
-                   reads_.front().ready_at <= cycle_;
-        });
+        wait_until("last descriptor beat held", [&] { return last_beat_held(); });
         wait_cycles(200);
         abort_after_beat(sc_.abort_fetch_after);
         report_abort();
@@ -1272,6 +1270,12 @@ bool Bench::fetched(int event) const {
     return desc_beats_[slot] >= descriptor_beats(event) && cycle_ >= desc_done_cycle_[slot] + uint64_t(sc_.fetch_margin);
 }
 
+// The last beat of a descriptor is due and waits only for its release
+bool Bench::last_beat_held() const {
+    return !reads_.empty() && reads_.front().hold_last && reads_.front().sent == reads_.front().beats - 1 &&
+           reads_.front().ready_at <= cycle_;
+}
+
 void Bench::do_reset(int cycles) {
     rst_ = true;
     reset_cycles_ = 0;
@@ -1407,10 +1411,17 @@ void Bench::program(bool with_reset_fault) {
     while (initial < total && !sc_.events[initial].late)
         ++initial;
 
-    // Software ring pointer: descriptors written so far
+    // Software ring pointer: descriptors written so far, and the first one held back for a fire debt
     int written = 0;
+    auto next_missed = [&](int from) {
+        while (from < total && !sc_.events[size_t(from)].missed)
+            ++from;
+        return from;
+    };
+    int missed_gate = next_missed(0);
     auto refill = [&](int limit) {
         bool advanced = false;
+        limit = std::min(limit, missed_gate);
         while (written < limit && written - int(statuses_seen_) < int(sc_.ring_size) - 1) {
             write_descriptor(written, uint32_t(written % sc_.ring_size));
             ++written;
@@ -1495,20 +1506,36 @@ void Bench::program(bool with_reset_fault) {
             wait_cycles(1500);
         }
 
-        // Entry free and descriptor fetched, and the previous capture over
+        // A descriptor that pays a fire debt goes into the ring only after the previous capture
+        // and its fire gap, with the last beat of its fetch held. Every later read waits behind
+        // that beat, so the hold must not start any earlier than the fire can follow it.
+        const size_t slot = size_t(event) % sc_.ring_size;
         const bool after_descriptor = plan.fire_after_descriptor >= 0;
-        wait_until("descriptor " + std::to_string(event) + " fetch room", [&] {
-            if (written <= event)
-                refill(fill_limit);
-            const int needed = sc_.serial ? event : event - 3;
-            const size_t slot = size_t(event) % sc_.ring_size;
-            const bool arrived = after_descriptor ? desc_beats_[slot] >= descriptor_beats(event) : fetched(event);
-            return written > event && int(statuses_seen_) >= needed && arrived;
-        });
+        if (plan.missed) {
+            wait_until("sample time for event " + std::to_string(event), [&] {
+                return g0_beats_ >= next_earliest && (!sc_.serial || int(statuses_seen_) >= event);
+            });
+            hold_last_address_ = sc_.ring_base + 2048ull * slot + (descriptor_beats(event) > 8 ? 0x80 : 0);
+            missed_gate = next_missed(event + 1);
+            wait_until("held last beat of descriptor " + std::to_string(event), [&] {
+                if (written <= event)
+                    refill(fill_limit);
+                return last_beat_held();
+            });
+        } else {
+            // Entry free and descriptor fetched, and the previous capture over
+            wait_until("descriptor " + std::to_string(event) + " fetch room", [&] {
+                if (written <= event)
+                    refill(fill_limit);
+                const int needed = sc_.serial ? event : event - 3;
+                const bool arrived = after_descriptor ? desc_beats_[slot] >= descriptor_beats(event) : fetched(event);
+                return written > event && int(statuses_seen_) >= needed && arrived;
+            });
+        }
 
         // A fire a set distance from the descriptor's last beat, in whatever phase of the sample period that falls
         if (after_descriptor) {
-            const uint64_t target = desc_done_cycle_[size_t(event) % sc_.ring_size] - 1 + uint64_t(plan.fire_after_descriptor);
+            const uint64_t target = desc_done_cycle_[slot] - 1 + uint64_t(plan.fire_after_descriptor);
             if (cycle_ > target || g0_beats_ < next_earliest)
                 error("fire " + std::to_string(plan.fire_after_descriptor) + " cycles after descriptor " +
                       std::to_string(event) + " cannot be placed");
@@ -1516,7 +1543,7 @@ void Bench::program(bool with_reset_fault) {
         }
         wait_until("sample time for event " + std::to_string(event),
                    [&] { return sc_.phantom || g0_beats_ >= next_earliest; });
-        wait_cycles(after_descriptor ? 0 : uint64_t(plan.fire_delay));
+        wait_cycles(after_descriptor || plan.missed ? 0 : uint64_t(plan.fire_delay));
 
         // A phantom event fires so that its sample time 0 is the phantom's own fire time
         if (sc_.phantom) {
@@ -1532,10 +1559,15 @@ void Bench::program(bool with_reset_fault) {
             w_stall_ = true;
         }
         fire(!after_descriptor);
+        if (plan.missed) {
+            std::printf("fire in cycle %" PRIu64 " with the last beat of descriptor %d held\n", cycle_ - 1, event);
+            for (ReadBurst &burst : reads_)
+                burst.hold_last = false;
+        }
         if (after_descriptor) {
             // The fire was driven in the cycle before the one fire() returns in
             const uint64_t fired_in = cycle_ - 1;
-            const uint64_t distance = fired_in - (desc_done_cycle_[size_t(event) % sc_.ring_size] - 1);
+            const uint64_t distance = fired_in - (desc_done_cycle_[slot] - 1);
             std::printf("fire in cycle %" PRIu64 ", %" PRIu64 " cycles after the last beat of descriptor %d\n",
                         fired_in, distance, event);
             if (distance != uint64_t(plan.fire_after_descriptor))
@@ -1588,7 +1620,7 @@ void Bench::program(bool with_reset_fault) {
             drop_group_ = sc_.drop_group;
         }
         const uint64_t capture_end = fired + plan.capture_offset + plan.capture_length;
-        next_earliest = plan.invalid ? fired + sc_.fire_gap : capture_end + sc_.fire_gap;
+        next_earliest = plan.invalid || plan.missed ? fired + sc_.fire_gap : capture_end + sc_.fire_gap;
         if (plan.early_at >= 0)
             next_earliest = fired + plan.capture_offset + plan.early_at;
 
