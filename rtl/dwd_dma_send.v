@@ -3,8 +3,9 @@
 // never waits behind a younger one. A head may start once every earlier event
 // has delivered its outputs and no staged, pending or outstanding write of an
 // earlier event touches its words, with the compares that hold compounding
-// reads. The oldest head that may start goes first, and heads of a dropped
-// event are discarded ahead of any start.
+// reads. The hazard is taken as a slot is queued and again for every waiting
+// head, one cycle late. The oldest head that may start goes first, and heads
+// of a dropped event are discarded ahead of any start.
 
 module dwd_dma_send #(
     parameter integer SLOTS   = 64,
@@ -19,6 +20,9 @@ module dwd_dma_send #(
     output wire              push_ready,
     input  wire [SLOT_W-1:0] push_slot,
     input  wire [       1:0] push_tag,
+    input  wire [BLOCK_W-1:0] push_block,
+    input  wire [       6:0] push_first,
+    input  wire [       6:0] push_last,
 
     // slot table
     input wire [        SLOTS-1:0] slot_used,
@@ -61,26 +65,19 @@ module dwd_dma_send #(
   integer              tag_scan;
   integer              other;
 
-  // per-event queues and head registers
+  // Per-event queues of a slot and whether it was clear of hazards when
+  // queued
   wire    [       3:0] queue_valid;
   wire    [       3:0] queue_ready;
-  wire    [SLOT_W-1:0] queue_slot   [0:3];
+  wire    [  SLOT_W:0] queue_data   [0:3];
   wire    [       3:0] queue_pop;
-  wire    [       3:0] head_done;
-
-  reg     [       3:0] held_valid_reg;
-  reg     [       3:0] held_checked_reg;
-  reg     [       3:0] held_blocked_reg;
-  reg     [SLOT_W-1:0] held_slot_reg[0:3];
-  reg     [BLOCK_W-1:0] held_block_reg[0:3];
-  reg     [       6:0] held_first_reg[0:3];
-  reg     [       6:0] held_last_reg [0:3];
+  wire                 push_clear;
 
   genvar queue;
   generate
     for (queue = 0; queue < 4; queue = queue + 1) begin : g_queue
       dwd_fifo #(
-          .WIDTH  (SLOT_W),
+          .WIDTH  (SLOT_W + 1),
           .DEPTH  (SLOTS),
           .LEVEL_W(7)
       ) u_queue (
@@ -88,76 +85,54 @@ module dwd_dma_send #(
           .rst_n  (rst_n),
           .s_valid(push && (push_tag == queue)),
           .s_ready(queue_ready[queue]),
-          .s_data (push_slot),
+          .s_data ({push_clear, push_slot}),
           .m_valid(queue_valid[queue]),
           .m_ready(queue_pop[queue]),
-          .m_data (queue_slot[queue]),
+          .m_data (queue_data[queue]),
           .level  ()
       );
-
-      assign queue_pop[queue] = queue_valid[queue] && (!held_valid_reg[queue] || head_done[queue]);
     end
   endgenerate
 
   // A queue holds at most every slot, so it never refuses a push
   assign push_ready = &queue_ready;
 
-  // The hazard of a head is registered, and it counts once the head has
-  // stayed a cycle, so a new head waits at least one cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid_reg   <= 4'd0;
-      held_checked_reg <= 4'd0;
-    end else begin
-      for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
-        if (queue_pop[tag_scan]) begin
-          held_valid_reg[tag_scan] <= 1'b1;
-        end else if (head_done[tag_scan]) begin
-          held_valid_reg[tag_scan] <= 1'b0;
-        end
-        held_checked_reg[tag_scan] <= held_valid_reg[tag_scan] && !head_done[tag_scan];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
-      if (queue_pop[tag_scan]) begin
-        held_slot_reg[tag_scan]  <= queue_slot[tag_scan];
-        held_block_reg[tag_scan] <= slot_blocks[BLOCK_W*queue_slot[tag_scan]+:BLOCK_W];
-        held_first_reg[tag_scan] <= slot_firsts[7*queue_slot[tag_scan]+:7];
-        held_last_reg[tag_scan]  <= slot_lasts[7*queue_slot[tag_scan]+:7];
-      end
-    end
-  end
-
-  // Write-after-write hazard of each head, from the compares of the read.
-  // As for the read, it never appears for a waiting head, because an earlier
-  // event adds a slot only before it has delivered, and a write moves from
-  // its slot to the send register and on to the outstanding table with one
-  // of them always showing it.
-  wire [4*BLOCK_W-1:0] held_blocks;
-  wire [         27:0] held_firsts;
-  wire [         27:0] held_lasts;
-  wire [          3:0] blocked;
+  // Hazards of the four heads and of the slot being queued. A hazard never
+  // appears for a slot that is already complete, because an earlier event
+  // adds a slot only before it has delivered, and a write moves from its slot
+  // to the send register and on to the outstanding table with one of them
+  // always showing it. So a slot clear when queued stays clear, and a head's
+  // hazard may be a cycle old.
+  wire [5*BLOCK_W-1:0] hazard_blocks;
+  wire [         34:0] hazard_firsts;
+  wire [         34:0] hazard_lasts;
+  wire [         14:0] hazard_ages;
+  wire [          4:0] blocked;
 
   generate
-    for (queue = 0; queue < 4; queue = queue + 1) begin : g_block
-      assign held_blocks[BLOCK_W*queue+:BLOCK_W] = held_block_reg[queue];
-      assign held_firsts[7*queue+:7] = held_first_reg[queue];
-      assign held_lasts[7*queue+:7] = held_last_reg[queue];
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_head
+      wire [SLOT_W-1:0] slot = queue_data[queue][SLOT_W-1:0];
+
+      assign hazard_blocks[BLOCK_W*queue+:BLOCK_W] = slot_blocks[BLOCK_W*slot+:BLOCK_W];
+      assign hazard_firsts[7*queue+:7] = slot_firsts[7*slot+:7];
+      assign hazard_lasts[7*queue+:7] = slot_lasts[7*slot+:7];
     end
   endgenerate
+
+  assign hazard_blocks[BLOCK_W*4+:BLOCK_W] = push_block;
+  assign hazard_firsts[28+:7] = push_first;
+  assign hazard_lasts[28+:7] = push_last;
+  assign hazard_ages = {event_ages[3*push_tag+:3], event_ages};
 
   dwd_dma_hazard #(
       .SLOTS  (SLOTS),
       .BLOCK_W(BLOCK_W),
-      .HEADS  (4)
+      .HEADS  (5)
   ) u_hazard (
-      .head_blocks    (held_blocks),
-      .head_firsts    (held_firsts),
-      .head_lasts     (held_lasts),
-      .head_ages      (event_ages),
+      .head_blocks    (hazard_blocks),
+      .head_firsts    (hazard_firsts),
+      .head_lasts     (hazard_lasts),
+      .head_ages      (hazard_ages),
       .slot_used      (slot_used),
       .slot_tags      (slot_tags),
       .slot_blocks    (slot_blocks),
@@ -179,11 +154,19 @@ module dwd_dma_send #(
       .blocked        (blocked)
   );
 
+  assign push_clear = !blocked[4];
+
+  // A head's own hazard counts once it has stayed a cycle
+  reg [3:0] recheck_valid_reg;
+  reg [3:0] recheck_blocked_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_blocked_reg <= 4'hf;
+      recheck_valid_reg   <= 4'd0;
+      recheck_blocked_reg <= 4'hf;
     end else begin
-      held_blocked_reg <= blocked;
+      recheck_valid_reg   <= queue_valid & ~queue_pop;
+      recheck_blocked_reg <= blocked[3:0];
     end
   end
 
@@ -196,11 +179,12 @@ module dwd_dma_send #(
 
   always @(*) begin
     for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
-      may_discard[tag_scan] = held_valid_reg[tag_scan] && event_dropped[tag_scan] &&
-          slot_read_done[held_slot_reg[tag_scan]];
-      may_start[tag_scan] = held_valid_reg[tag_scan] && !event_dropped[tag_scan] &&
-          held_checked_reg[tag_scan] && !held_blocked_reg[tag_scan] &&
-          slot_read_done[held_slot_reg[tag_scan]];
+      may_discard[tag_scan] = queue_valid[tag_scan] && event_dropped[tag_scan] &&
+          slot_read_done[queue_data[tag_scan][SLOT_W-1:0]];
+      may_start[tag_scan] = queue_valid[tag_scan] && !event_dropped[tag_scan] &&
+          (queue_data[tag_scan][SLOT_W] ||
+          (recheck_valid_reg[tag_scan] && !recheck_blocked_reg[tag_scan])) &&
+          slot_read_done[queue_data[tag_scan][SLOT_W-1:0]];
     end
     for (tag_scan = 0; tag_scan < 4; tag_scan = tag_scan + 1) begin
       oldest[tag_scan] = may_start[tag_scan];
@@ -215,7 +199,7 @@ module dwd_dma_send #(
     chosen       = 2'd0;
     chosen_found = 1'b0;
     for (tag_scan = 3; tag_scan >= 0; tag_scan = tag_scan - 1) begin
-      if (held_valid_reg[tag_scan]) begin
+      if (queue_valid[tag_scan]) begin
         chosen = tag_scan[1:0];
       end
     end
@@ -233,14 +217,14 @@ module dwd_dma_send #(
     end
   end
 
-  assign head_valid = |held_valid_reg;
+  assign head_valid = |queue_valid;
   assign head_go    = chosen_found;
-  assign head_slot  = held_slot_reg[chosen];
+  assign head_slot  = queue_data[chosen][SLOT_W-1:0];
   assign head_tag   = chosen;
 
   generate
     for (queue = 0; queue < 4; queue = queue + 1) begin : g_done
-      assign head_done[queue] = (head_start || head_discard) && (chosen == queue);
+      assign queue_pop[queue] = (head_start || head_discard) && (chosen == queue);
     end
   endgenerate
 

@@ -512,5 +512,5 @@ bind dwd_dma dwd_dma_checker #(
     .slot_allocate(b_write && b_allocate),
     .allocate_tag(b_tag),
     .start_slot_used(slot_used_reg[send_head]),
-    .event_queued(u_send.held_valid_reg | u_send.queue_valid)
+    .event_queued(u_send.queue_valid)
 );
