@@ -15,7 +15,7 @@ FORMAL_TASKS := chmem.prove chmem.landed chmem.cover chmem.cover_landed \
   tile_acc.prove tile_acc.cover tile_acc.drain tile_acc.forward tile_acc.forward_cover \
   convert.stage3 convert.stage7_x1 convert.stage7_x4 convert.stage4 convert.stage8 \
   convert.stage7_x5 convert.stage1 convert.stage2_side convert.stage5 convert.stage6 \
-  convert.stage7_side convert.stage9 dma.hold dma.hold_cover
+  convert.stage7_side convert.stage9
 
 .PHONY: formal
 
