@@ -334,7 +334,7 @@ module dwd_dma_checker #(
       m_wq_valid |-> !write_waits(aw_block, aw_first, aw_last, aw_tag))
   else $error("burst at %h issued while an earlier event still writes its words", m_wq_addr);
 
-  // The rules that the formal proof of the hold assumes of the rest of the DMA
+  // The rules of the slot table, send register and queues that the hold relies on
   slot_for_undelivered_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_allocate |-> event_live[allocate_tag] && !event_delivered[allocate_tag])
