@@ -129,8 +129,10 @@ it catch up. A writing event that follows an accumulating event on the same
 lines waits in the same way, for the accumulated writes' responses.
 
 In ``make run-dma_write_after_write_small`` (16 lines of 256 bytes, so
-``b = 16``, at ``L = 480``) the accumulating events completed 1,024 to 1,101
-cycles apart, against ``T = 992``. The rest is the DMA's own pipeline.
+``b = 16``, at ``L = 480``) each of the three accumulating events completed
+1,075 to 1,415 cycles after the event before it, against ``T = 992``. The
+rest is the DMA's own pipeline and the testbench's unit drains, which stall
+at random.
 
 Channel memory lag
 ------------------
