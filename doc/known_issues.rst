@@ -177,17 +177,67 @@ that shows it, where there is one.
        out of the task list, and every difference output depends on at least
        one of them. They are checked only by the 22 million random cycles run
        side by side with the previous converter and by ``focus_convert``.
-   * - Retrospective transmit focusing is not built
-     - Transmit model 3 and the transmit weight are specified and studied
-       (``focusing.rst``, ``apodization.rst``, ``make run-rtb-study``), and
-       the plan as the study changed it was reviewed (rows W1 to W5 of
-       ``design_review.rst``). The RTL, the interface fields, the model and
-       the tests of the feature do not exist yet, and a descriptor with
-       transmit model 3 is INVALID (``interface.rst``). Two findings are
-       open: away from the focal zone a 60 MSPS pass of 8 lines 0.3 mm apart
-       spreads over 26 to 46 samples, past the lane window's 24 (W1), and
-       the outer lines of an event depart from an ideal virtual source by 1
-       to 6.6 wavelengths at 5 MHz.
+   * - Retrospective transmit focusing at 60 MSPS: passes wider than the
+       lane window (design review W1)
+     - Away from the focal zone a 60 MSPS pass of 8 lines 0.3 mm apart
+       spreads over 26 to 46 samples, past the lane window's 24, and such an
+       event flags SPREAD and loses the contributions beyond the window
+       (``top_rtb_spread_flagged`` checks the count against the model). The
+       rated RTB frames at 60 MSPS use passes that fit. The outer lines of an
+       event depart from an ideal virtual source by 1 to 6.6 wavelengths at
+       5 MHz (``focusing.rst``), and what that does to a compounded image is
+       measured only by the lateral width of ``make phantom-rtb``.
+   * - Model 3 events start later
+     - The first-tile hold pass of a model 3 event waits about 130 cycles
+       more than a model 1 event for its probes, zone search and offsets
+       (505 against 376 cycles to the first header for four passes small,
+       679 against 555 large), and the first transmit weight of a model 3
+       event comes 18 cycles later. Back-to-back model 3 events of a few
+       groups were measured only by the rated RTB frames and their short
+       versions.
+   * - The beam units' drain is two cycles longer
+     - Every event's outputs leave the beam unit two cycles later than in
+       release 1.0, because the drain weight multiply is always in the path,
+       and its input skid register costs one idle cycle after each stall of
+       the IQ demodulator. Output data are bit-identical. The rated cases
+       were run again on this tree only where the README says so.
+   * - Transmit window table in flops
+     - Table 6 is two RAMs of exactly 4,096 bits per bank pair, which the RAM
+       wrapper keeps in flops (8,192 of the apodization generator's new
+       registers in the small build).
+   * - Transmit model 3 limits rest on validation
+     - The focusing generator does not guard ``du <= 0`` or a direction
+       longer than one. Validation makes such an event INVALID. The 8-degree
+       limit is the number 1063283884 (``du`` in Q30), which is about
+       cos 8.0065 degrees.
+   * - No proof of the write-after-write hold (``make formal``)
+     - A SymbiYosys proof of the hold passed on an intermediate version of
+       the DMA, but on the final send queues the induction needs invariants
+       over every queue entry and did not finish in 10 minutes even at four
+       slots, so it was withdrawn. The hold is checked by the DMA checker's
+       concurrent assertions in every DMA and top-level run, and by
+       ``dma_write_after_write_*``, ``dma_partial_overlap_*`` and
+       ``top_rtb_short_accumulate``.
+   * - DMA progress under a full staging pool
+     - A write waits only for earlier events, so the oldest open event is
+       never held, but it still needs free staging slots to deliver its
+       outputs, as the compounding read does. The engine's event order
+       should keep later events from filling staging ahead of it. Nothing
+       proves this.
+   * - ``top_rtb_frame_missed_large``: the fire cannot be placed
+     - The case makes event 2 MISSED by firing one cycle after its
+       descriptor's last beat. On the large build the status of event 1, and
+       with it the fetch of descriptor 2, comes inside the fire gap, so the
+       testbench cannot place the fire, event 2 binds normally and the case
+       fails on its expected flags. The design matches the model.
+       ``top_rtb_frame_missed_held`` holds the last beat of the descriptor
+       (``missed_event``) and covers the same scenario on both builds.
+   * - Burst term of the output rule not in the envelope (design review W4)
+     - The envelope's output rule counts bytes per cycle only. The burst
+       term ``8 S / (480 + S/16)`` and the DMA cases with 32 beams of 200 and
+       288 outputs that the review asked for were not written.
+       ``top_rtb_rate_short_16x160`` shows no growing backlog at 16 lines of
+       160 outputs.
    * - Directions longer than one after rounding (design review W2)
      - Directions are used as given, and a sine and cosine each rounded to
        nearest can give a length above one. At 15.79 degrees
