@@ -245,8 +245,9 @@ that shows it, where there is one.
        delay by more than one sample per output, the step clamp acts, and
        the delay is 2 steps short from output 3,524 and 7 steps at 16,384.
        The focusing study's geometries do not meet such an angle. Validation
-       does not refuse such a direction, and software must round the
-       direction down.
+       refuses such a direction only in transmit model 3 events, so that
+       models 0 to 2 keep the behaviour of release 1.0, and software must
+       round the direction down.
    * - ``dma_full_rate_large`` at seed 2
      - With ``SEED=2`` new words of the DMA testbench wait 7 cycles for a
        bank queue on the large build, and the case fails its no-wait check.
