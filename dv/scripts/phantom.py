@@ -201,6 +201,20 @@ def pulse_sigma(case):
     return 1.0 / (2.0 * math.pi * sigma_f)
 
 
+def short_direction(sine, cosine):
+    """Sine and cosine in Q1.15 with the larger one rounded down until the length is at most one.
+
+    Validation of a model 3 event refuses a direction whose sin^2 + cos^2 exceeds 2^30.
+    """
+    s, c = int(sine), int(cosine)
+    while s * s + c * c > 1 << 30:
+        if abs(s) > abs(c):
+            s -= 1 if s > 0 else -1
+        else:
+            c -= 1 if c > 0 else -1
+    return s, c
+
+
 def focus_fields(case):
     """Transmit model 3 fields of every event of a frame."""
     lines = case["lines_per_event"]
@@ -227,11 +241,17 @@ def geometry_event(case, event):
     fields = dict(array_elements(case))
     fields.update(beam_fields(case, tx_origin, tx_angle, event))
     accept = case["accept"]
+    tx_sin, tx_cos = geo.to_dir(math.sin(tx_angle)), geo.to_dir(math.cos(tx_angle))
+    if case["tx"] == "rtb":
+        tx_sin, tx_cos = short_direction(tx_sin, tx_cos)
+        pairs = [short_direction(s, c) for s, c in zip(fields["beam_sin"], fields["beam_cos"])]
+        fields["beam_sin"] = np.array([s for s, _ in pairs], dtype=np.int64)
+        fields["beam_cos"] = np.array([c for _, c in pairs], dtype=np.int64)
     return geo.Event(
         tx_model=tx_model,
         scale=geo.to_scale(case["fs"] * 1e6, case["sound_speed"]),
-        tx_sin=geo.to_dir(math.sin(tx_angle)),
-        tx_cos=geo.to_dir(math.cos(tx_angle)),
+        tx_sin=tx_sin,
+        tx_cos=tx_cos,
         tx_x=geo.to_pos(tx_origin[0]),
         tx_z=geo.to_pos(tx_origin[1]),
         src_x=geo.to_pos(source[0]),
