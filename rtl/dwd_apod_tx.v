@@ -46,7 +46,7 @@ module dwd_apod_tx #(
   localparam integer LINES_MAX = 32;
   localparam [16:0] FACTOR_ONE = 17'h10000;
 
-  // Event constants, settled five cycles after the fields change, well
+  // Event constants, settled four cycles after the fields change, well
   // before the first item of the event needs them
   reg [32:0] focus_high_reg;
   reg [32:0] focus_low_reg;
@@ -151,8 +151,16 @@ module dwd_apod_tx #(
   reg signed [32:0] radial_z_1_reg;
 
   always @(posedge clk) begin
-    offset_x_1_reg <= $signed({in_origin_x[19], in_origin_x}) - $signed({tx_origin_x[19], tx_origin_x});
-    offset_z_1_reg <= $signed({in_origin_z[19], in_origin_z}) - $signed({tx_origin_z[19], tx_origin_z});
+    offset_x_1_reg <= $signed(
+        {in_origin_x[19], in_origin_x}
+    ) - $signed(
+        {tx_origin_x[19], tx_origin_x}
+    );
+    offset_z_1_reg <= $signed(
+        {in_origin_z[19], in_origin_z}
+    ) - $signed(
+        {tx_origin_z[19], tx_origin_z}
+    );
     radial_x_1_reg <= $signed({1'b0, in_radius}) * $signed(in_sin);
     radial_z_1_reg <= $signed({1'b0, in_radius}) * $signed(in_cos);
   end
@@ -259,17 +267,17 @@ module dwd_apod_tx #(
   end
 
   // Stage 9 to 11: beam half-width and the spacing growth at the point's depth
-  reg [32:0] cone_low_9_reg;
-  reg [32:0] cone_high_9_reg;
-  reg [34:0] depth_9_reg;
-  reg [33:0] lateral_size_9_reg;
-  reg [34:0] cone_10_reg;
-  reg [37:0] growth_low_10_reg;
-  reg [36:0] growth_high_10_reg;
-  reg [33:0] lateral_size_10_reg;
-  reg [34:0] half_11_reg;
-  reg [34:0] growth_term_11_reg;
-  reg [33:0] lateral_size_11_reg;
+  reg  [32:0] cone_low_9_reg;
+  reg  [32:0] cone_high_9_reg;
+  reg  [34:0] depth_9_reg;
+  reg  [33:0] lateral_size_9_reg;
+  reg  [34:0] cone_10_reg;
+  reg  [37:0] growth_low_10_reg;
+  reg  [36:0] growth_high_10_reg;
+  reg  [33:0] lateral_size_10_reg;
+  reg  [34:0] half_11_reg;
+  reg  [34:0] growth_term_11_reg;
+  reg  [33:0] lateral_size_11_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   wire [50:0] cone_sum = {cone_high_9_reg, 17'd0} + {17'd0, cone_low_9_reg};
@@ -435,7 +443,7 @@ module dwd_apod_tx #(
   reg outside_28_reg;
   reg [16:0] factor_28_reg;
   reg [15:0] low_29_reg;
-  reg [15:0] high_29_reg;
+  reg signed [16:0] delta_29_reg;
   reg [15:0] fraction_29_reg;
   reg outside_29_reg;
   reg [16:0] factor_29_reg;
@@ -446,7 +454,8 @@ module dwd_apod_tx #(
   reg [15:0] window_31_reg;
   reg [16:0] factor_31_reg;
 
-  wire signed [16:0] window_delta = $signed({1'b0, high_29_reg}) - $signed({1'b0, low_29_reg});
+  wire [15:0] window_low = index_odd_28_reg ? win_odd : win_even;
+  wire [15:0] window_high = index_last_28_reg ? 16'd0 : index_odd_28_reg ? win_even : win_odd;
 
   // The low 16 bits fall away in the rounding shifts
   // verilator lint_off UNUSEDSIGNAL
@@ -460,13 +469,13 @@ module dwd_apod_tx #(
     outside_28_reg <= outside_27_reg;
     factor_28_reg <= factor_27_reg;
 
-    low_29_reg <= index_odd_28_reg ? win_odd : win_even;
-    high_29_reg <= index_last_28_reg ? 16'd0 : index_odd_28_reg ? win_even : win_odd;
+    low_29_reg <= window_low;
+    delta_29_reg <= $signed({1'b0, window_high}) - $signed({1'b0, window_low});
     fraction_29_reg <= fraction_28_reg;
     outside_29_reg <= outside_28_reg;
     factor_29_reg <= factor_28_reg;
 
-    interp_30_reg <= window_delta * $signed({1'b0, fraction_29_reg});
+    interp_30_reg <= delta_29_reg * $signed({1'b0, fraction_29_reg});
     low_30_reg <= low_29_reg;
     outside_30_reg <= outside_29_reg;
     factor_30_reg <= factor_29_reg;
@@ -476,8 +485,8 @@ module dwd_apod_tx #(
   end
 
   // Stage 32 and 33: weight
-  reg [32:0] product_32_reg;
-  reg [15:0] weight_33_reg;
+  reg  [32:0] product_32_reg;
+  reg  [15:0] weight_33_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   wire [32:0] product_rounded = product_32_reg + 33'h8000;

@@ -97,7 +97,7 @@ $(COV_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TO
 # utilization verdict.
 COV_RUN_CASE = $(abspath dv/tests/cases/$(1).case)
 COV_RUN_CMD  = cd $(COV_DIR)/$(2) && rm -f $(1).dat $(1).rc $(1).cpu && start=$$(date +%s) && \
-  { $(if $(filter top_rate_%,$(1)),python3 $(abspath dv/scripts/utilization.py) run --case $(call COV_RUN_CASE,$(1)) -- )./Vdwd_top \
+  { $(if $(filter top_rate_% top_rtb_rate_%,$(1)),python3 $(abspath dv/scripts/utilization.py) run --case $(call COV_RUN_CASE,$(1)) -- )./Vdwd_top \
   --case $(call COV_RUN_CASE,$(1)) --coverage $(1).dat; rc=$$?; echo $$rc > $(1).rc; \
   echo "wall time: $$(( $$(date +%s) - start )) s"; times > $(1).cpu; \
   echo "processor time: $$(tail -n 1 $(1).cpu)"; exit $$rc; }

@@ -554,6 +554,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     sc.stall_fetch_fires = int(file.integer("stall_fetch_fires", 0));
     for (long long event : file.list("abort_event"))
         sc.abort_events.insert(int(event));
+    const std::vector<long long> missed_list = file.list("missed_event");
+    const std::set<long long> missed_set(missed_list.begin(), missed_list.end());
     {
         const std::string restart = file.text("abort_restart", "quiet");
         if (restart != "quiet" && restart != "fast" && restart != "missed") {
@@ -1009,6 +1011,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
             plan.fire_after_descriptor = int(file.event_integer(i, "fire_after_descriptor", -1));
+            plan.missed = missed_set.count(i) != 0;
             plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
             {
                 const long long before = file.event_integer(i, "abort_to_status", LLONG_MIN);
@@ -1037,6 +1040,8 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 };
                 if (!flags("expect", &plan.expect) || !flags("expect_not", &plan.expect_not))
                     return false;
+                if (plan.missed)
+                    plan.expect |= kMissed;
             }
 
             // A rated case keeps every valid event inside the envelope. Random draws leave a margin for
@@ -1106,6 +1111,26 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     if (sc.abort_fetch >= int(sc.ring_size) || sc.abort_fetch >= total) {
         *error = "abort_fetch must name a descriptor of the first pass around the ring";
+        return false;
+    }
+
+    // A held descriptor beat must be the only thing that keeps its event from binding
+    for (long long i : missed_set) {
+        if (i < 0 || i >= total || sc.events[size_t(i)].late) {
+            *error = "missed_event must name a descriptor of the ring";
+            return false;
+        }
+        const EventPlan &plan = sc.events[size_t(i)];
+        if (plan.invalid || plan.overrun || plan.early_at >= 0 || plan.fire_after_descriptor >= 0 ||
+            sc.abort_events.count(int(i))) {
+            *error = "missed_event takes a valid descriptor without overrun_event, early, fire_after_descriptor or "
+                     "abort_event";
+            return false;
+        }
+    }
+    if (!missed_set.empty() && (sc.abort_fetch >= 0 || sc.stall_fetch_fires > 0 || sc.extra_fires > 0 ||
+                                sc.reset_at >= 0 || sc.desc_error >= 0 || sc.stop_after >= 0)) {
+        *error = "missed_event takes no abort_fetch, stall_fetch_fires, extra_fires, reset_at, desc_error or stop_after";
         return false;
     }
 
@@ -1195,6 +1220,7 @@ bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, s
             return false;
         }
         sc.table[code][bank][word] = uint32_t(std::stoul(value, nullptr, 16));
+        sc.tx_window = sc.tx_window || code == kTxWindow;
     }
 
     sc.events.assign(events, EventPlan());
@@ -1215,13 +1241,17 @@ bool load_phantom(const std::string &folder, const Build &build, Scenario &sc, s
     std::mt19937_64 rng(7);
     for (int e = 0; e < events; ++e) {
         EventPlan &plan = sc.events[e];
+        // Words that the folder gives from the reserved range of release 1.0 are written as given
         for (int w = 0; w < 32; ++w)
             plan.header[w] = slot_words[e].count(w) ? slot_words[e][w] : 0;
+        for (int w = 15; w <= 20; ++w)
+            plan.virtual_fields = plan.virtual_fields || slot_words[e].count(w);
         const int beams = int(plan.header[0] & 0x3F);
         for (int b = 0; b < beams; ++b) {
             std::array<uint32_t, 8> beam{};
             for (int w = 0; w < 8; ++w)
                 beam[w] = slot_words[e].count(32 + 8 * b + w) ? slot_words[e][32 + 8 * b + w] : 0;
+            plan.beam_modes = plan.beam_modes || slot_words[e].count(32 + 8 * b + 7);
             plan.beams.push_back(beam);
         }
         plan.capture_offset = int(plan.header[1] & 0xFFFF);

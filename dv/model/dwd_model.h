@@ -42,7 +42,7 @@ constexpr uint32_t kBankBusy = 0x064;
 constexpr uint32_t kSatBase = 0x0C000;
 constexpr uint32_t kTableBase = 0x10000;
 // Minor version 0 until retrospective transmit focusing is in the RTL, then 0x44570101
-constexpr uint32_t kIdValue = 0x44570100;
+constexpr uint32_t kIdValue = 0x44570101;
 }  // namespace reg
 
 enum Counter {
@@ -284,7 +284,7 @@ struct EventReport {
     uint32_t fire_seq = 0;
     uint32_t spread = 0;
     // Model 3 outputs of pairs with receive and transmit weight where the step clamp acted, and
-    // (beam, block) pairs that left the activity mask on a zero transmit weight
+    // (beam, tile) pairs that left the activity mask on a zero transmit weight
     uint64_t clamped = 0;
     uint64_t silent_blocks = 0;
     std::string shape;
@@ -315,7 +315,11 @@ public:
 
     Results run(const std::vector<Txn> &log);
 
-    void set_dump(FILE *dump) { dump_ = dump; }
+    // The transmit weight goes into an eighth column when asked for, so that dumps of release 1.0 keep seven
+    void set_dump(FILE *dump, bool transmit_weight = false) {
+        dump_ = dump;
+        dump_transmit_ = transmit_weight;
+    }
 
     static int32_t nco_cos(int index);
     static int32_t nco_sin(int index);
@@ -390,6 +394,7 @@ private:
     const StreamSource &stream_;
     Rules rules_;
     FILE *dump_ = nullptr;
+    bool dump_transmit_ = false;
 
     Memory memory_;
     TableBank bank_[2];
