@@ -75,12 +75,9 @@ module dwd_cover #(
     input logic                   dma_read_blocked,
 
     // retrospective transmit focusing
-    input logic [            3:0] virtual_tags,
-    input logic                   ac_valid,
-    input logic                   ac_ready,
-    input logic                   ac_last,
-    input logic [            1:0] ac_tag,
-    input logic [16*UNITS-1:0]    ac_tx_weight,
+    input logic                   virtual_planned,
+    input logic [  2*UNITS-1:0]   virtual_branch,
+    input logic                   tx_mask_removed,
     input logic                   record_valid,
     input logic                   record_broken,
     input logic [            1:0] record_set,
@@ -431,26 +428,31 @@ module dwd_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       accepted && control[`DWD_CTL_PER_BEAM] && beams_whole && modes_mixed);
 
-  // A beam of a model 3 event with no transmit weight at any output of a
-  // block, beside a beam that has some
-  logic [UNITS-1:0] unit_weighted;
-  logic [UNITS-1:0] unit_weighted_next;
-  logic             weights_beat;
+  // Branch of every beam unit's block in the focusing generator, and a beam
+  // that leaves a block's activity mask for want of transmit weight
+  localparam logic [1:0] BRANCH_NEAR = 2'd1;
+  localparam logic [1:0] BRANCH_ZONE = 2'd2;
+  localparam logic [1:0] BRANCH_FAR = 2'd3;
 
-  assign weights_beat = ac_valid && ac_ready && virtual_tags[ac_tag];
+  logic [2:0] branch_seen;
 
   always_comb begin
-    for (int u = 0; u < UNITS; u++) unit_weighted_next[u] = unit_weighted[u] || ac_tx_weight[16*u+:16] != 16'd0;
+    branch_seen = 3'd0;
+    for (int u = 0; u < UNITS; u++) begin
+      if (virtual_branch[2*u+:2] == BRANCH_NEAR) branch_seen[0] = 1'b1;
+      if (virtual_branch[2*u+:2] == BRANCH_ZONE) branch_seen[1] = 1'b1;
+      if (virtual_branch[2*u+:2] == BRANCH_FAR) branch_seen[2] = 1'b1;
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) unit_weighted <= '0;
-    else if (weights_beat) unit_weighted <= ac_last ? '0 : unit_weighted_next;
-  end
-
+  branch_near :
+  cover property (@(posedge clk) disable iff (!rst_n) virtual_planned && branch_seen[0]);
+  branch_zone :
+  cover property (@(posedge clk) disable iff (!rst_n) virtual_planned && branch_seen[1]);
+  branch_far :
+  cover property (@(posedge clk) disable iff (!rst_n) virtual_planned && branch_seen[2]);
   tx_beam_out_of_mask :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      weights_beat && ac_last && unit_weighted_next != '0 && unit_weighted_next != '1);
+  cover property (@(posedge clk) disable iff (!rst_n) tx_mask_removed);
 
   // Broken bit of each set, as the status record of an event of that set shows it
   set_broken_0 :
@@ -604,12 +606,9 @@ bind dwd_top dwd_cover #(
     .ab_active        (u_apod.ab_active),
     .dma_read_waits   (u_dma.u_order.read_head_valid),
     .dma_read_blocked (u_dma.u_order.read_blocked),
-    .virtual_tags     (virtual_by_tag),
-    .ac_valid         (ac_valid),
-    .ac_ready         (ac_ready),
-    .ac_last          (ac_last),
-    .ac_tag           (ac_tag),
-    .ac_tx_weight     (ac_tx_weight),
+    .virtual_planned  (u_focus.u_planner.u_issue.u_virtual.virtual_source),
+    .virtual_branch   (u_focus.u_planner.u_issue.u_virtual.branch),
+    .tx_mask_removed  (u_apod.tx_mask_removed),
     .record_valid     (u_seq.stat_wd_valid),
     .record_broken    (u_seq.stat_wd_data[`DWD_ST_COMPOUND_BROKEN]),
     .record_set       (u_seq.entry_set[2*u_seq.head_tag+:2]),
