@@ -224,14 +224,6 @@ that shows it, where there is one.
        outputs, as the compounding read does. The engine's event order
        should keep later events from filling staging ahead of it. Nothing
        proves this.
-   * - ``top_rtb_frame_missed_large``: the fire cannot be placed
-     - The case makes event 2 MISSED by firing one cycle after its
-       descriptor's last beat. On the large build the status of event 1, and
-       with it the fetch of descriptor 2, comes inside the fire gap, so the
-       testbench cannot place the fire, event 2 binds normally and the case
-       fails on its expected flags. The design matches the model.
-       ``top_rtb_frame_missed_held`` holds the last beat of the descriptor
-       (``missed_event``) and covers the same scenario on both builds.
    * - Burst term of the output rule not in the envelope (design review W4)
      - The envelope's output rule counts bytes per cycle only. The burst
        term ``8 S / (480 + S/16)`` and the DMA cases with 32 beams of 200 and
