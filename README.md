@@ -4,7 +4,8 @@ Dwight-DAS is a receive beamformer for medical ultrasound. It takes AFE sample
 streams, stores them per channel, and forms up to 32 dynamic-focus
 delay-and-sum beams per transmit event with 8-tap, 1/16-sample fractional
 delays and dynamic apodization. Lines go to frame memory as RF or IQ, written
-or summed coherently across events. It is written in Verilog-2005 for one
+or summed coherently across events, which also serves retrospective transmit
+focusing. It is written in Verilog-2005 for one
 480 MHz clock on ASAP7, in two builds.
 
 | build | channels | beam units x lanes | beams | sample stream |
@@ -57,12 +58,20 @@ or summed coherently across events. It is written in Verilog-2005 for one
   unit, a 16-phase 8-tap
   polyphase FIR per lane, 4:2 compressor trees and a double-buffered tile
   accumulator with forwarding.
+- Retrospective transmit focusing: a focused transmit model with a virtual
+  source joined through a focal zone (transmit model 3), a transmit weight per
+  beam and output from a programmable 256-entry window with two banks,
+  applied to each beam's tile sum on its way to the IQ demodulator, a beam
+  that has no transmit weight over a block left out of it, write or
+  accumulate chosen per line, and four compounding sets that can interleave,
+  each with its own broken state.
 - RF output or NCO mixing with a 16-tap decimating FIR (1 to 8).
 - Output DMA with 2 KiB segments staged in eight word-interleaved banks of
   256-bit single-port RAM, residue registers so that only whole words are
-  written, and compounding reads held behind overlapping writes.
+  written, and compounding reads and line writes held behind every earlier
+  event's writes to the same bytes.
 - APB4 register file with two banks per table. The ID register reports
-  version 1.0 (0x44570100). The register map for software is
+  version 1.1 (0x44570101). The register map for software is
   `include/dwd_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
