@@ -745,10 +745,18 @@ Cases
        latency. Every compounding read and write lands in event order.
      - ``top_rtb_short_accumulate``
    * - V6
+     - The sum of the transmit weights against depth over the RTB phantoms
+       stays within the ripple that ``apodization.rst`` states.
+     - ``dv/scripts/rtb_weights.py`` (``make phantom-rtb``)
+   * - V7
+     - The rated RTB frames meet 98 % lane utilization with no sample lost,
+       so the pool and apodization budgets hold.
+     - ``top_rate_rtb_*`` (``make test-rate``), ``top_rtb_rate_short_*``
+   * -
      - The transmit window bank is swapped between frames, and an APB
        access to the bank in use fails with PSLVERR.
      - ``top_rtb_window_swap``
-   * - V7
+   * -
      - RTB events back to back with events of release 1.0 (plane, focused
        and diverging, per-beam modes on a plane wave). The release events
        stay exact.
@@ -778,7 +786,6 @@ Cases
 Status
 ~~~~~~
 
-The model self-test passes. ``top_rtb_smoke`` was run against the RTL of
-release 1.0, where every model 3 event is INVALID and table 6 is not mapped,
-so it fails there. No RTB case has yet been compared with an RTL that
-implements the feature.
+The model self-test passes, and every RTB case of ``make test`` runs against
+the RTL of the feature on both builds. Failing cases are listed in
+``known_issues.rst``.
