@@ -620,7 +620,7 @@ from 144 outputs at 60 MSPS, within the plan's 150).
        with a focal half-width of at least 1.25 spacings.
      - The model self-test (0.984 to 1.007 over a 16-event frame), the
        NumPy check of the weight sums over the RTB phantoms
-       (``dv/scripts/rtb_weights.py``), ``make run-rtb-study``.
+       (``make phantom-rtb-weights``), ``make run-rtb-study``.
    * - V7
      - The transmit reciprocal is not the receive one, so the pool needs
        456 of 512 evaluations per block, not 432.

@@ -747,7 +747,7 @@ Cases
    * - V6
      - The sum of the transmit weights against depth over the RTB phantoms
        stays within the ripple that ``apodization.rst`` states.
-     - ``dv/scripts/rtb_weights.py`` (``make phantom-rtb``)
+     - ``dv/scripts/rtb_weights.py`` (``make phantom-rtb-weights``)
    * - V7
      - The rated RTB frames meet 98 % lane utilization with no sample lost,
        so the pool and apodization budgets hold.
