@@ -510,6 +510,19 @@ are in ``known_issues.rst``.
        checked by the testbench), ``top_edge_abort_status_ahead``,
        ``seq_*`` (an abort at every cycle of a 40-cycle wait), the sequencer
        checker's ``status_record_at_issue``, mutants M049 and M050.
+   * - X8
+     - Under write-address back pressure a short burst freed its staging
+       slot before its address was accepted, so the DMA counted the event's
+       lines as done with that burst still waiting, and the event's status
+       write could reach the bus ahead of its last line write. Found while
+       the send queues of the write-after-write hold were built, and present
+       in release 1.0.
+     - high
+     - An event's bursts count from their start, so an event completes only
+       once every burst has left the send register.
+     - A DMA checker assertion that an event completes with no burst of it
+       waiting, which failed in ``dma_send_hazard_*`` before the fix, and
+       every DMA and top-level run since.
 
 Retrospective transmit focusing
 -------------------------------
