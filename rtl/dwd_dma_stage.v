@@ -328,7 +328,9 @@ module dwd_dma_stage #(
     end
   end
 
-  // Compounding add, 32-bit saturating per sample word
+  // Compounding add, 32-bit saturating per sample word. Flat synthesis of
+  // the large top built a plain add here as a ripple chain (-176 ps), so
+  // the carry of the lower half only selects between two upper sums.
   wire [255:0] word_sum;
 
   genvar lane;
@@ -336,7 +338,16 @@ module dwd_dma_stage #(
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_add
       wire [31:0] new_value = word_new_reg[32*lane+:32];
       wire [31:0] old_value = word_old_reg[32*lane+:32];
-      wire [32:0] sum = {new_value[31], new_value} + {old_value[31], old_value};
+      wire [32:0] sum;
+
+      dwd_add_select #(
+          .W(33)
+      ) u_add (
+          .a  ({new_value[31], new_value}),
+          .b  ({old_value[31], old_value}),
+          .sum(sum)
+      );
+
       assign word_sum[32*lane+:32] = (sum[32] != sum[31]) ? {sum[32], {31{!sum[32]}}} : sum[31:0];
     end
   endgenerate

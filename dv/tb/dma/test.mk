@@ -1,7 +1,7 @@
 # Output DMA testbench: both builds, short and long bus latency, checkers bound
 
 RTL_DIR     ?= rtl
-DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_hazard.v dwd_dma_order.v dwd_dma_send.v dwd_dma_events.v dwd_dma.v dwd_dma_stage.v \
+DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_hazard.v dwd_dma_order.v dwd_dma_send.v dwd_dma_events.v dwd_dma.v dwd_dma_stage.v dwd_add_select.v \
   dwd_dma_bank.v dwd_dma_queue.v dwd_fifo.v dwd_ram_sp.v) dv/checkers/dwd_fifo_checker.sv \
   dv/checkers/dwd_dma_checker.sv dv/tb/dma/tb_dma.sv
 
