@@ -224,6 +224,30 @@ that shows it, where there is one.
        outputs, as the compounding read does. The engine's event order
        should keep later events from filling staging ahead of it. Nothing
        proves this.
+   * - RTB phantoms follow model 3 and use short zones (``make
+       phantom-rtb``)
+     - The echoes of the RTB phantoms sit at model 3's own round-trip
+       delays, as the other phantoms follow their transmit models, so the
+       -36 dB check measures interpolation and rounding, not how far model 3
+       is from a physical focused wave. The lateral width check uses zones
+       of 2 and 4 mm. With the recommended zone (7.2 mm in the linear
+       phantom) the double-precision RTB image is only about 3 % narrower
+       than one line per transmit, and the check would be marginal. The
+       linear phantom scores 2,728 outputs, those with at least 32 channels
+       and a non-zero transmit weight.
+   * - Start holds of the rated RTB frames
+     - The start holds of ``top_rate_rtb_*`` were worked out once from the
+       model 3 delays of the harness's frame geometry by a script that is
+       not in the repository. A case whose geometry changes needs its hold
+       worked out again.
+   * - RTB cover points by proxy
+     - The cover point of a line write held behind an earlier event's write
+       counts a write taken within 16 cycles of the response to an earlier
+       write of its 2 KiB block, and is reached only by
+       ``top_rtb_write_after_write``. A zone edge strictly inside a block is
+       not visible in the RTL and has no cover point (the reason is in
+       ``cover_points.txt``). On the small build ``top_rtb_two_pass_30``
+       runs its 16 lines in four passes, not two.
    * - Burst term of the output rule not in the envelope (design review W4)
      - The envelope's output rule counts bytes per cycle only. The burst
        term ``8 S / (480 + S/16)`` and the DMA cases with 32 beams of 200 and
