@@ -69,6 +69,15 @@ module m051_virtual_checker #(
         end
       end
 
+      // The copies agree while a search runs, which makes the proof inductive
+      always @(*) begin
+        if (started_reg && search_count_reg != 4'd0) begin
+          assert (mutant_step_reg == step_reg);
+          assert (mutant_near_bits_reg == near_bits_reg);
+          assert (mutant_far_bits_reg == far_bits_reg);
+        end
+      end
+
       // Rest registers and the tiles taken at the last count
       always @(*) begin
         if (started_reg && search_count_reg > 4'd1) begin
