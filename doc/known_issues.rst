@@ -58,15 +58,25 @@ that shows it, where there is one.
        outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
+   * - The flat large top misses 480 MHz by 25 ps (``make synth
+       SYN_BUILD=large``)
+     - With retrospective transmit focusing the flat large top first missed
+       by 176.3 ps, because synthesis built the DMA stage's 32-bit
+       compounding add as a ripple chain. The add is now a carry-select add
+       (``dwd_add_select``). The second run, the last attempt for this
+       landing, keeps +0.1 ps in the worst module estimate but misses by
+       25 ps in the estimate of the whole top, from ``u_dma.b_info_reg`` into
+       the storage of a DMA send queue, which the write-after-write hold
+       added: the slot information fans out to four queues of 64 entries
+       (32 small). This is the best figure. The flat small top meets by
+       +10.7 ps, and ``dwd_dma`` alone meets by +7.7 ps (large). Registering
+       the queue entry a cycle earlier was not tried.
    * - Thin timing margins (``make synth-units``, ``make synth``)
-     - ``dwd_focus`` alone meets 480 MHz by +2.5 ps (large) and +0.1 ps
-       (small), on a 44-bit difference register of ``dwd_delay_pair`` that
-       this tree did not change (+0.5 and +2.3 ps on the release tree).
-       ``dwd_beam_unit`` and ``dwd_ingest`` meet by +1.6 and +1.8 ps (large)
-       and +4.2 and +0.4 ps (small), figures of the release tree, whose RTL
-       they still have. The flat large top meets by +0.2 ps, on a path inside
-       a pair stepper's own estimate (the whole-top estimate keeps 95.8 ps),
-       and the flat small top by +26.5 ps.
+     - Several units meet 480 MHz alone by less than 10 ps: ``dwd_focus``
+       (+0.6 ps both builds), ``dwd_beam_unit`` (+1.9 large, +0.2 small),
+       ``dwd_window_bank`` small (+0.5), ``dwd_regs`` (+0.5 large),
+       ``dwd_dma`` large (+7.7) and ``dwd_seq`` large (+8.7), figures of
+       ``syn/README.rst``.
    * - CI run time above half an hour (``.ci/run``)
      - On a clean clone with an empty home folder ``.ci/run`` took 42.4
        minutes on 8 cores (lint and elaboration 100 s, ``make test`` 1,765 s,
