@@ -73,10 +73,11 @@ that shows it, where there is one.
        the queue entry a cycle earlier was not tried.
    * - Thin timing margins (``make synth-units``, ``make synth``)
      - Several units meet 480 MHz alone by less than 10 ps: ``dwd_focus``
-       (+0.6 ps both builds), ``dwd_beam_unit`` (+1.9 large, +0.2 small),
-       ``dwd_window_bank`` small (+0.5), ``dwd_regs`` (+0.5 large),
-       ``dwd_dma`` large (+7.7) and ``dwd_seq`` large (+8.7), figures of
-       ``syn/README.rst``.
+       (+0.3 ps large, +0.6 small), ``dwd_beam_unit`` (+1.9 large, +0.2
+       small), ``dwd_window_bank`` small (+0.5), ``dwd_regs`` large (+0.5),
+       ``dwd_dma`` large (+7.7), ``dwd_seq`` large (+8.7) and ``dwd_apod``
+       small (+8.7), and ``dwd_ingest`` (+1.8 and +0.4, release tree
+       figures), in ``syn/README.rst``.
    * - CI run time above half an hour (``.ci/run``)
      - On a clean clone with an empty home folder ``.ci/run`` took 42.4
        minutes on 8 cores (lint and elaboration 100 s, ``make test`` 1,765 s,
