@@ -121,17 +121,20 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | unit testbenches | 76 runs (sequencer, channel memory, focusing with drops, stalls and the study's densest near block, span converter, evaluation pipeline against the integer arithmetic, apodization, window bank, tile accumulator, DMA); 70 pass, `apod_runs_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
 | top level against the reference model | 102 cases and seven short rated cases, 204 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, AXI latency up to 480; every line word, status record, register and counter bit-exact; one short rated case below 98 % fails as a known issue | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
-| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
-| RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
-| delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
+| transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines) | `make run-rtb-study` |
+| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model (release tree, not run again on this tree) | `make phantom-top` |
+| RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line (release tree, not run again on this tree) | `make phantom-top` |
+| delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step (release tree) | `make phantom-top` |
+| retrospective transmit focusing phantoms (point and speckle, a linear frame at 20 MSPS on the large build and a phased frame at 10 MSPS on the small build, focus mid-image), image lines summed over events | against the double-precision RTB sum with the same quantized delays, weights and coefficients -84.8 dB (linear) and -92.4 dB (phased); against exact model 3 delays and ideal interpolation -43.8 and -42.2 dB over outputs with at least 32 contributing channels; every point within one output sample on its line; -6 dB lateral width of a point at twice the focal depth 1.77 lines against 1.77 in the NumPy RTB image and 5.14 with one line per transmit (linear), 2.73 against 2.73 and 3.56 (phased), with zones of 2 and 4 mm (see known issues); lines bit-exact with the model | `make phantom-rtb` |
+| sum of the transmit weights against depth over the RTB phantoms, Hann window | ripple 1.025 (linear) and 1.053 (phased) in double precision, 1.007 and 1.013 with the model's weights, against the stated 1.1 | `make phantom-rtb-weights` |
 | proofs | 21 of 21 tasks: accumulator pass order, drain, drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, the retimed span converter equal to the previous one stage by stage (under five carry-save sums left unproved, see known issues), 46 covers reached | `make formal` |
 | mutants | 41 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went) and 11 placed on the DMA fixes, the drop rule, the span converter, the planner's look-ahead and the status record's take; 38 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.9 % at 64 x 4 small; 99.2 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.8 to 100 %; lines of 1,032 outputs 99.2 % large and 99.4 % small; short events back to back and random lengths 99.5 to 100 %; below target: one event with a last tile of 2-output blocks 96.8 % (small) and one 72-output event right behind another at 256 x 8 76.5 % (see known issues); no sample lost (release tree; on the current tree 128 x 8 at 60 MSPS, 64 x 4 small, 32 x 32 accumulate, the compounding overrun and the 256 x 8 back-to-back cases were run again one by one with the same figures) | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
-| timing, units alone | met in both builds; thinnest `dwd_focus` +2.5 ps large and +0.1 ps small, `dwd_ingest` +0.4 ps small, `dwd_beam_unit` +1.6 ps large (`syn/README.rst`; figures of unchanged units are those of the release tree, whose RTL they have) | `make synth-units` |
-| timing, whole block | +26.5 ps small (flat, 1.83 M cells, worst path in the IQ demodulator); +0.2 ps large (flat, 4.68 M cells, worst inside a pair stepper's estimate, whole-top path +95.8 ps in the DMA's compounding add) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
-| layout, small build | every unit of the current tree in one run, 26 units and submodules (the apodization stepper at four pairs), with each unit's internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +33.2 ps setup, +8.6 ps hold; `dwd_chmem` +221.3 ps setup at WC), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
-| gate level, small flat netlist | on the release tree's netlist (not run again on the current tree): leaves reset from X with every control output known, ID reads 0x44570100, and `top_plane_rf` bit-exact | `make gate-reset gate-top` |
+| timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; units that transmit focusing did not change keep their release-tree figures) | `make synth-units` |
+| timing, whole block | +10.7 ps small (flat, 1.99 M cells, worst path in the IQ demodulator); large misses by 25 ps in the whole-top estimate (flat, 4.96 M cells, from the DMA's slot information into a send queue of the write-after-write hold; worst module estimate +0.1 ps), after two attempts, see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
+| layout, small build | every unit of the current tree in one run, 27 units and submodules (the apodization stepper at four pairs), with each unit's internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
+| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf` and `top_rtb_unit_weight` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
 | line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
