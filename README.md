@@ -118,8 +118,8 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | --- | --- | --- |
 | lint, both builds | Verilator `-Wall` and slang clean, waivers with reasons in `lint/verilator.vlt` | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches | 76 runs (sequencer, channel memory, focusing with drops, stalls and the study's densest near block, span converter, evaluation pipeline against the integer arithmetic, apodization, window bank, tile accumulator, DMA); 70 pass, `apod_runs_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
-| top level against the reference model | 102 cases and seven short rated cases, 204 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, AXI latency up to 480; every line word, status record, register and counter bit-exact; one short rated case below 98 % fails as a known issue | `make test` |
+| unit testbenches | 92 runs (sequencer with model 3 validation and sets, channel memory, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes and the write-after-write hold); 84 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
+| top level against the reference model | 123 cases and eleven short rated cases, 244 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, AXI latency up to 480; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors and RTB events mixed with release events; every line word, status record, register and counter bit-exact; one short rated case below 98 % and the held-read count of `top_compound_inflight` on the large build fail as known issues | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
 | transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines) | `make run-rtb-study` |
 | RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model (release tree, not run again on this tree) | `make phantom-top` |
