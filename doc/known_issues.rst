@@ -318,7 +318,8 @@ that shows it, where there is one.
        processor time to ``make test``. Whether the scenario arises depends
        on the draw: with the first seed chosen (318) no line write of the
        next event waited on AW while the held response was out on the large
-       build of this tree, and the first run never ended. The cases now use
-       seed 1, on which the release tree's status writer fails every point
-       before the AWVALID cycle on the large build, and a watchdog of
-       150,000 cycles, so a draw that misses the scenario fails quickly.
+       build of this tree, and the first run never ended. The cases use a
+       watchdog of 150,000 cycles, so a draw that misses the scenario fails
+       quickly. With seed 1 the release tree's status writer failed every
+       point before the AWVALID cycle on the large build; seed 2, which the
+       cases use now, was not run against that status writer.
