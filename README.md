@@ -101,8 +101,9 @@ clean clone with an empty home folder, CI took 42.4 minutes on 8 cores
 (`make test` 29.4 of them, see the known issues).
 
 Further targets run outside CI: `make test-rate` (every rated point with the
-utilization monitor), `make phantom-top` (phantom data through the testbench,
-scored against the accuracy targets), `make coverage-report`,
+utilization monitor), `make phantom-top` and `make phantom-rtb` (phantom data through the
+testbench, scored against the accuracy targets), `make phantom-rtb-weights`,
+`make run-rtb-study`, `make coverage-report`,
 `make test-top-checked-large`, `make test-rate-sweep` (the named rated points
 at lines of 64 to 768 outputs), `make synth`, `make synth-units`, `make pnr`,
 `make pnr-units` and the gate-level tests `make gate-reset gate-top`.
