@@ -732,10 +732,10 @@ from 144 outputs at 60 MSPS, within the plan's 150).
        ``B x bytes / (D x C)``. The specification states the shortest event
        as the larger of this bound and the line chain, for plain writes and
        compounding alike.
-     - ``dma_short_lines_*`` (32 beams of 200 and of 288 outputs at latency
-       480, writing and accumulating, the first behind by the stated amount
-       and the second not at all) and ``top_rtb_short_16x160`` (16 lines of
-       160 outputs at latency 480, no growing backlog).
+     - ``top_rtb_rate_short_16x160`` (16 lines of 160 outputs at latency
+       480, no growing backlog). The burst term in ``envelope.rst`` and the
+       DMA cases with 32 beams of 200 and 288 outputs were not written (see
+       the known issues).
    * - W5
      - The pool budget of ``focusing.rst`` (456 of 512 evaluations per
        block) counts 24 transmit reciprocals per block as pool work, while
