@@ -79,7 +79,12 @@ that shows it, where there is one.
        small (+8.7), and ``dwd_ingest`` (+1.8 and +0.4, release tree
        figures), in ``syn/README.rst``.
    * - CI run time above half an hour (``.ci/run``)
-     - On a clean clone with an empty home folder ``.ci/run`` took 42.4
+     - With the cases of retrospective transmit focusing a rehearsal of
+       ``.ci/run`` on this tree was still in the last few runs of ``make
+       test`` after 44 minutes (beside other jobs) and did not reach ``make
+       formal`` and ``make mutants`` before the session ended, so no full
+       CI time of this tree was measured. On the release tree, on a clean
+       clone with an empty home folder, ``.ci/run`` took 42.4
        minutes on 8 cores (lint and elaboration 100 s, ``make test`` 1,765 s,
        ``make formal`` 254 s, ``make mutants`` 427 s), against an aim of
        about 30. ``make test`` is bound by its total work, about 13,900

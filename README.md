@@ -96,9 +96,15 @@ build fall below 90 %, a cover point of `dv/coverage/cover_points.txt` is
 missed, or a run or its data is missing (`make coverage` runs that part alone,
 see `dv/README.rst`). `make formal` runs the proofs (see
 `dv/formal/README.rst`), and `make mutants` applies the deliberate test bugs of
-`dv/mutants/mutants.tsv` one by one and runs each against its test. On a
-clean clone with an empty home folder, CI took 42.4 minutes on 8 cores
-(`make test` 29.4 of them, see the known issues).
+`dv/mutants/mutants.tsv` one by one and runs each against its test. On the
+release tree CI took 42.4 minutes on 8 cores on a clean clone with an empty
+home folder (`make test` 29.4 of them). A rehearsal on this tree, which adds
+the cases of retrospective transmit focusing, had lint and elaboration pass
+in 84 s and was still in the last few runs of `make test` after 44 minutes,
+with only the known failures, when the session ended. It ran beside other
+jobs, and its `make formal` and `make mutants` steps did not run; `make
+formal` and the new mutant rows were run separately on the same RTL (see the
+known issues).
 
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` and `make phantom-rtb` (phantom data through the
