@@ -142,6 +142,6 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | timing, whole block | +10.7 ps small (flat, 1.99 M cells, worst path in the IQ demodulator); large misses by 25 ps in the whole-top estimate (flat, 4.96 M cells, from the DMA's slot information into a send queue of the write-after-write hold; worst module estimate +0.1 ps), after two attempts, see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
 | layout, small build | every unit of the current tree in one run, 27 units and submodules (the apodization stepper at four pairs), with each unit's internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf` and `top_rtb_unit_weight` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
-| line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, in CI | `make test` (`make coverage`) |
+| line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, in CI (release tree; the rehearsal of this tree had not reached its coverage report when the session ended, and the new cover points were seen hit on the small build case by case) | `make test` (`make coverage`) |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
