@@ -1,4 +1,4 @@
-// Output DMA backlog over plain-write events fired back to back at the cost limit
+// Output DMA backlog over events fired back to back at the cost limit
 `include "dwd_defs.vh"
 
 module tb_dma_backlog #(
@@ -42,13 +42,19 @@ module tb_dma_backlog #(
   wire                    m_wd_last;
   reg                     m_wb_valid = 1'b0;
   wire                    m_rq_valid;
+  reg                     m_rq_ready = 1'b0;
   wire [            39:0] m_rq_addr;
+  wire [             7:0] m_rq_len;
+  reg                     m_rd_valid = 1'b0;
+  reg  [           127:0] m_rd_data = '0;
+  reg                     m_rd_last = 1'b0;
   wire                    lines_done;
   wire [             1:0] lines_done_tag;
   wire                    lines_done_err;
 
   reg  [  `DWD_HDR_W-1:0] header                [0:3];
   reg  [            39:0] line_address          [0:3] [0:BEAMS_MAX-1];
+  reg                     tag_accumulates       [0:3];
 
   dwd_dma #(
       .LANES(LANES),
@@ -70,7 +76,7 @@ module tb_dma_backlog #(
       .line_tag       (line_tag),
       .line_beam      (line_beam),
       .line_addr      (line_address[line_tag][line_beam]),
-      .line_accumulate(1'b0),
+      .line_accumulate(tag_accumulates[line_tag]),
       .drop_valid     (1'b0),
       .drop_tag       (2'd0),
       .m_wq_valid     (m_wq_valid),
@@ -85,12 +91,12 @@ module tb_dma_backlog #(
       .m_wb_valid     (m_wb_valid),
       .m_wb_err       (1'b0),
       .m_rq_valid     (m_rq_valid),
-      .m_rq_ready     (1'b1),
+      .m_rq_ready     (m_rq_ready),
       .m_rq_addr      (m_rq_addr),
-      .m_rq_len       (),
-      .m_rd_valid     (1'b0),
-      .m_rd_data      (128'd0),
-      .m_rd_last      (1'b0),
+      .m_rq_len       (m_rq_len),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_data      (m_rd_data),
+      .m_rd_last      (m_rd_last),
       .m_rd_err       (1'b0),
       .lines_done     (lines_done),
       .lines_done_tag (lines_done_tag),
@@ -107,6 +113,7 @@ module tb_dma_backlog #(
   int event_count = 12;
   int latency = 480;
   int rated_expected = -1;
+  bit accumulate = 1'b0;
   int passes;
   int cost;
   int event_cycles;
@@ -135,9 +142,18 @@ module tb_dma_backlog #(
   int outstanding_peak = 0;
   int unsigned memory[longint unsigned];
 
+  typedef struct {
+    longint unsigned address;
+    int beats;
+    int due;
+  } fetch_t;
+  fetch_t fetches[$];
+  int read_beats = 0;
+
   always @(posedge clk) begin : slave
     burst_t burst;
     response_t landing;
+    fetch_t fetch;
     m_wb_valid <= 1'b0;
     if (rst_n) begin
       if (m_wq_valid) begin
@@ -191,10 +207,38 @@ module tb_dma_backlog #(
         outstanding--;
       end
 
-      if (m_rq_valid) begin
-        $error("read at %h from a plain-write event", m_rq_addr);
-        errors++;
+      // Reads: as many outstanding as writes, data from the latency on
+      m_rd_valid <= 1'b0;
+      m_rd_last  <= 1'b0;
+      if (m_rq_valid && m_rq_ready) begin
+        if (!accumulate) begin
+          $error("read at %h from a plain-write event", m_rq_addr);
+          errors++;
+        end
+        if ((m_rq_addr % 4096) + 16 * (m_rq_len + 1) > 4096) begin
+          $error("read at %h of %0d beats crosses 4 KiB", m_rq_addr, m_rq_len + 1);
+          errors++;
+        end
+        fetch.address = m_rq_addr;
+        fetch.beats = m_rq_len + 1;
+        fetch.due = cycle + latency;
+        fetches.push_back(fetch);
       end
+      if (fetches.size() > 0 && fetches[0].due <= cycle) begin
+        for (int k = 0; k < 4; k++)
+        m_rd_data[32*k+:32] <= memory.exists(
+            fetches[0].address + 4 * k
+        ) ? memory[fetches[0].address+4*k] : 32'd0;
+        m_rd_valid <= 1'b1;
+        read_beats++;
+        fetches[0].address += 16;
+        fetches[0].beats--;
+        if (fetches[0].beats == 0) begin
+          m_rd_last <= 1'b1;
+          void'(fetches.pop_front());
+        end
+      end
+      m_rq_ready <= (fetches.size() < WRITES_MAX);
     end
   end
 
@@ -221,9 +265,22 @@ module tb_dma_backlog #(
     end
   end
 
-  // Lines sit in their own 4 KiB, inside one 2 KiB segment each
+  // Lines sit in their own 4 KiB, inside one 2 KiB segment each. In a
+  // compounding run every event after the first sums onto the first's lines.
   function automatic longint unsigned line_of(int event_index, int beam);
-    return 40'h20_0000_0000 + 40'h40000 * event_index + 40'h1000 * beam + 32 * (beam % 8);
+    int frame = accumulate ? 0 : event_index;
+    return 40'h20_0000_0000 + 40'h40000 * frame + 40'h1000 * beam + 32 * (beam % 8);
+  endfunction
+
+  function automatic bit sums(int event_index);
+    return accumulate && event_index > 0;
+  endfunction
+
+  function automatic int unsigned saturated_sum(int unsigned old_value, int unsigned value);
+    longint signed total = longint'(int'(old_value)) + longint'(int'(value));
+    if (total > 64'sh7fff_ffff) total = 64'sh7fff_ffff;
+    if (total < -64'sh8000_0000) total = -64'sh8000_0000;
+    return total[31:0];
   endfunction
 
   task automatic hand_over(int event_index);
@@ -235,6 +292,7 @@ module tb_dma_backlog #(
     header[tag][32*`DWD_HDR_OUTPUT+:14] = outputs - 1;
     for (int beam = 0; beam < BEAMS_MAX; beam++)
       line_address[tag][beam] = line_of(event_index, beam);
+    tag_accumulates[tag] = sums(event_index);
     live_event[tag] = event_index;
     evt_accept <= 1'b1;
     evt_accept_tag <= tag;
@@ -256,6 +314,7 @@ module tb_dma_backlog #(
           int beam = pass * UNITS + unit;
           for (int n = 64 * tile; n < outputs && n < 64 * tile + 64; n++) begin
             int unsigned value;
+            longint unsigned address;
             value = $urandom;
             while (cycle < fire_cycle[event_index] + groups * slot) @(posedge clk);
             slot++;
@@ -271,7 +330,8 @@ module tb_dma_backlog #(
             s_ot_valid[unit] <= 1'b0;
             if (cycle - fire_cycle[event_index] - groups * (slot - 1) > late_peak)
               late_peak = cycle - fire_cycle[event_index] - groups * (slot - 1);
-            expected[line_of(event_index, beam)+4*n] = value;
+            address = line_of(event_index, beam) + 4 * n;
+            expected[address] = sums(event_index) ? saturated_sum(expected[address], value) : value;
           end
         end
       end
@@ -288,22 +348,31 @@ module tb_dma_backlog #(
   real burst_rate;
   real slot_cycles;
   real beat_cycles;
+  real chain_cycles;
+  real busiest;
   real predicted_growth;
   real tolerance;
   real lag_bound;
   bit  rated;
+  int  line_beats;
 
   task automatic predict();
     int beats = (4 * outputs + 15) / 16;
     int waves;
+    line_beats = beats;
     line_bytes = 4.0 * outputs;
     demand = 4.0 * beams / cost;
     burst_rate = WRITES_MAX * line_bytes / (latency + beats);
-    rated = (demand <= 16.0) && (burst_rate >= demand);
     slot_cycles = real'(beams) * (latency + beats) / WRITES_MAX;
     beat_cycles = real'(beams) * beats;
-    predicted_growth = (slot_cycles > beat_cycles ? slot_cycles : beat_cycles) - event_cycles;
-    if (predicted_growth < 0.0) predicted_growth = 0.0;
+    chain_cycles = accumulate ? 2.0 * (latency + beats) : 0.0;
+    rated = (demand <= 16.0) && (burst_rate >= demand) && (chain_cycles <= event_cycles);
+
+    // The slowest of the three decides
+    busiest = slot_cycles;
+    if (beat_cycles > busiest) busiest = beat_cycles;
+    if (chain_cycles > busiest) busiest = chain_cycles;
+    predicted_growth = (busiest > event_cycles) ? busiest - event_cycles : 0.0;
     tolerance = (predicted_growth / 10.0 > 16.0) ? predicted_growth / 10.0 : 16.0;
 
     // At a rated point the bus takes each event's bursts in one event time,
@@ -313,13 +382,15 @@ module tb_dma_backlog #(
     lag_bound = beat_cycles + latency;
     if (waves * (latency + beats) > lag_bound) lag_bound = waves * (latency + beats);
     lag_bound += 64 * cost;
+    if (accumulate) lag_bound += latency + beats;
 
     $display("%0d beams of %0d outputs, G %0d, C %0d: event %0d cycles, %0.2f bytes per cycle",
              beams, outputs, groups, cost, event_cycles, demand);
     $display("segments of %0.0f bytes carry %0.2f bytes per cycle at latency %0d: %s", line_bytes,
              burst_rate, latency, rated ? "rated" : "outside the rule");
-    $display("write slots %0.1f and beats %0.0f cycles per event, predicted growth %0.1f +- %0.1f",
-             slot_cycles, beat_cycles, predicted_growth, tolerance);
+    $display("per event: write slots %0.1f, beats %0.0f, chain %0.0f cycles", slot_cycles,
+             beat_cycles, chain_cycles);
+    $display("predicted growth %0.1f +- %0.1f cycles per event", predicted_growth, tolerance);
   endtask
 
   // Least-squares slope of the lag over the events after the first two
@@ -342,7 +413,8 @@ module tb_dma_backlog #(
     slope = (points * sum_xy - sum_x * sum_y) / (points * sum_xx - sum_x * sum_x);
     $display("lag grows %0.1f cycles per event, predicted %0.1f; peak lag %0d, bound %0.0f", slope,
              predicted_growth, lag_peak, lag_bound);
-    $display("%0d beats, at most %0d writes outstanding", beats_seen, outstanding_peak);
+    $display("%0d write beats, %0d read beats, at most %0d writes outstanding", beats_seen,
+             read_beats, outstanding_peak);
     $display("an output was taken up to %0d cycles after its slot", late_peak);
 
     if (slope < predicted_growth - tolerance || slope > predicted_growth + tolerance) begin
@@ -358,6 +430,11 @@ module tb_dma_backlog #(
     // longer one stalls the engine
     if (rated && late_peak > 64 * groups) begin
       $error("an output waited %0d cycles, more than one tile pass", late_peak);
+      errors++;
+    end
+    if (read_beats != (accumulate ? (event_count - 1) * beams * line_beats : 0)) begin
+      $error("%0d read beats, but the accumulating lines hold %0d", read_beats,
+             accumulate ? (event_count - 1) * beams * line_beats : 0);
       errors++;
     end
     if (outstanding_peak > WRITES_MAX) begin
@@ -395,6 +472,7 @@ module tb_dma_backlog #(
     void'($value$plusargs("events=%d", event_count));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("rated=%d", rated_expected));
+    accumulate = $test$plusargs("accumulate");
     passes = (beams + UNITS - 1) / UNITS;
     cost = groups * passes;
     event_cycles = outputs * cost;

@@ -68,24 +68,26 @@ run-dma_partial_overlap_%:
 run-dma_drop_chain_%:
 	$(call run_test,dma_drop_chain_$*,$(call DMA_SIM,$*,480) +case=drop_chain)
 
-# Backlog of plain-write events fired back to back at the cost limit, on
-# either side of the output rule's burst term, at 480 cycles of latency
-UNIT_TESTS += dma_backlog_32x288_large dma_backlog_32x200_large dma_backlog_16x144_small \
-  dma_backlog_16x112_small
+# Backlog of events fired back to back at the cost limit, on either side of
+# the output rule's burst term and of the compounding chain, at 480 cycles of
+# latency. Arguments: name, build, beams, outputs, groups, rated, options.
+define DMA_BACKLOG_CASE
+UNIT_TESTS += dma_backlog_$(1)
 
-DMA_BACKLOG_SIM = $(SIM) $(call SIM_SEED,$(SEED)) -I$(RTL_DIR)/include \
-  $(filter-out dv/tb/dma/tb_dma.sv,$(DMA_SOURCES)) dv/tb/dma/tb_dma_backlog.sv --top tb_dma_backlog \
-  -GLANES=$(LANES_$(1)) -GUNITS=$(UNITS_$(1)) +latency=480 +groups=2 +events=12 +beams=$(2) +outputs=$(3) \
-  +rated=$(4)
+run-dma_backlog_$(1):
+	$$(call run_test,dma_backlog_$(1),$$(SIM) $$(call SIM_SEED,$$(SEED)) -I$$(RTL_DIR)/include \
+	  $$(filter-out dv/tb/dma/tb_dma.sv,$$(DMA_SOURCES)) dv/tb/dma/tb_dma_backlog.sv --top tb_dma_backlog \
+	  -GLANES=$$(LANES_$(2)) -GUNITS=$$(UNITS_$(2)) +latency=480 +events=12 +beams=$(3) +outputs=$(4) \
+	  +groups=$(5) +rated=$(6) $(7))
+endef
 
-run-dma_backlog_32x288_large:
-	$(call run_test,dma_backlog_32x288_large,$(call DMA_BACKLOG_SIM,large,32,288,1))
-
-run-dma_backlog_32x200_large:
-	$(call run_test,dma_backlog_32x200_large,$(call DMA_BACKLOG_SIM,large,32,200,0))
-
-run-dma_backlog_16x144_small:
-	$(call run_test,dma_backlog_16x144_small,$(call DMA_BACKLOG_SIM,small,16,144,1))
-
-run-dma_backlog_16x112_small:
-	$(call run_test,dma_backlog_16x112_small,$(call DMA_BACKLOG_SIM,small,16,112,0))
+$(eval $(call DMA_BACKLOG_CASE,32x288_large,large,32,288,2,1,))
+$(eval $(call DMA_BACKLOG_CASE,32x200_large,large,32,200,2,0,))
+$(eval $(call DMA_BACKLOG_CASE,16x144_small,small,16,144,2,1,))
+$(eval $(call DMA_BACKLOG_CASE,16x112_small,small,16,112,2,0,))
+$(eval $(call DMA_BACKLOG_CASE,sum_32x288_large,large,32,288,2,1,+accumulate))
+$(eval $(call DMA_BACKLOG_CASE,sum_32x200_large,large,32,200,2,0,+accumulate))
+$(eval $(call DMA_BACKLOG_CASE,sum_16x144_small,small,16,144,2,1,+accumulate))
+$(eval $(call DMA_BACKLOG_CASE,sum_16x112_small,small,16,112,2,0,+accumulate))
+$(eval $(call DMA_BACKLOG_CASE,sum_8x136_large,large,8,136,8,1,+accumulate))
+$(eval $(call DMA_BACKLOG_CASE,sum_8x112_large,large,8,112,8,0,+accumulate))
