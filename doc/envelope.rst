@@ -99,6 +99,118 @@ cost rule (``G x P = 4``) but needs 32 bytes per cycle in IQ with ``D = 1``.
 No master of this width can carry it, so it is outside the rating. The
 hardware does not check this limit.
 
+Bursts
+~~~~~~
+
+Counting bytes is not enough when lines are short. Every segment of a line
+goes out as one burst, and the DMA keeps at most eight writes outstanding.
+A burst of ``S`` bytes holds its write slot for its ``S/16`` beats and then
+for the bus latency ``L`` until its response, so eight slots carry at most
+``8 x S / (L + S/16)`` bytes per cycle. This must cover what the event
+produces:
+
+.. code-block:: text
+
+   8 x S / (L + S/16) >= B x bytes / (D x C)
+
+Here ``S`` is the mean segment of a line, the line's bytes divided by its
+number of segments. A line shorter than 2 KiB is one segment when it does not
+cross a 2 KiB boundary, and every boundary it crosses adds a segment. Whole
+segments carry 26.9 bytes per cycle at ``L = 480``, more than the master can
+take, so the term only limits lines shorter than 2 KiB and lines whose
+segments are cut short by their placement. The read channel also has eight
+slots, and the same term applies to the reads of accumulating lines. The
+hardware does not check the term either.
+
+Take 32 channels x 32 beams at 60 MSPS in RF. It sits at the cost limit
+(``G x P = 2 x 4 = 8``) and needs the full 16 bytes per cycle. Lines of 200
+outputs are 800 bytes, one burst of 50 beats, and eight slots carry only
+``8 x 800 / 530 = 12.1`` bytes per cycle. Every event issues 32 bursts, which
+need ``32 x 530 / 8 = 2,120`` cycles of write slots in an event of 1,600
+cycles, so the DMA falls 520 cycles further behind with every event. Once
+staging is full, the beam units stall and the lag grows as under any output
+stall.
+
+Solved for the line length at 60 MSPS in RF (``C = 8``, ``D = 1``,
+``S = 4 N``) with ``L = 480``, the rule gives the shortest line of one
+segment:
+
+.. code-block:: text
+
+   N >= 480 x B / (64 - B/4)   outputs
+
+.. list-table::
+   :header-rows: 1
+
+   * - lines ``B``
+     - bytes per cycle
+     - shortest line (outputs)
+   * - 8
+     - 4
+     - 62
+   * - 16
+     - 8
+     - 128
+   * - 24
+     - 12
+     - 199
+   * - 32
+     - 16
+     - 275
+
+At 16 bytes per cycle a segment needs at least 1,097 bytes, which is 275 RF
+outputs or 138 IQ outputs with ``D = 1``. The small build reaches at most 8
+bytes per cycle in RF (16 lines at 60 MSPS), and its shortest line there is
+128 outputs.
+
+The DMA cases ``dma_backlog_*`` fire twelve events back to back at the cost
+limit, at 480 cycles of latency with eight outstanding writes and eight
+outstanding reads, and measure how much later each event completes than the
+one before, counted from its fire. The plain cases write new lines every
+event. In the compounding cases (``dma_backlog_sum_*``) the first event
+writes and every later one sums onto its lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lines of outputs
+     - build
+     - slots carry (bytes per cycle)
+     - predicted growth per event
+     - measured, plain
+     - measured, compounding
+   * - 32 of 288
+     - large
+     - 16.7
+     - none
+     - none
+     - none
+   * - 32 of 200
+     - large
+     - 12.1
+     - 520
+     - 552
+     - 552
+   * - 16 of 144
+     - small
+     - 8.9
+     - none
+     - none
+     - none
+   * - 16 of 112
+     - small
+     - 7.1
+     - 120
+     - 136
+     - 136
+
+The measured growth is larger because the DMA holds each write slot about 8
+cycles longer than ``L + S/16``, for its own pipeline between the response,
+the next address and the first beat. Lines just above the bound (275 to 278
+outputs for 32 lines) can therefore still fall behind, by at most ``B``
+cycles per event. At 288 outputs the write channel carries a beat in every
+cycle and keeps up.
+
 Compounding chains
 ------------------
 
@@ -122,7 +234,20 @@ lasts ``N`` input sample periods, so the rule is
    N x 480 MHz / fs >= 2 x (L + b)
 
 At 60 MSPS and ``L = 480`` this asks for 152 outputs or more, and at 20 MSPS
-for 51. Shorter events stay correct but may wait. The DMA then falls further
+for 51. Shorter events stay correct but may wait.
+
+An accumulating event must also meet the burst term of the output rule, so
+its shortest line is the larger of the two bounds, and a writing event is
+held by the burst term alone. With 32 lines at 60 MSPS in RF the burst term
+asks for 275 outputs and decides. With 16 lines both bounds come to 128
+outputs when each line is one segment (``b = N/4``). With 8 lines the burst
+term asks for only 62 outputs and the chain decides.
+
+The compounding cases above agree with the burst term for 16 and 32 lines, where the chain is shorter than the event. Two more cases run 8
+lines at 60 MSPS in RF on the large build (128 channels). Lines of 136
+outputs (``T = 1,028`` cycles in an event of 1,088) kept a steady lag, and
+lines of 112 outputs (``T = 1,016`` in 896) fell behind by 130 cycles per
+event against the predicted 120. The DMA then falls further
 behind with every event of the chain, staging fills, and the beam units stall
 as under any output stall until a longer event or a pause between fires lets
 it catch up. A writing event that follows an accumulating event on the same
@@ -201,6 +326,8 @@ These points of the ranges above are outside the rating:
 * points that break the cost rule (refused as INVALID),
 * points above 16 bytes per cycle of output, such as 16 channels x 32 beams
   at 60 MSPS in IQ with ``D = 1``,
+* lines too short for the burst term, such as 32 lines of 200 outputs at 60
+  MSPS in RF,
 * events whose lag bound exceeds 1,984 samples, which are mainly steered
   plane and diverging waves near the cost limit on long lines,
 * runs of accumulating events shorter than the compounding chain rule.
