@@ -732,9 +732,14 @@ from 144 outputs at 60 MSPS, within the plan's 150).
        ``B x bytes / (D x C)``. The specification states the shortest event
        as the larger of this bound and the line chain, for plain writes and
        compounding alike.
-     - ``top_rtb_rate_short_16x160`` (16 lines of 160 outputs at latency
-       480, no growing backlog). The burst term in ``envelope.rst`` and the
-       DMA cases with 32 beams of 200 and 288 outputs were not written (see
+     - ``dma_backlog_32x288_large`` and ``dma_backlog_16x144_small``
+       (inside the rule, a steady lag over 12 events under a bound from the
+       rule), ``dma_backlog_32x200_large`` and ``dma_backlog_16x112_small``
+       (outside it, growth per event within 10 % or 16 cycles of the
+       prediction), the same four with compounding and two chain cases of 8
+       lines (``dma_backlog_sum_*``), every word checked.
+       ``top_rtb_rate_short_16x160`` (16 lines of 160 outputs at latency
+       480, no growing backlog). No top-level case runs near the bound (see
        the known issues).
    * - W5
      - The pool budget of ``focusing.rst`` (456 of 512 evaluations per

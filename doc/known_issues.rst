@@ -282,12 +282,25 @@ that shows it, where there is one.
        for some seeds. Seed 1 stopped reaching it on the small build when
        the drain weight added two cycles to every event's drain, and the
        cases now use seed 2, which reaches it on both builds.
-   * - Burst term of the output rule not in the envelope (design review W4)
-     - The envelope's output rule counts bytes per cycle only. The burst
-       term ``8 S / (480 + S/16)`` and the DMA cases with 32 beams of 200 and
-       288 outputs that the review asked for were not written.
-       ``top_rtb_rate_short_16x160`` shows no growing backlog at 16 lines of
-       160 outputs.
+   * - Burst term of the output rule measured on the DMA alone (design
+       review W4)
+     - ``envelope.rst`` states the burst term ``8 S / (L + S/16)``, and the
+       ``dma_backlog_*`` cases show that events inside it keep a steady lag
+       while events outside it fall behind by about the predicted amount.
+       The DMA holds each write slot about 8 cycles longer than the term
+       assumes, so the measured growth is 6 to 13 % above the prediction,
+       and lines just above the bound (275 to 278 outputs for 32 lines) can
+       still fall behind by up to ``B`` cycles per event.
+       ``dma_backlog_16x112_small`` and ``dma_backlog_sum_16x112_small``
+       measure 136 cycles per event against 120, exactly at the limit of
+       their tolerance of 16 cycles. The cases drive the DMA alone, with a
+       slave that never stalls, RF lines that each fit in one segment, and
+       units that after a wait catch up at one output per cycle, which hides
+       engine stalls. IQ lines, decimation and lines across a 2 KiB boundary
+       were not run, and no top-level case runs 32 lines near the bound
+       (``top_rtb_rate_short_16x160`` shows no growing backlog at 16 lines of
+       160 outputs). Like the byte rule, the term is not checked by the
+       hardware.
    * - Directions longer than one after rounding (design review W2)
      - Directions are used as given, and a sine and cosine each rounded to
        nearest can give a length above one. At 15.79 degrees
