@@ -204,9 +204,9 @@ writes and every later one sums onto its lines.
      - 136
      - 136
 
-The measured growth is larger because the DMA holds each write slot about 8
-cycles longer than ``L + S/16``, for its own pipeline between the response,
-the next address and the first beat. Lines just above the bound (275 to 278
+The measured growth is larger because each write slot was held about 8
+cycles longer than ``L + S/16``, for the pipeline from a response to the next
+address and from an address to its first beat. Lines just above the bound (275 to 278
 outputs for 32 lines) can therefore still fall behind, by at most ``B``
 cycles per event. At 288 outputs the write channel carries a beat in every
 cycle and keeps up.

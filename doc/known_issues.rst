@@ -287,7 +287,7 @@ that shows it, where there is one.
      - ``envelope.rst`` states the burst term ``8 S / (L + S/16)``, and the
        ``dma_backlog_*`` cases show that events inside it keep a steady lag
        while events outside it fall behind by about the predicted amount.
-       The DMA holds each write slot about 8 cycles longer than the term
+       Each write slot was held about 8 cycles longer than the term
        assumes, so the measured growth is 6 to 13 % above the prediction,
        and lines just above the bound (275 to 278 outputs for 32 lines) can
        still fall behind by up to ``B`` cycles per event.
