@@ -295,8 +295,9 @@ that shows it, where there is one.
        measure 136 cycles per event against 120, exactly at the limit of
        their tolerance of 16 cycles. The cases drive the DMA alone, with a
        slave that never stalls, RF lines that each fit in one segment, and
-       units that after a wait catch up at one output per cycle, which hides
-       engine stalls. IQ lines, decimation and lines across a 2 KiB boundary
+       units that after a wait catch up at one output per cycle (a rated
+       case fails only when an output waits longer than one tile pass). IQ
+       lines, decimation and lines across a 2 KiB boundary
        were not run, and no top-level case runs 32 lines near the bound
        (``top_rtb_rate_short_16x160`` shows no growing backlog at 16 lines of
        160 outputs). Like the byte rule, the term is not checked by the
