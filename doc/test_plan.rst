@@ -776,6 +776,14 @@ Cases
        backlog.
      - ``top_rtb_rate_short_16x160``
    * -
+     - Events fired back to back at the cost limit under 480 cycles of
+       latency: 32 lines of 288 and 200 outputs (large) and 16 lines of 144
+       and 112 outputs (small), plain and compounding, and 8 compounding
+       lines of 136 and 112 outputs where the line chain decides. The lag
+       stays bounded inside the rule and grows by the predicted amount
+       outside it, and every word is checked.
+     - ``dma_backlog_*``
+   * -
      - Rated frames, linear and sector, for ``make test-rate``.
      - ``top_rate_rtb_*``, ``top_rtb_rate_short_*``
    * -
