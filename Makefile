@@ -51,17 +51,31 @@ TOP_TESTS  :=
 -include dv/harness/test.mk
 include dv/mutants/mutants.mk
 
-# The top-level cases run on the coverage builds, so make test also checks
-# coverage. Builds, runs and unit tests share one make call, so that no job
-# slot waits for the slowest job of a stage. Make walks the goals in order and
-# starts each one it can as slots free. Runs whose build is still compiling
-# are passed over until a later pass, so the unit tests fill the slots beside
-# the compiles, and the top-level runs follow longest first.
+# make test runs every top-level case of the small build on its coverage
+# build, with every checker bound, so it also checks coverage. The large
+# build's cases run on the simulator's own builds: rated cases with the
+# utilization monitor, cases with a drop_landing key with the drop monitor, the
+# cases of DV_TOP_CHECKED_large with every checker, and the others bare,
+# because its coverage build runs about ten times as slow (make coverage runs
+# both builds on their coverage builds). Builds, runs and unit tests share one
+# make call, so that no job slot waits for the slowest job of a stage. Make
+# walks the prerequisites in order and starts each one it can as slots free.
+# Runs whose build is still compiling are passed over until a later pass, so
+# the unit tests fill the slots beside the compiles, and the top-level runs
+# follow longest first.
+CI_COV_BUILDS := small
+CI_LARGE_RUNS  = $(filter $(addsuffix _large,$(DV_TOP_CHECKED_large)),$(CI_LARGE_ALL)) \
+                 $(filter-out $(addsuffix _large,$(DV_TOP_CHECKED_large)),$(CI_LARGE_ALL))
+CI_LARGE_ALL   = $(filter %_large,$(DV_TOP_TESTS) $(filter $(RATE_CI_TESTS),$(RATE_TESTS)))
+
+.PHONY: test-runs
+test-runs: $(COV_BINARIES) $(addprefix cov-,$(COV_ORDER)) $(addprefix run-,$(CI_LARGE_RUNS)) \
+  $(addprefix run-,$(UNIT_TESTS)) run-model_selftest
+
 test:
-	-@$(MAKE) -k --no-print-directory $(COV_BINARIES) $(addprefix cov-,$(COV_ORDER)) \
-	  $(addprefix run-,$(UNIT_TESTS)) run-model_selftest
-	-@$(MAKE) --no-print-directory coverage-merge
-	-@$(MAKE) -k --no-print-directory $(addprefix run-,$(COVERAGE_TESTS))
+	-@$(MAKE) -k --no-print-directory COV_BUILDS="$(CI_COV_BUILDS)" test-runs
+	-@$(MAKE) --no-print-directory COV_BUILDS="$(CI_COV_BUILDS)" coverage-merge
+	-@$(MAKE) -k --no-print-directory COV_BUILDS="$(CI_COV_BUILDS)" $(addprefix run-,$(COVERAGE_TESTS))
 	python3 dv/scripts/summarize.py $(BUILD_DIR)/results dv/tests/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS) \
 	  $(COVERAGE_TESTS)
 

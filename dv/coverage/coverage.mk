@@ -1,13 +1,14 @@
 # Top-level tests on the coverage builds, and their line, branch and cover-point figures
 
 COV_DIR    := $(BUILD_DIR)/coverage
+COV_BUILDS ?= $(BUILDS)
 COV_POINTS := dv/coverage/cover_points.txt
 COV_EXCL   := dv/coverage/exclusions.txt
 COV_ROWS   := $(shell sed -e 's/\#.*//' $(COV_POINTS) 2>/dev/null | awk '/^[a-z]/ { print $$1 }')
 
 # Every top-level case of make test, the short rated ones included
 COV_CASES   = $(DV_TOP_$(1)) $(filter $(patsubst %_$(1),dv/tests/cases/%.case,$(RATE_CI_TESTS)),$(DV_RATE_$(1)))
-COV_NAMES  := $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,$(b)/%,$(call COV_CASES,$(b))))
+COV_NAMES  := $(foreach b,$(COV_BUILDS),$(patsubst dv/tests/cases/%.case,$(b)/%,$(call COV_CASES,$(b))))
 COV_TESTS  := $(foreach n,$(COV_NAMES),$(notdir $(n))_$(patsubst %/,%,$(dir $(n))))
 
 # The longest runs start first, so that none of them is left running alone at
@@ -29,10 +30,10 @@ COV_LONG   := top_line_16384_large top_rtb_abort_frame_large top_rtb_sets_four_l
   top_compound_overrun_follow_small top_rtb_two_pass_30_small top_overrun_hold_pass_small
 COV_FIRST  := $(foreach t,$(COV_LONG),$(filter $(t),$(COV_TESTS)))
 COV_ORDER  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
-COV_BINARIES := $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/Vdwd_top)
+COV_BINARIES := $(foreach b,$(COV_BUILDS),$(COV_DIR)/$(b)/Vdwd_top)
 
 COV_REPORT  = python3 dv/scripts/coverage_report.py --dir $(COV_DIR) --rtl-list $(DV_TOP_LIST) \
-  --exclusions $(COV_EXCL) --points $(COV_POINTS) --builds "$(BUILDS)" --runs $(COV_DIR)/runs.txt
+  --exclusions $(COV_EXCL) --points $(COV_POINTS) --builds "$(COV_BUILDS)" --runs $(COV_DIR)/runs.txt
 
 COVERAGE_TESTS := coverage_runs coverage_line coverage_branch $(addprefix cover_,$(COV_ROWS))
 
@@ -51,7 +52,7 @@ coverage: coverage-top
 # Full report with every figure and an annotated copy of the RTL, for reading
 coverage-report: coverage-merge
 	-$(COV_REPORT) --check all
-	verilator_coverage --annotate $(COV_DIR)/annotated $(foreach b,$(BUILDS),$(COV_DIR)/$(b)/merged.dat)
+	verilator_coverage --annotate $(COV_DIR)/annotated $(foreach b,$(COV_BUILDS),$(COV_DIR)/$(b)/merged.dat)
 
 # Reference model and case builder, compiled once at full optimization and
 # linked into both builds. They hold no design code and count no coverage.
@@ -118,7 +119,7 @@ $(foreach n,$(COV_NAMES),$(eval $(call COV_RUN,$(notdir $(n)),$(patsubst %/,%,$(
 coverage-merge:
 	@mkdir -p $(COV_DIR)
 	@printf '%s\n' $(COV_NAMES) > $(COV_DIR)/runs.txt
-	@for b in $(BUILDS); do \
+	@for b in $(COV_BUILDS); do \
 	  rm -f $(COV_DIR)/$$b/merged.dat $(COV_DIR)/$$b/merged.info; \
 	  dats=$$(for n in $(COV_NAMES); do case $$n in $$b/*) \
 	    test "$$(cat $(COV_DIR)/$$n.rc 2>/dev/null)" = 0 && test -f $(COV_DIR)/$$n.dat && echo $(COV_DIR)/$$n.dat;; \
