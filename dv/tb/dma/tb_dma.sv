@@ -859,6 +859,112 @@ module tb_dma #(
     expect_done(6, 40000);
   endtask
 
+  // Requests held by an earlier write must leave right after its response.
+  // The response frees its table entry at the next edge and the registered
+  // hazard clears a cycle later, so a held read is shown two cycles after the
+  // response. A burst starts then and shows its address a cycle later.
+  localparam int READ_RELEASE = 2;
+  localparam int BURST_RELEASE = 3;
+  bit release_watch = 1'b0;
+  longint unsigned release_aw[$];
+  int block_response[longint unsigned];
+  int read_delays[$];
+  int write_delays[$];
+
+  // Cycles since the last write response to an address's 2 KiB block
+  function automatic int since_response(input longint unsigned address);
+    if (!block_response.exists(address >> 11)) return -1;
+    return cycle - block_response[address>>11];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && release_watch) begin
+      if (wq_valid && wq_ready) begin
+        release_aw.push_back(wq_addr);
+        write_delays.push_back(since_response(wq_addr));
+      end
+      if (wb_valid) begin
+        if (release_aw.size() == 0) begin
+          $error("write response with no burst address seen");
+          errors++;
+        end else begin
+          block_response[release_aw[0]>>11] = cycle;
+          void'(release_aw.pop_front());
+        end
+      end
+      if (rq_valid && rq_ready) read_delays.push_back(since_response(rq_addr));
+    end
+  end
+
+  // A chain on one line at 480 cycles of latency: a write, three accumulating
+  // events and a plain write. Each read waits only for the previous event's
+  // write, and the last write only for the burst of the event before it.
+  // Then an accumulating event waits on a stalled read channel while a later
+  // plain event on other blocks must still write every line.
+  task automatic case_prompt_release();
+    int accepted;
+    int watchdog;
+    full_rate     = 1'b1;
+    fixed_latency = 1'b1;
+    set_event(0, 0, 1, 64, 0, 1, 0);
+    for (int ev = 1; ev < 4; ev++) set_event(ev, ev, 1, 64, 0, 1, ev);
+    set_event(4, 0, 1, 64, 0, 1, 0);
+    line_table[0][0] = 40'h10_c000_0000 + 16 * ($urandom % 112);
+    for (int tag = 1; tag < 4; tag++) line_table[tag][0] = line_table[0][0];
+    release_watch = 1'b1;
+    run_events(0, 4);
+    expect_done(5, 40000);
+    release_watch = 1'b0;
+
+    if (read_delays.size() != 3 || write_delays.size() != 5) begin
+      $error("chain saw %0d reads and %0d bursts, expected 3 and 5", read_delays.size(),
+             write_delays.size());
+      errors++;
+    end else begin
+      foreach (read_delays[k]) begin
+        $display("read %0d left %0d cycles after the previous write's response", k + 1,
+                 read_delays[k]);
+        if (read_delays[k] < 0 || read_delays[k] > READ_RELEASE) begin
+          $error("read %0d left %0d cycles after the response it waited for", k + 1,
+                 read_delays[k]);
+          errors++;
+        end
+      end
+      $display("last burst left %0d cycles after the previous write's response", write_delays[4]);
+      if (write_delays[4] < 0 || write_delays[4] > BURST_RELEASE) begin
+        $error("last burst left %0d cycles after the response it waited for", write_delays[4]);
+        errors++;
+      end
+    end
+
+    // No read lands, so the accumulating bursts stay queued
+    set_event(5, 1, 8, 64, 0, 1, 1);
+    set_event(6, 2, 8, 64, 0, 1, 0);
+    for (int b = 0; b < 8; b++) begin
+      line_table[1][b] = 40'h10_c100_0000 + 40'h800 * b + 16 * ($urandom % 112);
+      line_table[2][b] = 40'h10_c200_0000 + 40'h800 * b + 16 * ($urandom % 112);
+      fill_line(line_table[1][b], 4 * 64);
+    end
+    read_stall = 1'b1;
+    accepted   = 0;
+    watchdog   = 0;
+    fork
+      run_events(5, 6);
+      while (accepted < 8 && watchdog < 5000) begin
+        @(posedge clk);
+        if (wq_valid && wq_ready) accepted++;
+        watchdog++;
+      end
+    join
+    $display("%0d of 8 plain bursts left behind the waiting reads", accepted);
+    if (accepted != 8) begin
+      $error("%0d of 8 bursts of the later plain event left while the reads waited", accepted);
+      errors++;
+    end
+    read_stall = 1'b0;
+    expect_done(7, 40000);
+  endtask
+
   // The sender is idle in a cycle without a beat. A burst counts as ready
   // when the send queue's head may start: its read has landed, its event is
   // live and a write slot is free. The watch allows the pipeline from the
@@ -964,6 +1070,7 @@ module tb_dma #(
       "write_after_write": case_write_after_write();
       "partial_overlap": case_partial_overlap();
       "drop_chain": case_drop_chain();
+      "prompt_release": case_prompt_release();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

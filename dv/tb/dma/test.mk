@@ -67,3 +67,10 @@ run-dma_partial_overlap_%:
 
 run-dma_drop_chain_%:
 	$(call run_test,dma_drop_chain_$*,$(call DMA_SIM,$*,480) +case=drop_chain)
+
+# Reads and bursts leave right after the response they wait for, and a plain
+# event is not held behind an earlier event's waiting reads
+UNIT_TESTS += dma_prompt_release_large dma_prompt_release_small
+
+run-dma_prompt_release_%:
+	$(call run_test,dma_prompt_release_$*,$(call DMA_SIM,$*,480) +case=prompt_release)
