@@ -91,3 +91,10 @@ $(eval $(call DMA_BACKLOG_CASE,sum_16x144_small,small,16,144,2,1,+accumulate))
 $(eval $(call DMA_BACKLOG_CASE,sum_16x112_small,small,16,112,2,0,+accumulate))
 $(eval $(call DMA_BACKLOG_CASE,sum_8x136_large,large,8,136,8,1,+accumulate))
 $(eval $(call DMA_BACKLOG_CASE,sum_8x112_large,large,8,112,8,0,+accumulate))
+
+# Reads and bursts leave right after the response they wait for, and a plain
+# event is not held behind an earlier event's waiting reads
+UNIT_TESTS += dma_prompt_release_large dma_prompt_release_small
+
+run-dma_prompt_release_%:
+	$(call run_test,dma_prompt_release_$*,$(call DMA_SIM,$*,480) +case=prompt_release)
