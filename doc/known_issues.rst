@@ -268,14 +268,25 @@ that shows it, where there is one.
      - The case asks for at least four line reads that follow the response
        of an overlapping write within 16 cycles, to show that it exercises
        the compounding read held behind an in-flight write. Since the DMA
-       took the write-after-write hold and per-event send queues, the large
-       build shows one such read. Every line word and status record is
-       still bit-exact, and the small build passes. Whether reads are now
-       released later after a write response, which would slow compounding
-       chains, or only fall in other cycles, was not analysed.
-       ``top_rtb_short_accumulate`` was set to three such reads for the same
-       reason, and the rated accumulate case (``top_rate_32x32_60_accumulate``)
-       was not run again on this tree.
+       took per-event send queues, the large build shows one such read.
+       Every line word and status record is still bit-exact, and the small
+       build passes with seven. The reads are not released later. The send
+       queues let the first event of the second set (a plain write on other
+       blocks) write as soon as its slots complete, where release 1.0 queued
+       its nine bursts behind the eleven accumulating bursts of the event
+       before it. Its bursts now leave from cycle 29,917 instead of 31,645
+       and are answered by 30,983, so when the next event allocates its
+       slots (about cycle 31,012) no write of its bytes is outstanding, and
+       its first four reads leave 3 to 6 cycles after allocation. Of the
+       last event's reads only one still follows a response to the same
+       bytes. The run ends 436 cycles earlier than on the release tree. The
+       case keeps its count of four and stays a known failure, because it no
+       longer reaches that many held reads on the large build.
+       ``dma_prompt_release_*`` checks that a held read leaves two cycles
+       after its response and a burst's address three, and
+       ``top_rtb_short_accumulate`` shows three held reads on the large
+       build. The rated accumulate case ``top_rate_32x32_60_accumulate``
+       gives 99.21 % for each event on this tree.
    * - Abort sweep cases depend on their draw
      - ``top_edge_abort_status_sweep_*`` reach their scenario (a line write
        of the next event waiting on AW while the held response is out) only

@@ -81,11 +81,16 @@ Tests
        segment in one tile, ``dma_full_rate_*`` fails if the sender idles
        while a burst is ready, and ``dma_half_words_*`` writes lines at 16
        mod 32 and IQ tiles with decimation 3, 5, 6 and 7.
-   * - ``top_*_large``, ``top_*_small`` (``make test``, on the coverage
-       builds)
+       ``dma_prompt_release_*`` fails if a read leaves more than two cycles,
+       or a burst's address more than three, after the write response it
+       waited for, or if a later plain event's bursts on other blocks wait
+       behind an earlier event's stalled reads.
+   * - ``top_*_small`` (``make test``, on the small build's coverage build),
+       ``top_*_large`` (``make test``, on the simulator's builds)
      - The whole block against the model, one case file per scenario, with
        random bus latency and back pressure. Every line word, status record,
-       register and counter is compared.
+       register and counter is compared. ``make coverage`` runs the large
+       build's cases on its coverage build too.
    * - ``model_selftest``
      - The model's own arithmetic examples from ``arithmetic.rst``.
    * - ``phantom-top``, then ``das_reference.py`` (outside CI)
@@ -97,7 +102,8 @@ Tests
    * - ``coverage_runs``, ``coverage_line``, ``coverage_branch``,
        ``cover_*`` (``make test``)
      - Line and branch coverage of the top-level tests under Verilator, 90 %
-       on each build, and the cover points below.
+       on the small build in ``make test`` and on each build in ``make
+       coverage``, and the cover points below.
    * - ``top_rate_*`` (``make test-rate``, outside CI)
      - Rated points and design-review points, with the utilization monitor
        (``dwd_perf_monitor``) failing an event below 98 % and giving every
