@@ -81,12 +81,13 @@ DV_TOP_BINARY = $(DV_TOP_DIR)/$(2)$(if $(filter $(1),$(DV_TOP_CHECKED_$(2))),,$(
 
 define DV_TOP_RUN
 run-$(1)_$(2): $(call DV_TOP_BINARY,$(1),$(2))/Vdwd_top
-	$$(call run_test,$(1)_$(2),cd $(call DV_TOP_BINARY,$(1),$(2)) && ./Vdwd_top --case $(abspath dv/tests/cases/$(1).case))
+	$$(call run_test,$(1)_$(2),cd $(call DV_TOP_BINARY,$(1),$(2)) && $$(call DV_TIMED,./Vdwd_top --case $(abspath dv/tests/cases/$(1).case)))
 endef
 $(foreach b,$(BUILDS),$(foreach c,$(DV_TOP_$(b)),$(eval $(call DV_TOP_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b)))))
 
 # A timed command: the log ends with its wall time
-DV_TIMED = t0=$$(date +%s) && { $(1); rc=$$?; echo "wall time: $$(( $$(date +%s) - t0 )) s"; exit $$rc; }
+DV_TIMED = t0=$$(date +%s) && cpu=$$(mktemp) && { $(1); rc=$$?; echo "wall time: $$(( $$(date +%s) - t0 )) s"; \
+  times > $$cpu; echo "processor time: $$(tail -n 1 $$cpu)"; rm -f $$cpu; exit $$rc; }
 
 # Rated cases always run with the utilization monitor: every checker on the
 # small build, the monitor alone on the large build. A case that sets
