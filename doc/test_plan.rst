@@ -245,79 +245,78 @@ writes the last two.
      - 64 channels, radius 40 mm, diverging from the centre of curvature,
        60 MSPS, 7.5 MHz
 
-Figures on the reference model
-------------------------------
+Phantom figures
+---------------
 
-Until the testbench reads phantom folders, the scripts run on the reference
-model's lines and delays. These figures score the specification's
-arithmetic, not the RTL. Every case has a largest delay error of one step and
-no step outside 0 to 16, and 99.981 % of the 11,249,914 counted delays equal
-the reference.
+``make phantom-top`` runs each phantom folder through the testbench (the
+large build without checkers, the small build with every checker), so these
+figures score the RTL's lines, which are bit-exact with the model in every
+case. Column (a) is the same-arithmetic delay-and-sum, (b) exact delays with
+ideal interpolation over outputs with at least 32 channels. Every case has a
+largest delay error of one step and no step outside 0 to 16, and 99.980 % of
+the 11,249,914 counted delays equal the reference.
 
 .. list-table::
    :header-rows: 1
 
    * - case
+     - build
      - delays equal (%)
      - (a) dB
-     - (a) LSB RMS
      - (b) dB
      - points
    * - ``phantom_linear_plane_10``
+     - large
      - 99.993
-     - -81.2
-     - 2.8
-     - -39.6
+     - -93.2
+     - -41.2
      - 6/6
    * - ``phantom_linear_plane_steered_60``
-     - 99.986
-     - -69.4
-     - 2.2
+     - large
+     - 99.983
+     - -81.5
      - -36.3
      - 6/6
    * - ``phantom_linear_focused_20``
-     - 99.986
-     - -77.5
-     - 3.0
-     - -39.7
+     - large
+     - 99.985
+     - -89.4
+     - -40.8
      - 12/12
    * - ``phantom_linear_diverging_10``
+     - large
      - 99.976
-     - -81.0
-     - 2.6
-     - -44.6
+     - -93.0
+     - -44.7
      - 8/8
    * - ``phantom_phased_focused_60``
+     - small
      - 99.985
-     - -74.2
-     - 2.3
-     - -44.5
+     - -86.0
+     - -44.8
      - 4/4
    * - ``phantom_phased_diverging_10``
+     - large
      - 99.976
-     - -73.0
-     - 2.8
-     - -34.8
+     - -84.8
+     - -35.2
      - 8/8
    * - ``phantom_convex_focused_30``
+     - large
      - 99.983
-     - -72.0
-     - 2.6
-     - -42.4
+     - -83.9
+     - -42.5
      - 8/8
    * - ``phantom_convex_diverging_60``
-     - 99.971
-     - -71.5
-     - 1.9
+     - small
+     - 99.970
+     - -83.5
      - -41.7
      - 4/4
 
-Two figures miss their targets. ``phantom_linear_plane_steered_60`` reaches
--69.4 dB against reference (a), with an error of 2.2 LSB RMS that is the
-rounding of ``arithmetic.rst`` at this signal level. ``phantom_phased_diverging_10``
-reaches -34.8 dB against reference (b). With ``--split`` the script shows that
-the rounding of delays to 1/16 sample alone gives -35.9 dB there and the FIR
--41.3 dB.
+``phantom_phased_diverging_10`` misses -36 dB against reference (b). With
+``--split`` the script shows that the rounding of delays to 1/16 sample alone
+gives -35.9 dB there and the FIR -43.3 dB (see the known issues).
 
 Cover points
 ------------
