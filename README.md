@@ -129,9 +129,9 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | top level against the reference model | 123 cases and eleven short rated cases, 244 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, AXI latency up to 480; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors and RTB events mixed with release events; every line word, status record, register and counter bit-exact; one short rated case below 98 % and the held-read count of `top_compound_inflight` on the large build fail as known issues | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
 | transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines) | `make run-rtb-study` |
-| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model (release tree, not run again on this tree) | `make phantom-top` |
-| RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line (release tree, not run again on this tree) | `make phantom-top` |
-| delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step (release tree) | `make phantom-top` |
+| RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
+| RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
+| delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
 | retrospective transmit focusing phantoms (point and speckle, a linear frame at 20 MSPS on the large build and a phased frame at 10 MSPS on the small build, focus mid-image), image lines summed over events | against the double-precision RTB sum with the same quantized delays, weights and coefficients -84.8 dB (linear) and -92.4 dB (phased); against exact model 3 delays and ideal interpolation -43.8 and -42.2 dB over outputs with at least 32 contributing channels; every point within one output sample on its line; -6 dB lateral width of a point at twice the focal depth 1.77 lines against 1.77 in the NumPy RTB image and 5.14 with one line per transmit (linear), 2.73 against 2.73 and 3.56 (phased), with zones of 2 and 4 mm (see known issues); lines bit-exact with the model | `make phantom-rtb` |
 | sum of the transmit weights against depth over the RTB phantoms, Hann window | ripple 1.025 (linear) and 1.053 (phased) in double precision, 1.007 and 1.013 with the model's weights, against the stated 1.1 | `make phantom-rtb-weights` |
 | proofs | 21 of 21 tasks: accumulator pass order, drain (with the transmit weight of the first group), drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, the retimed span converter equal to the previous one stage by stage (under five carry-save sums left unproved, see known issues), 47 covers reached; no proof of the write-after-write hold (see known issues) | `make formal` |
