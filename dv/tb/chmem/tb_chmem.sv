@@ -918,13 +918,13 @@ module tb_chmem #(
   task automatic check_saturation();
     int answer;
     for (int channel = 0; channel < CHANNELS_MAX; channel++) begin
-      table_access(6, 0, channel, 0, 0, answer);
+      table_access(`DWD_TABLE_SATURATION, 0, channel, 0, 0, answer);
       if (answer != saturations[channel])
         fail($sformatf("channel %0d saturation count %0d, expected %0d", channel, answer,
                        saturations[channel]));
     end
-    table_access(6, 0, 3, 1, 0, answer);
-    table_access(6, 0, 3, 0, 0, answer);
+    table_access(`DWD_TABLE_SATURATION, 0, 3, 1, 0, answer);
+    table_access(`DWD_TABLE_SATURATION, 0, 3, 0, 0, answer);
     if (answer != 0) fail("saturation counter not cleared");
   endtask
 
@@ -1065,9 +1065,18 @@ module tb_chmem #(
              reuse_requests);
     if (reuse_requests == 0 || reuse_stale == 0)
       fail("no refill asked of a reused tag whose old capture had ended");
+    $display("cycles: %0d", cycle);
     if (errors == 0) $display("tb_chmem LANES=%0d: 1 passed, 0 failed", LANES);
     else $error("tb_chmem LANES=%0d: 0 passed, 1 failed (%0d errors)", LANES, errors);
     $finish;
   end
+
+  // A table access or phase that never ends fails the run instead of hanging it
+  localparam int CYCLE_LIMIT = 4000000;
+  always @(negedge clk)
+    if (cycle == CYCLE_LIMIT) begin
+      $error("tb_chmem LANES=%0d: 0 passed, 1 failed (no end after %0d cycles)", LANES, CYCLE_LIMIT);
+      $finish;
+    end
 
 endmodule
