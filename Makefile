@@ -56,7 +56,7 @@ include dv/mutants/mutants.mk
 # build's cases run on the simulator's own builds: rated cases with the
 # utilization monitor, cases with a drop_landing key with the drop monitor, the
 # cases of DV_TOP_CHECKED_large with every checker, and the others bare,
-# because its coverage build runs about ten times as slow (make coverage runs
+# because its coverage build runs about fifteen times as slow (make coverage runs
 # both builds on their coverage builds). Builds, runs and unit tests share one
 # make call, so that no job slot waits for the slowest job of a stage. Make
 # walks the prerequisites in order and starts each one it can as slots free.
