@@ -133,10 +133,10 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
 | delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
 | retrospective transmit focusing phantoms (point and speckle, a linear frame at 20 MSPS on the large build and a phased frame at 10 MSPS on the small build, focus mid-image), image lines summed over events | against the double-precision RTB sum with the same quantized delays, weights and coefficients -84.8 dB (linear) and -92.4 dB (phased); against exact model 3 delays and ideal interpolation -43.8 and -42.2 dB over outputs with at least 32 contributing channels; every point within one output sample on its line; -6 dB lateral width of a point at twice the focal depth 1.77 lines against 1.77 in the NumPy RTB image and 5.14 with one line per transmit (linear), 2.73 against 2.73 and 3.56 (phased), with zones of 2 and 4 mm (see known issues); lines bit-exact with the model | `make phantom-rtb` |
-| sum of the transmit weights against depth over the RTB phantoms, Hann window | ripple 1.025 (linear) and 1.053 (phased) in double precision, 1.007 and 1.013 with the model's weights, against the stated 1.1 | `make phantom-rtb-weights` |
+| sum of the transmit weights against depth over the RTB phantoms, Hann window | ripple 1.025 (linear) and 1.053 (phased) in double precision, 1.007 and 1.013 with the model's weights, against the stated 1.1 | `make phantom-rtb-weights` (double precision), `make phantom-rtb` (model weights) |
 | proofs | 21 of 21 tasks: accumulator pass order, drain (with the transmit weight of the first group), drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, the retimed span converter equal to the previous one stage by stage (under five carry-save sums left unproved, see known issues), 47 covers reached; no proof of the write-after-write hold (see known issues) | `make formal` |
 | mutants | 54 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went), 13 drawn on the lines that retrospective transmit focusing added or changed, and 11 placed on the DMA fixes, the drop rule, the span converter, the planner's look-ahead and the status record's take (one of them moved with its term into the DMA's hazard module); 49 killed, 3 proved equivalent, 2 waived with their reasons. On this tree the 14 new rows and M049 and M050 were run; the other rows were last run on the release tree, where they gave these results | `make mutants` |
-| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.9 % at 64 x 4 small; 99.2 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.8 to 100 %; lines of 1,032 outputs 99.2 % large and 99.4 % small; short events back to back and random lengths 99.5 to 100 %; below target: one event with a last tile of 2-output blocks 96.8 % (small) and one 72-output event right behind another at 256 x 8 76.5 % (see known issues); no sample lost (release tree; on the current tree 128 x 8 at 60 MSPS, 64 x 4 small, 32 x 32 accumulate, the compounding overrun and the 256 x 8 back-to-back cases were run again one by one with the same figures); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 99.96 to 100 % at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small and 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, no sample lost (run one by one before the last DMA changes of this tree; their short versions run in `make test`) | `make test-rate` |
+| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.94 % at 64 x 4 small; 99.21 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.76 to 100 %; lines of 1,032 outputs 99.18 % large and 99.42 % small; short events back to back and random lengths 99.54 to 100 %; below target: one event with a last tile of 2-output blocks 96.76 % (small) and one 72-output event right behind another at 256 x 8 76.49 % (see known issues); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, 99.96 to 100 % linear and 99.01 to 99.38 % phased at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small (the phased waits are channel-memory refills, mostly in the first tile); no sample lost in any rated event. All 46 rated cases were run on this tree one target at a time: 44 pass and the two listed misses fail | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
 | timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; units that transmit focusing did not change keep their release-tree figures) | `make synth-units` |
 | timing, whole block | +10.7 ps small (flat, 1.99 M cells, worst path in the IQ demodulator); large misses by 25 ps in the whole-top estimate (flat, 4.96 M cells, from the DMA's slot information into a send queue of the write-after-write hold; worst module estimate +0.1 ps), after two attempts, see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
