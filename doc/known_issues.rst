@@ -255,7 +255,11 @@ that shows it, where there is one.
      - The start holds of ``top_rate_rtb_*`` were worked out once from the
        model 3 delays of the harness's frame geometry by a script that is
        not in the repository. A case whose geometry changes needs its hold
-       worked out again.
+       worked out again. The hold of ``top_rtb_rate_short_16x160`` (504 at
+       ``n0`` 420) was taken from the model's own delays (``dump = 1`` on a
+       copy of the case): the largest delay in samples less the output
+       index over pairs with weight, plus 64, rounded up to 8. The same rule
+       gives that case's earlier hold of 792 at ``n0`` 700.
    * - RTB cover points by proxy
      - The cover point of a line write held behind an earlier event's write
        counts a write taken within 16 cycles of the response to an earlier
@@ -264,6 +268,15 @@ that shows it, where there is one.
        not visible in the RTL and has no cover point (the reason is in
        ``cover_points.txt``). On the small build ``top_rtb_two_pass_30``
        runs its 16 lines in four passes, not two.
+   * - Shortened RTB cases
+     - The RTB cases of ``make test`` were shortened, mostly by moving the
+       focus and the lines nearer the array (4 to 8 mm) and by one event
+       fewer where the scenario allows. ``top_rtb_two_pass_30`` and
+       ``top_rtb_spread_64x16`` now have one event, so neither moves the
+       transmit axis off the centre of the lines. ``top_rtb_frame_overrun``
+       lines no longer reach the 10 mm focus. The write hold of
+       ``top_rtb_short_accumulate`` ends about 700 cycles after the second
+       event's first tile.
    * - ``top_compound_inflight_large``: fewer reads right behind a write
      - The case asks for at least four line reads that follow the response
        of an overlapping write within 16 cycles, to show that it exercises
