@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <ctime>
 #include <deque>
 #include <memory>
 #include <random>
@@ -216,6 +217,8 @@ private:
     // Transmit
     bool fire_now_ = false;
     uint64_t last_fire_sample_ = 0;
+    uint64_t enabled_at_ = 0;                 // cycle of the first ring start, 0 before it
+    bool fired_after_enable_ = false;
 
     // APB
     bool apb_psel_ = false, apb_penable_ = false, apb_pwrite_ = false;
@@ -1234,6 +1237,11 @@ void Bench::fire(bool at_slot) {
     if (at_slot)
         wait_until("fire slot", [&] { return period_phase_ == slot; });
     fire_now_ = true;
+    if (enabled_at_ && !fired_after_enable_) {
+        fired_after_enable_ = true;
+        std::printf("first fire in cycle %" PRIu64 ", %" PRIu64 " cycles after the ring start\n", cycle_,
+                    cycle_ - enabled_at_);
+    }
     Txn txn;
     txn.op = Op::Fire;
     txn.cycle = cycle_;
@@ -1317,6 +1325,8 @@ void Bench::do_reset(int cycles) {
 
 void Bench::load_tables() {
     static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow};
+    const uint64_t start = cycle_;
+    size_t written = 0;
     for (int bank = 0; bank < 2; ++bank)
         for (int table : order) {
             if (table == kTxWindow && !sc_.tx_window)
@@ -1324,7 +1334,10 @@ void Bench::load_tables() {
             const auto &words = sc_.table[table][bank];
             for (size_t w = 0; w < words.size(); ++w)
                 apb_write(reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w]);
+            written += words.size();
         }
+    std::printf("tables: %zu words written in %" PRIu64 " cycles, cycles %" PRIu64 " to %" PRIu64 "\n", written,
+                cycle_ - start, start, cycle_);
 }
 
 void Bench::apb_error_checks() {
@@ -1455,6 +1468,9 @@ void Bench::program(bool with_reset_fault) {
 
     refill(fill_limit);
     apb_write(reg::kCtrl, 1);
+    std::printf("ring started in cycle %" PRIu64 "\n", cycle_);
+    if (!enabled_at_)
+        enabled_at_ = cycle_;
     if (with_reset_fault && sc_.reset_at >= 0)
         reset_fault_at_ = (long long)cycle_ + sc_.reset_at;
 
@@ -2056,6 +2072,7 @@ int Bench::run() {
     std::printf("%" PRIu64 " cycles, %zu transactions, %zu status records seen, %d line reads right behind a "
                 "write response\n",
                 cycle_, log_.size(), statuses_.size(), held_reads_);
+    std::printf("processor time %.1f s\n", double(std::clock()) / CLOCKS_PER_SEC);
     if (error_count_) {
         std::printf("FAIL %s: %zu mismatches\n", sc_.name.c_str(), error_count_);
         return 1;
