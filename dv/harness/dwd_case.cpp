@@ -162,7 +162,8 @@ std::vector<std::string> CaseFile::unused() const {
 
 // AFE data
 
-int SyntheticStream::adc(int channel, uint64_t t) const {
+int SyntheticStream::adc(int channel, uint64_t time) const {
+    const uint64_t t = time + skipped_;
     const uint64_t h = mix(seed_ ^ mix(uint64_t(channel) * 0x10001ull + (t << 16)));
     int value = int(h % uint64_t(2 * amplitude_ + 1)) - amplitude_;
     if (tone_period_ > 0)

@@ -43,8 +43,11 @@ class SyntheticStream : public StreamSource {
 public:
     SyntheticStream(uint64_t seed, int amplitude, int tone_period) : seed_(seed), amplitude_(amplitude), tone_period_(tone_period) {}
     int adc(int channel, uint64_t t) const override;
+    // Sample time t gives the data of t + samples from now on
+    void skip(uint64_t samples) { skipped_ += samples; }
 
 private:
+    uint64_t skipped_ = 0;
     uint64_t seed_;
     int amplitude_;
     int tone_period_;

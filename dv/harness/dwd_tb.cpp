@@ -43,6 +43,38 @@ struct Hung {
 };
 struct ResetNow {};
 
+// Random numbers that keep a count of the draws. While set aside, draws come
+// from a second engine and leave the main sequence where it is.
+class Draws {
+public:
+    explicit Draws(uint64_t seed) : engine_(seed), aside_engine_(~seed) {}
+    uint64_t operator()() {
+        ++count_;
+        return aside_ ? aside_engine_() : engine_();
+    }
+    void discard(uint64_t count) { engine_.discard(count); }
+    void set_aside(bool aside) { aside_ = aside; }
+    uint64_t count() const { return count_; }
+
+private:
+    std::mt19937_64 engine_;
+    std::mt19937_64 aside_engine_;
+    bool aside_ = false;
+    uint64_t count_ = 0;
+};
+
+// A table load that leaves cycles out of the simulation and keeps the random
+// sequence of the full load, in which every write has its idle gap
+struct Fold {
+    bool loading = false;
+    bool active = false;        // drive draws set aside, the full load's draws discarded
+    bool padding = false;       // cycles that bring the phase back in line, outside the full load
+    std::vector<int> draws;     // drive draws per phase of the sample period, -1 until seen
+    int known = 0;
+    int phase = 0;              // phase of the full load
+    uint64_t cycles = 0;        // cycles of the full load so far
+};
+
 // First run of a status sweep, up to the first AWVALID of the status write held behind line writes
 struct StatusProbe {
     bool done = false;
@@ -156,6 +188,8 @@ private:
     void fire(bool at_slot = true);
     void write_descriptor(int event, uint32_t slot);
     void load_tables();
+    void fold_drive(int drawn);
+    void fold_idle(uint64_t cycles);
     void apb_error_checks();
     Txn &log(Op op, uint64_t address = 0, uint32_t data = 0);
 
@@ -189,7 +223,7 @@ private:
     const Scenario &sc_;
     SyntheticStream synthetic_;
     const StreamSource *stream_ = nullptr;
-    std::mt19937_64 rng_;
+    Draws rng_;
     std::string coverage_path_;
     std::unique_ptr<VerilatedContext> context_;
     std::unique_ptr<Vdwd_top> top_;
@@ -219,6 +253,8 @@ private:
     uint64_t last_fire_sample_ = 0;
     uint64_t enabled_at_ = 0;                 // cycle of the first ring start, 0 before it
     bool fired_after_enable_ = false;
+    uint64_t folded_samples_ = 0;             // sample times of table loads left out of the simulation
+    Fold fold_;
 
     // APB
     bool apb_psel_ = false, apb_penable_ = false, apb_pwrite_ = false;
@@ -403,7 +439,8 @@ void Bench::drive() {
         beat_time_ = beat_group_ == 0 ? g0_beats_ : g0_beats_ - 1;
         for (int lane = 0; lane < DWD_LANES; ++lane) {
             const int channel = beat_group_ * DWD_LANES + lane;
-            uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) | (lane_junk(sc_.seed, channel, beat_time_) << 14);
+            uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) |
+                             (lane_junk(sc_.seed, channel, beat_time_ + folded_samples_) << 14);
             if (duplicate)
                 value = uint32_t(rng_()) & 0xFFFF;
             const int word = lane / 2;
@@ -568,7 +605,12 @@ void Bench::tick() {
     if ((long long)cycle_ > sc_.watchdog)
         throw Hung{waiting_for_};
 
+    const uint64_t drawn = rng_.count();
+    rng_.set_aside(fold_.active);
     drive();
+    rng_.set_aside(false);
+    if (fold_.loading)
+        fold_drive(int(rng_.count() - drawn));
     top_->clk = 0;
     top_->eval();
     sample();
@@ -1323,21 +1365,77 @@ void Bench::do_reset(int cycles) {
     }
 }
 
+// Table writes go back to back. Each write still draws its idle gap, and the
+// draws of the gap cycles are discarded, so that every later draw comes out
+// as in the full load. The load then ends in the full load's phase of the
+// sample period, and the AFE data skip the sample times left out.
 void Bench::load_tables() {
     static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow};
     const uint64_t start = cycle_;
+    const int period = sc_.cycles;
+    fold_ = Fold();
+    fold_.loading = true;
+    fold_.draws.assign(size_t(period), -1);
+    fold_.phase = period_phase_;
+
     size_t written = 0;
     for (int bank = 0; bank < 2; ++bank)
         for (int table : order) {
             if (table == kTxWindow && !sc_.tx_window)
                 continue;
             const auto &words = sc_.table[table][bank];
-            for (size_t w = 0; w < words.size(); ++w)
-                apb_write(reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w]);
-            written += words.size();
+            for (size_t w = 0; w < words.size(); ++w) {
+                fold_idle(sc_.apb_idle ? rng_() % (sc_.apb_idle + 1) : 0);
+                apb(true, reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w], 0xF, true);
+                ++written;
+            }
         }
-    std::printf("tables: %zu words written in %" PRIu64 " cycles, cycles %" PRIu64 " to %" PRIu64 "\n", written,
-                cycle_ - start, start, cycle_);
+
+    fold_.padding = true;
+    while (fold_.active && period_phase_ != fold_.phase)
+        tick();
+    const uint64_t full = fold_.cycles;
+    fold_ = Fold();
+    const uint64_t left_out = (full - (cycle_ - start)) / uint64_t(period);
+    folded_samples_ += left_out;
+    synthetic_.skip(left_out);
+    std::printf("tables: %zu words written in %" PRIu64 " cycles, cycles %" PRIu64 " to %" PRIu64
+                ", %" PRIu64 " sample periods left out\n",
+                written, cycle_ - start, start, cycle_, left_out);
+}
+
+// Drive draws of one simulated cycle of a table load. A draw count that
+// changes at one phase breaks the count of the cycles left out.
+void Bench::fold_drive(int drawn) {
+    int &seen = fold_.draws[size_t(period_phase_)];
+    if (seen < 0) {
+        seen = drawn;
+        ++fold_.known;
+    } else if (seen != drawn) {
+        error("the testbench drew " + std::to_string(drawn) + " and " + std::to_string(seen) +
+              " random numbers in one phase of the table load");
+    }
+    if (fold_.padding)
+        return;
+    if (fold_.active)
+        rng_.discard(uint64_t(fold_.draws[size_t(fold_.phase)]));
+    fold_.phase = (fold_.phase + 1) % sc_.cycles;
+    ++fold_.cycles;
+    fold_.active = fold_.known == sc_.cycles;
+}
+
+// Idle cycles of the full load. They are simulated until every phase has
+// shown its draw count, and left out after that.
+void Bench::fold_idle(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) {
+        if (!fold_.active) {
+            tick();
+            continue;
+        }
+        rng_.discard(uint64_t(fold_.draws[size_t(fold_.phase)]));
+        fold_.phase = (fold_.phase + 1) % sc_.cycles;
+        ++fold_.cycles;
+    }
 }
 
 void Bench::apb_error_checks() {
