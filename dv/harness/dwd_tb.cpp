@@ -1369,8 +1369,39 @@ void Bench::do_reset(int cycles) {
 // draws of the gap cycles are discarded, so that every later draw comes out
 // as in the full load. The load then ends in the full load's phase of the
 // sample period, and the AFE data skip the sample times left out.
+//
+// Words that no event can read are left out in the same way. An event reads
+// only the bank named in its CONTROL word, and the element, trim and mute
+// entries of its own channel groups. Word 0 of the bank read back at the end
+// is always written.
 void Bench::load_tables() {
     static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow};
+    bool bank_read[2] = {false, false};
+    int channels = 0;
+    for (const EventPlan &plan : sc_.events) {
+        const uint32_t control = plan.header[0];
+        bank_read[(control >> 14) & 1] = true;
+        const int groups = int((control >> 6) & 0x1F);
+        const bool legal = groups >= 1 && groups <= sc_.build.groups_max();
+        channels = std::max(channels, legal ? groups * DWD_LANES : sc_.build.channels_max());
+    }
+    auto readable = [&](int table, int bank, size_t word) {
+        if (word == 0 && bank == (table & 1))
+            return true;
+        if (!bank_read[bank])
+            return false;
+        switch (table) {
+        case kElement:
+            return word < size_t(4 * channels);
+        case kTrim:
+            return word < size_t(channels);
+        case kMute:
+            return word < size_t((channels + 31) / 32);
+        default:
+            return true;
+        }
+    };
+
     const uint64_t start = cycle_;
     const int period = sc_.cycles;
     fold_ = Fold();
@@ -1378,15 +1409,29 @@ void Bench::load_tables() {
     fold_.draws.assign(size_t(period), -1);
     fold_.phase = period_phase_;
 
-    size_t written = 0;
+    // The first word, element 0 of bank 0, is always written and gives the cycles of every write
+    size_t written = 0, total = 0;
+    int write_cycles = 0;
     for (int bank = 0; bank < 2; ++bank)
         for (int table : order) {
             if (table == kTxWindow && !sc_.tx_window)
                 continue;
             const auto &words = sc_.table[table][bank];
+            total += words.size();
             for (size_t w = 0; w < words.size(); ++w) {
                 fold_idle(sc_.apb_idle ? rng_() % (sc_.apb_idle + 1) : 0);
+                if (!readable(table, bank, w)) {
+                    fold_idle(uint64_t(write_cycles));
+                    rng_();  // the address after the access
+                    continue;
+                }
+                const uint64_t before = cycle_;
                 apb(true, reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w], 0xF, true);
+                if (!write_cycles)
+                    write_cycles = int(cycle_ - before);
+                else if (write_cycles != int(cycle_ - before))
+                    error("table writes took " + std::to_string(write_cycles) + " and " +
+                          std::to_string(cycle_ - before) + " cycles, so the writes left out cannot be timed");
                 ++written;
             }
         }
@@ -1399,9 +1444,10 @@ void Bench::load_tables() {
     const uint64_t left_out = (full - (cycle_ - start)) / uint64_t(period);
     folded_samples_ += left_out;
     synthetic_.skip(left_out);
-    std::printf("tables: %zu words written in %" PRIu64 " cycles, cycles %" PRIu64 " to %" PRIu64
-                ", %" PRIu64 " sample periods left out\n",
-                written, cycle_ - start, start, cycle_, left_out);
+    std::printf("tables: %zu of %zu words written (channels 0 to %d, banks%s%s) in %" PRIu64 " cycles, cycles %" PRIu64
+                " to %" PRIu64 ", %" PRIu64 " sample periods left out\n",
+                written, total, channels - 1, bank_read[0] ? " 0" : "", bank_read[1] ? " 1" : "", cycle_ - start,
+                start, cycle_, left_out);
 }
 
 // Drive draws of one simulated cycle of a table load. A draw count that
