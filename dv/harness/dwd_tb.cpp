@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <ctime>
 #include <deque>
 #include <memory>
 #include <random>
@@ -41,6 +42,38 @@ struct Hung {
     std::string what;
 };
 struct ResetNow {};
+
+// Random numbers that keep a count of the draws. While set aside, draws come
+// from a second engine and leave the main sequence where it is.
+class Draws {
+public:
+    explicit Draws(uint64_t seed) : engine_(seed), aside_engine_(~seed) {}
+    uint64_t operator()() {
+        ++count_;
+        return aside_ ? aside_engine_() : engine_();
+    }
+    void discard(uint64_t count) { engine_.discard(count); }
+    void set_aside(bool aside) { aside_ = aside; }
+    uint64_t count() const { return count_; }
+
+private:
+    std::mt19937_64 engine_;
+    std::mt19937_64 aside_engine_;
+    bool aside_ = false;
+    uint64_t count_ = 0;
+};
+
+// A table load that leaves cycles out of the simulation and keeps the random
+// sequence of the full load, in which every write has its idle gap
+struct Fold {
+    bool loading = false;
+    bool active = false;        // drive draws set aside, the full load's draws discarded
+    bool padding = false;       // cycles that bring the phase back in line, outside the full load
+    std::vector<int> draws;     // drive draws per phase of the sample period, -1 until seen
+    int known = 0;
+    int phase = 0;              // phase of the full load
+    uint64_t cycles = 0;        // cycles of the full load so far
+};
 
 // First run of a status sweep, up to the first AWVALID of the status write held behind line writes
 struct StatusProbe {
@@ -155,6 +188,8 @@ private:
     void fire(bool at_slot = true);
     void write_descriptor(int event, uint32_t slot);
     void load_tables();
+    void fold_drive(int drawn);
+    void fold_idle(uint64_t cycles);
     void apb_error_checks();
     Txn &log(Op op, uint64_t address = 0, uint32_t data = 0);
 
@@ -188,7 +223,7 @@ private:
     const Scenario &sc_;
     SyntheticStream synthetic_;
     const StreamSource *stream_ = nullptr;
-    std::mt19937_64 rng_;
+    Draws rng_;
     std::string coverage_path_;
     std::unique_ptr<VerilatedContext> context_;
     std::unique_ptr<Vdwd_top> top_;
@@ -216,6 +251,10 @@ private:
     // Transmit
     bool fire_now_ = false;
     uint64_t last_fire_sample_ = 0;
+    uint64_t enabled_at_ = 0;                 // cycle of the first ring start, 0 before it
+    bool fired_after_enable_ = false;
+    uint64_t folded_samples_ = 0;             // sample times of table loads left out of the simulation
+    Fold fold_;
 
     // APB
     bool apb_psel_ = false, apb_penable_ = false, apb_pwrite_ = false;
@@ -400,7 +439,8 @@ void Bench::drive() {
         beat_time_ = beat_group_ == 0 ? g0_beats_ : g0_beats_ - 1;
         for (int lane = 0; lane < DWD_LANES; ++lane) {
             const int channel = beat_group_ * DWD_LANES + lane;
-            uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) | (lane_junk(sc_.seed, channel, beat_time_) << 14);
+            uint32_t value = uint32_t(stream_->adc(channel, beat_time_)) |
+                             (lane_junk(sc_.seed, channel, beat_time_ + folded_samples_) << 14);
             if (duplicate)
                 value = uint32_t(rng_()) & 0xFFFF;
             const int word = lane / 2;
@@ -565,7 +605,12 @@ void Bench::tick() {
     if ((long long)cycle_ > sc_.watchdog)
         throw Hung{waiting_for_};
 
+    const uint64_t drawn = rng_.count();
+    rng_.set_aside(fold_.active);
     drive();
+    rng_.set_aside(false);
+    if (fold_.loading)
+        fold_drive(int(rng_.count() - drawn));
     top_->clk = 0;
     top_->eval();
     sample();
@@ -1234,6 +1279,11 @@ void Bench::fire(bool at_slot) {
     if (at_slot)
         wait_until("fire slot", [&] { return period_phase_ == slot; });
     fire_now_ = true;
+    if (enabled_at_ && !fired_after_enable_) {
+        fired_after_enable_ = true;
+        std::printf("first fire in cycle %" PRIu64 ", %" PRIu64 " cycles after the ring start\n", cycle_,
+                    cycle_ - enabled_at_);
+    }
     Txn txn;
     txn.op = Op::Fire;
     txn.cycle = cycle_;
@@ -1315,16 +1365,123 @@ void Bench::do_reset(int cycles) {
     }
 }
 
+// Table writes go back to back. Each write still draws its idle gap, and the
+// draws of the gap cycles are discarded, so that every later draw comes out
+// as in the full load. The load then ends in the full load's phase of the
+// sample period, and the AFE data skip the sample times left out.
+//
+// Words that no event can read are left out in the same way. An event reads
+// only the bank named in its CONTROL word, and the element, trim and mute
+// entries of its own channel groups. Word 0 of the bank read back at the end
+// is always written.
 void Bench::load_tables() {
     static const int order[] = {kElement, kWindow, kFir, kIqFir, kTrim, kMute, kTxWindow};
+    bool bank_read[2] = {false, false};
+    int channels = 0;
+    for (const EventPlan &plan : sc_.events) {
+        const uint32_t control = plan.header[0];
+        bank_read[(control >> 14) & 1] = true;
+        const int groups = int((control >> 6) & 0x1F);
+        const bool legal = groups >= 1 && groups <= sc_.build.groups_max();
+        channels = std::max(channels, legal ? groups * DWD_LANES : sc_.build.channels_max());
+    }
+    auto readable = [&](int table, int bank, size_t word) {
+        if (word == 0 && bank == (table & 1))
+            return true;
+        if (!bank_read[bank])
+            return false;
+        switch (table) {
+        case kElement:
+            return word < size_t(4 * channels);
+        case kTrim:
+            return word < size_t(channels);
+        case kMute:
+            return word < size_t((channels + 31) / 32);
+        default:
+            return true;
+        }
+    };
+
+    const uint64_t start = cycle_;
+    const int period = sc_.cycles;
+    fold_ = Fold();
+    fold_.loading = true;
+    fold_.draws.assign(size_t(period), -1);
+    fold_.phase = period_phase_;
+
+    // The first word, element 0 of bank 0, is always written and gives the cycles of every write
+    size_t written = 0, total = 0;
+    int write_cycles = 0;
     for (int bank = 0; bank < 2; ++bank)
         for (int table : order) {
             if (table == kTxWindow && !sc_.tx_window)
                 continue;
             const auto &words = sc_.table[table][bank];
-            for (size_t w = 0; w < words.size(); ++w)
-                apb_write(reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w]);
+            total += words.size();
+            for (size_t w = 0; w < words.size(); ++w) {
+                fold_idle(sc_.apb_idle ? rng_() % (sc_.apb_idle + 1) : 0);
+                if (!readable(table, bank, w)) {
+                    fold_idle(uint64_t(write_cycles));
+                    rng_();  // the address after the access
+                    continue;
+                }
+                const uint64_t before = cycle_;
+                apb(true, reg::kTableBase + 0x4000u * table + 0x2000u * bank + 4u * w, words[w], 0xF, true);
+                if (!write_cycles)
+                    write_cycles = int(cycle_ - before);
+                else if (write_cycles != int(cycle_ - before))
+                    error("table writes took " + std::to_string(write_cycles) + " and " +
+                          std::to_string(cycle_ - before) + " cycles, so the writes left out cannot be timed");
+                ++written;
+            }
         }
+
+    fold_.padding = true;
+    while (fold_.active && period_phase_ != fold_.phase)
+        tick();
+    const uint64_t full = fold_.cycles;
+    fold_ = Fold();
+    const uint64_t left_out = (full - (cycle_ - start)) / uint64_t(period);
+    folded_samples_ += left_out;
+    synthetic_.skip(left_out);
+    std::printf("tables: %zu of %zu words written (channels 0 to %d, banks%s%s) in %" PRIu64 " cycles, cycles %" PRIu64
+                " to %" PRIu64 ", %" PRIu64 " sample periods left out\n",
+                written, total, channels - 1, bank_read[0] ? " 0" : "", bank_read[1] ? " 1" : "", cycle_ - start,
+                start, cycle_, left_out);
+}
+
+// Drive draws of one simulated cycle of a table load. A draw count that
+// changes at one phase breaks the count of the cycles left out.
+void Bench::fold_drive(int drawn) {
+    int &seen = fold_.draws[size_t(period_phase_)];
+    if (seen < 0) {
+        seen = drawn;
+        ++fold_.known;
+    } else if (seen != drawn) {
+        error("the testbench drew " + std::to_string(drawn) + " and " + std::to_string(seen) +
+              " random numbers in one phase of the table load");
+    }
+    if (fold_.padding)
+        return;
+    if (fold_.active)
+        rng_.discard(uint64_t(fold_.draws[size_t(fold_.phase)]));
+    fold_.phase = (fold_.phase + 1) % sc_.cycles;
+    ++fold_.cycles;
+    fold_.active = fold_.known == sc_.cycles;
+}
+
+// Idle cycles of the full load. They are simulated until every phase has
+// shown its draw count, and left out after that.
+void Bench::fold_idle(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) {
+        if (!fold_.active) {
+            tick();
+            continue;
+        }
+        rng_.discard(uint64_t(fold_.draws[size_t(fold_.phase)]));
+        fold_.phase = (fold_.phase + 1) % sc_.cycles;
+        ++fold_.cycles;
+    }
 }
 
 void Bench::apb_error_checks() {
@@ -1455,6 +1612,9 @@ void Bench::program(bool with_reset_fault) {
 
     refill(fill_limit);
     apb_write(reg::kCtrl, 1);
+    std::printf("ring started in cycle %" PRIu64 "\n", cycle_);
+    if (!enabled_at_)
+        enabled_at_ = cycle_;
     if (with_reset_fault && sc_.reset_at >= 0)
         reset_fault_at_ = (long long)cycle_ + sc_.reset_at;
 
@@ -2056,6 +2216,7 @@ int Bench::run() {
     std::printf("%" PRIu64 " cycles, %zu transactions, %zu status records seen, %d line reads right behind a "
                 "write response\n",
                 cycle_, log_.size(), statuses_.size(), held_reads_);
+    std::printf("processor time %.1f s\n", double(std::clock()) / CLOCKS_PER_SEC);
     if (error_count_) {
         std::printf("FAIL %s: %zu mismatches\n", sc_.name.c_str(), error_count_);
         return 1;
