@@ -18,6 +18,8 @@ from draw import read_rows  # noqa: E402
 
 NOT_KILLED = ("survived", "timeout", "error")
 TABLE = "dv/mutants/mutants.tsv"
+# Wall-clock limit, in seconds, of a command that has no measured run to scale from
+LONG_TIMEOUT = 3600
 
 
 def read_waivers(path):
@@ -59,21 +61,48 @@ def read_proofs(path):
 
 
 def prove(row, proof, build):
-    """Run the row's equivalence proof; only a passing proof makes it equivalent."""
+    """Run the row's equivalence proof; only a passing proof makes it equivalent.
+
+    Returns (passed, processor seconds).
+    """
     work = os.path.join(build, row["id"], "proof")
     log = os.path.join(build, row["id"], "proof.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(
-            ["sby", "-f", "-d", work, os.path.basename(proof)],
-            cwd=os.path.dirname(os.path.abspath(proof)),
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-        )
-    return result.returncode == 0
+    if os.path.exists(log):
+        os.remove(log)
+    code, cpu = run_logged(["sby", "-f", "-d", work, os.path.basename(proof)], log, LONG_TIMEOUT,
+                           cwd=os.path.dirname(os.path.abspath(proof)))
+    return code == 0, cpu
 
 
-def run_make(test, rtl_dir, build_dir, extra, timeout, log):
-    """Run one make test target; returns pass, fail, timeout or error."""
+def run_logged(command, log, timeout, cwd=None):
+    """Run a command with its output appended to log.
+
+    Returns (exit code or None after a time-out, processor seconds of the
+    command and every process it waited for). The time is read from the
+    kernel's account of the process tree, so runs side by side do not blur it.
+    """
+    with open(log, "a") as handle:
+        handle.write("$ {}\n".format(" ".join(command)))
+        handle.flush()
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def run_make(test, rtl_dir, build_dir, timeout, log):
+    """Run one make test target; returns (pass, fail, timeout or error, processor seconds)."""
     results = os.path.join(build_dir, "results")
     for mark in ("pass", "fail"):
         path = os.path.join(results, "{}.{}".format(test, mark))
@@ -82,25 +111,17 @@ def run_make(test, rtl_dir, build_dir, extra, timeout, log):
     command = [
         "make", "--no-print-directory", "run-" + test,
         "RTL_DIR=" + rtl_dir, "BUILD_DIR=" + build_dir,
-    ] + extra
-    with open(log, "a") as handle:
-        handle.write("$ {}\n".format(" ".join(command)))
-        handle.flush()
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout"
-    if process.returncode != 0:
-        return "error"
+    ]
+    code, cpu = run_logged(command, log, timeout)
+    if code is None:
+        return "timeout", cpu
+    if code != 0:
+        return "error", cpu
     if os.path.exists(os.path.join(results, test + ".fail")):
-        return "fail"
+        return "fail", cpu
     if os.path.exists(os.path.join(results, test + ".pass")):
-        return "pass"
-    return "error"
+        return "pass", cpu
+    return "error", cpu
 
 
 def listed(file_list, path):
@@ -154,31 +175,26 @@ def build_target(test):
 
 
 def check_copy(copy, args, log):
-    """The simulator's build-only mode over the whole mutated file list."""
+    """The simulator's build-only mode over the whole mutated file list.
+
+    Returns (built, processor seconds).
+    """
     command = args.build_sim.split() + ["-F", os.path.join(copy, args.rtl_list), "--top", args.top]
-    with open(log, "a") as handle:
-        handle.write("$ {}\n".format(" ".join(command)))
-        handle.flush()
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0
+    code, cpu = run_logged(command, log, LONG_TIMEOUT)
+    return code == 0, cpu
 
 
 def build_make(test, rtl_dir, build_dir, timeout, log):
-    """Build a top-level test's binary without running it; returns pass, fail or timeout."""
+    """Build a top-level test's binary without running it.
+
+    Returns (pass, fail or timeout, processor seconds).
+    """
     command = ["make", "--no-print-directory", build_target(test),
                "RTL_DIR=" + rtl_dir, "BUILD_DIR=" + build_dir]
-    with open(log, "a") as handle:
-        handle.write("$ {}\n".format(" ".join(command)))
-        handle.flush()
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout"
-    return "pass" if process.returncode == 0 else "fail"
+    code, cpu = run_logged(command, log, timeout)
+    if code is None:
+        return "timeout", cpu
+    return ("pass" if code == 0 else "fail"), cpu
 
 
 def git(*words):
@@ -278,55 +294,61 @@ def read_added(path):
     return added
 
 
-def row_tests(row, added, took=None):
-    """The row's own tests and those added after it survived, shortest first when timed."""
+def row_tests(row, added, cost=None):
+    """The row's own tests and those added after it survived, cheapest first when timed."""
     tests = row["test"].split()
     tests = tests + [test for test in added.get(row["id"], []) if test not in tests]
-    if took:
-        tests.sort(key=lambda test: took.get(test, 0.0))
+    if cost:
+        tests.sort(key=lambda test: cost.get(test, 0.0))
     return tests
 
 
 def run_row(row, args, limits):
+    """Apply one row and run its tests; returns (row, status, test, note, processor seconds)."""
     scratch = os.path.join(args.build, row["id"])
     copy = os.path.join(scratch, "rtl")
+    build = os.path.join(scratch, "build")
     log = os.path.join(scratch, "run.log")
     os.makedirs(scratch, exist_ok=True)
     if os.path.exists(log):
         os.remove(log)
     note, gone = apply(row, args.rtl, copy)
     if note is None:
-        return row, "line gone", "", gone
+        return row, "line gone", "", gone, 0.0
 
     # A test that ignores RTL_DIR would let every mutant survive unseen
-    tests = row_tests(row, args.added, limits.get("took"))
+    tests = row_tests(row, args.added, limits["cost"])
     mutated = os.path.join(copy, os.path.relpath(row["file"], "rtl"))
     for test in tests:
-        if not reads_copy(test, copy, mutated, os.path.join(scratch, "build")):
-            return row, "error", test, "the test does not read the mutated file"
+        if not reads_copy(test, copy, mutated, build):
+            return row, "error", test, "the test does not read the mutated file", 0.0
 
-    if not check_copy(copy, args, log):
-        return row, "no build", "", note
-    for test in tests:
-        if build_target(test) is None:
-            continue
-        state = build_make(test, copy, os.path.join(scratch, "build"), limits["build " + test], log)
-        if state == "timeout":
-            return row, state, test, note
-        if state != "pass":
-            return row, "no build", test, note
+    built, cpu = check_copy(copy, args, log)
+    if not built:
+        return row, "no build", "", note, cpu
 
-    # A time-out is no kill, but another test of the row may still fail
+    # The cheapest test runs first and the first failure ends the row. A
+    # top-level testbench is built only when its first test comes up, so a row
+    # that a unit test kills never pays for it. A time-out is no kill, but
+    # another test of the row may still fail.
     stuck = None
     for test in tests:
-        state = run_make(test, copy, os.path.join(scratch, "build"), [], limits[test], log)
+        if build_target(test) is not None:
+            state, spent = build_make(test, copy, build, limits["build " + test], log)
+            cpu += spent
+            if state == "timeout":
+                return row, state, test, note, cpu
+            if state != "pass":
+                return row, "no build", test, note, cpu
+        state, spent = run_make(test, copy, build, limits[test], log)
+        cpu += spent
         if state == "fail":
-            return row, "killed", test, note
+            return row, "killed", test, note, cpu
         if state in ("timeout", "error") and stuck is None:
             stuck = (state, test)
     if stuck is not None:
-        return row, stuck[0], stuck[1], note
-    return row, "survived", "", note
+        return row, stuck[0], stuck[1], note, cpu
+    return row, "survived", "", note, cpu
 
 
 def main():
@@ -371,6 +393,7 @@ def main():
     os.makedirs(baseline, exist_ok=True)
     source = os.path.abspath(args.rtl)
     build_limits = {}
+    baseline_cpu = 0.0
     for target in sorted({build_target(test) for test in tests} - {None}):
         log = os.path.join(baseline, target + ".log")
         if os.path.exists(log):
@@ -378,28 +401,34 @@ def main():
         start = time.monotonic()
         command = ["make", "--no-print-directory", target, "RTL_DIR=" + source,
                    "BUILD_DIR=" + os.path.join(baseline, "build")]
-        with open(log, "w") as handle:
-            if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
-                sys.exit("{} does not build on the unchanged RTL, see {}".format(target, log))
+        code, cpu = run_logged(command, log, LONG_TIMEOUT)
+        baseline_cpu += cpu
+        if code != 0:
+            sys.exit("{} does not build on the unchanged RTL, see {}".format(target, log))
         # Builds of mutated copies run side by side, so they get a wide margin
-        build_limits[target] = max(600.0, 10.0 * (time.monotonic() - start))
+        took = time.monotonic() - start
+        build_limits[target] = max(600.0, 10.0 * took)
+        print("baseline {} built in {:.0f} s, {:.0f} s of processor time".format(target, took, cpu))
 
     def baseline_run(test):
         log = os.path.join(baseline, test + ".log")
         if os.path.exists(log):
             os.remove(log)
         start = time.monotonic()
-        state = run_make(test, source, os.path.join(baseline, "build"), [], 3600, log)
-        return test, state, time.monotonic() - start, log
+        state, cpu = run_make(test, source, os.path.join(baseline, "build"), 3600, log)
+        return test, state, time.monotonic() - start, cpu, log
 
-    limits = {"took": {}}
+    # Time limits follow the wall time, but tests are ordered by processor time,
+    # which does not change with the load of the machine
+    limits = {"cost": {}}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, state, took, log in pool.map(baseline_run, tests):
+        for test, state, took, cpu, log in pool.map(baseline_run, tests):
             if state != "pass":
                 sys.exit("{} does not pass on the unchanged RTL ({}), see {}".format(test, state, log))
             limits[test] = max(120.0, 10.0 * took)
-            limits["took"][test] = took
-            print("baseline {} passed in {:.0f} s".format(test, took))
+            limits["cost"][test] = cpu
+            baseline_cpu += cpu
+            print("baseline {} passed in {:.0f} s, {:.0f} s of processor time".format(test, took, cpu))
     for test in tests:
         if build_target(test) is not None:
             limits["build " + test] = build_limits[build_target(test)]
@@ -413,36 +442,39 @@ def main():
 
     # A survivor with a passing equivalence proof needs no test
     proofs = read_proofs(args.proofs)
-    for index, (row, status, test, note) in enumerate(outcomes):
+    for index, (row, status, test, note, cpu) in enumerate(outcomes):
         if status == "survived" and row["id"] in proofs:
-            if prove(row, proofs[row["id"]], args.build):
-                outcomes[index] = (row, "equivalent", test, note)
+            proved, spent = prove(row, proofs[row["id"]], args.build)
+            if proved:
+                outcomes[index] = (row, "equivalent", test, note, cpu + spent)
             else:
                 note = (note + "; " if note else "") + "equivalence proof failed"
-                outcomes[index] = (row, status, test, note)
+                outcomes[index] = (row, status, test, note, cpu + spent)
 
     results = os.path.join(args.build, "results.tsv")
     failing = []
     with open(results, "w") as handle:
-        handle.write("id\tunit\tfile\tline\tclass\tstatus\ttest\tnote\n")
-        for row, status, test, note in outcomes:
+        handle.write("id\tunit\tfile\tline\tclass\tstatus\ttest\tnote\tcpu\n")
+        for row, status, test, note, cpu in outcomes:
             waived = status in NOT_KILLED and row["id"] in waivers
             if waived:
                 note = (note + "; " if note else "") + "waived: " + waivers[row["id"]]
             elif status not in ("killed", "equivalent"):
                 failing.append(row["id"])
             fields = [row["id"], row["unit"], row["file"], row["line"], row["class"],
-                      status, test, note]
+                      status, test, note, "{:.0f}".format(cpu)]
             handle.write("\t".join(fields) + "\n")
-            print("{} {:<9} {:<10} {}:{} {}".format(row["id"], row["unit"], status, row["file"],
-                                                   row["line"], note))
+            print("{} {:<9} {:<10} {:>6.0f} s {}:{} {}".format(row["id"], row["unit"], status, cpu,
+                                                            row["file"], row["line"], note))
 
     counts = {}
-    for _, status, _, _ in outcomes:
+    for _, status, _, _, _ in outcomes:
         counts[status] = counts.get(status, 0) + 1
     print("mutants: " + ", ".join("{} {}".format(counts[key], key) for key in sorted(counts)))
+    rows_cpu = sum(outcome[4] for outcome in outcomes)
+    print("processor time: baseline {:.0f} s, rows {:.0f} s".format(baseline_cpu, rows_cpu))
     print("results in {}, {:.0f} s of wall time".format(results, time.monotonic() - began))
-    gone = [row["id"] for row, status, _, _ in outcomes if status == "line gone"]
+    gone = [row["id"] for row, status, _, _, _ in outcomes if status == "line gone"]
     if gone:
         print("old text no longer on its line, the row cannot be applied: " + " ".join(gone))
     if failing:
