@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I rtl/include --blackboxed-module dwd_focus_mult \
