@@ -295,12 +295,17 @@ def read_added(path):
 
 
 def row_tests(row, added, cost=None):
-    """The row's own tests and those added after it survived, cheapest first when timed."""
-    tests = row["test"].split()
-    tests = tests + [test for test in added.get(row["id"], []) if test not in tests]
-    if cost:
-        tests.sort(key=lambda test: cost.get(test, 0.0))
-    return tests
+    """The row's own tests and those added after it survived, in the order they run.
+
+    Once timed, the added tests come first, because the row survived its own
+    tests when they were added, and each group runs cheapest first.
+    """
+    own = row["test"].split()
+    extra = [test for test in added.get(row["id"], []) if test not in own]
+    if not cost:
+        return own + extra
+    return sorted(extra, key=lambda test: cost.get(test, 0.0)) + \
+        sorted(own, key=lambda test: cost.get(test, 0.0))
 
 
 def run_row(row, args, limits):
@@ -425,7 +430,9 @@ def main():
         for test, state, took, cpu, log in pool.map(baseline_run, tests):
             if state != "pass":
                 sys.exit("{} does not pass on the unchanged RTL ({}), see {}".format(test, state, log))
-            limits[test] = max(120.0, 10.0 * took)
+            # A short top-level case that a mutant hangs ends at its own cycle
+            # watchdog, which can take ten times its passing run or more
+            limits[test] = max(600.0, 10.0 * took)
             limits["cost"][test] = cpu
             baseline_cpu += cpu
             print("baseline {} passed in {:.0f} s, {:.0f} s of processor time".format(test, took, cpu))
