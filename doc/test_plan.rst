@@ -84,13 +84,17 @@ Tests
        ``dma_prompt_release_*`` fails if a read leaves more than two cycles,
        or a burst's address more than three, after the write response it
        waited for, or if a later plain event's bursts on other blocks wait
-       behind an earlier event's stalled reads.
+       behind an earlier event's stalled reads. ``dma_backlog_*`` fire
+       events back to back on either side of the output rule's burst term
+       (W4 below).
    * - ``top_*_small`` (``make test``, on the small build's coverage build),
        ``top_*_large`` (``make test``, on the simulator's builds)
      - The whole block against the model, one case file per scenario, with
        random bus latency and back pressure. Every line word, status record,
-       register and counter is compared. ``make coverage`` runs the large
-       build's cases on its coverage build too.
+       register and counter is compared. ``make coverage`` also runs the
+       large build's cases on its coverage build, and ``make
+       test-top-checked-large`` runs them on the simulator with every
+       checker (outside CI).
    * - ``model_selftest``
      - The model's own arithmetic examples from ``arithmetic.rst``.
    * - ``phantom-top``, then ``das_reference.py`` (outside CI)
@@ -100,17 +104,20 @@ Tests
      - The delays of the phantom cases against exact geometry, and the step
        rule on every delay, with ``dv/scripts/delay_accuracy.py``.
    * - ``coverage_runs``, ``coverage_line``, ``coverage_branch``,
-       ``cover_*`` (``make test``)
+       ``cover_*`` (``make test``, ``make coverage``)
      - Line and branch coverage of the top-level tests under Verilator, 90 %
-       on the small build in ``make test`` and on each build in ``make
-       coverage``, and the cover points below.
+       on each build measured and on the builds together, and the cover
+       points below. ``make test`` measures the small build and ``make
+       coverage`` both.
    * - ``top_rate_*`` (``make test-rate``, outside CI)
      - Rated points and design-review points, with the utilization monitor
        (``dwd_perf_monitor``) failing an event below 98 % and giving every
-       idle cycle one cause per block. ``top_rate_short_64x4_60_small``,
-       ``top_rate_random_short_small`` and the short dense-anchor scans
-       (``top_rate_sector_short_*``, ``top_rate_apex_short_*``) also run in
-       ``make test``.
+       idle cycle one cause per block. The cases of ``RATE_CI_TESTS`` in
+       ``dv/harness/test.mk`` also run in ``make test``:
+       ``top_rate_128x8_60``, ``top_rate_short_64x4_60_small``,
+       ``top_rate_random_short_small``, the short dense-anchor scans
+       (``top_rate_sector_short_*``, ``top_rate_apex_short_*``) and the
+       short RTB frames (``top_rtb_rate_short_*``).
 
 Accuracy targets
 ----------------
@@ -248,13 +255,13 @@ writes the last two.
 Phantom figures
 ---------------
 
-``make phantom-top`` runs each phantom folder through the testbench (the
-large build without checkers, the small build with every checker), so these
-figures score the RTL's lines, which are bit-exact with the model in every
-case. Column (a) is the same-arithmetic delay-and-sum, (b) exact delays with
-ideal interpolation over outputs with at least 32 channels. Every case has a
-largest delay error of one step and no step outside 0 to 16, and 99.980 % of
-the 11,249,914 counted delays equal the reference.
+``make phantom-top`` runs each phantom folder through the testbench (the large
+build without checkers, the small build with every checker), so these figures
+score the RTL's lines, which are bit-exact with the model in every case.
+Columns (a) and (b) give the RMS error against references (a) and (b) of the
+accuracy targets above. Every case has a largest delay error of one step and
+no step outside 0 to 16, and 99.980 % of the 11,249,914 counted delays equal
+the reference.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +329,8 @@ Cover points
 ------------
 
 The top-level testbench must reach every cover point below on both builds
-unless the row names one.
+unless the row names one. ``make coverage`` checks them on both builds, and
+``make test`` on the small build only.
 
 .. list-table::
    :header-rows: 1
@@ -784,9 +792,12 @@ Cases
      - Events fired back to back at the cost limit under 480 cycles of
        latency: 32 lines of 288 and 200 outputs (large) and 16 lines of 144
        and 112 outputs (small), plain and compounding, and 8 compounding
-       lines of 136 and 112 outputs where the line chain decides. The lag
-       stays bounded inside the rule and grows by the predicted amount
-       outside it, and every word is checked.
+       lines of 136 and 112 outputs (large) where the line chain decides. A
+       case fails when the lag grows per event by more than 10 % or 16
+       cycles, whichever is more, away from the predicted growth, which is
+       none inside the rule. Inside the rule it also fails when the lag
+       passes a bound from the rule or an output waits longer than one tile
+       pass. Every word is checked.
      - ``dma_backlog_*``
    * -
      - Rated frames, linear and sector, for ``make test-rate``.
