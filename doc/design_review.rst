@@ -730,14 +730,15 @@ from 144 outputs at 60 MSPS, within the plan's 150).
      - The envelope's output rule gains the burst term. Segments of ``S``
        bytes carry ``8*S / (480 + S/16)`` bytes per cycle, which must cover
        ``B x bytes / (D x C)``. The specification states the shortest event
-       as the larger of this bound and the line chain, for plain writes and
-       compounding alike.
+       as this bound for a writing event, and as the larger of this bound and
+       the line chain for a compounding one.
      - ``dma_backlog_32x288_large`` and ``dma_backlog_16x144_small``
        (inside the rule, a steady lag over 12 events under a bound from the
        rule), ``dma_backlog_32x200_large`` and ``dma_backlog_16x112_small``
        (outside it, growth per event within 10 % or 16 cycles of the
        prediction), the same four with compounding and two chain cases of 8
-       lines (``dma_backlog_sum_*``), every word checked.
+       lines (``dma_backlog_sum_8x136_large`` and
+       ``dma_backlog_sum_8x112_large``), every word checked.
        ``top_rtb_rate_short_16x160`` (16 lines of 160 outputs at latency
        480, no growing backlog). No top-level case runs near the bound (see
        the known issues).

@@ -243,7 +243,9 @@ asks for 275 outputs and decides. With 16 lines both bounds come to 128
 outputs when each line is one segment (``b = N/4``). With 8 lines the burst
 term asks for only 62 outputs and the chain decides.
 
-The compounding cases above agree with the burst term for 16 and 32 lines, where the chain is shorter than the event. Two more cases run 8
+The compounding cases above agree with the burst term for 32 lines, where
+the chain is shorter than the event, and for 16 lines, where the chain and the
+write slots take the same time. Two more cases run 8
 lines at 60 MSPS in RF on the large build (128 channels). Lines of 136
 outputs (``T = 1,028`` cycles in an event of 1,088) kept a steady lag, and
 lines of 112 outputs (``T = 1,016`` in 896) fell behind by 130 cycles per

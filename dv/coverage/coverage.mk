@@ -38,7 +38,7 @@ COVERAGE_TESTS := coverage_runs coverage_line coverage_branch $(addprefix cover_
 
 .PHONY: coverage coverage-top coverage-merge coverage-report $(addprefix cov-,$(COV_TESTS))
 
-# Both builds first, as in make test
+# The coverage builds first, then the runs
 coverage-top:
 	-@$(MAKE) -k --no-print-directory $(COV_BINARIES)
 	-@$(MAKE) -k --no-print-directory $(addprefix cov-,$(COV_ORDER))

@@ -1,6 +1,6 @@
 # Top-level testbench on the simulator: one binary per build and checker set,
-# one run target per case and build. make test runs the same cases on the
-# coverage builds of dv/coverage/coverage.mk.
+# one run target per case and build. make test runs the large build's cases
+# here and the small build's on the coverage build of dv/coverage/coverage.mk.
 
 DV_TOP_DIR     := $(BUILD_DIR)/dv_top
 # The short rated RTB cases run as rated cases too, with the utilization monitor
@@ -161,7 +161,7 @@ $(DV_CHECKED_BINARY)/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL)
 # Rated cases keep their utilization verdict, as in make test
 define DV_CHECKED_RUN
 run-$(1)_large_checked: $(DV_CHECKED_BINARY)/Vdwd_top
-	$$(call run_test,$(1)_large_checked,cd $(DV_CHECKED_BINARY) && $$(call DV_TIMED,$(if $(filter top_rate_%,$(1)),\
+	$$(call run_test,$(1)_large_checked,cd $(DV_CHECKED_BINARY) && $$(call DV_TIMED,$(if $(filter $(1),$(notdir $(basename $(DV_RATE_CASES)))),\
 	  python3 $(abspath dv/scripts/utilization.py) run --case $(abspath dv/tests/cases/$(1).case) -- )\
 	  ./Vdwd_top --case $(abspath dv/tests/cases/$(1).case)))
 endef
