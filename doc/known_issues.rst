@@ -215,8 +215,8 @@ that shows it, where there is one.
      - Every event's outputs leave the beam unit two cycles later than in
        release 1.0, because the drain weight multiply is always in the path,
        and its input skid register costs one idle cycle after each stall of
-       the IQ demodulator. Output data are bit-identical. The rated cases
-       were run again on this tree only where the README says so.
+       the IQ demodulator. Output data are bit-identical. Every rated case
+       was run again on this tree (``make test-rate``, figures in the README).
    * - Transmit window table in flops
      - Table 6 is two RAMs of exactly 4,096 bits per bank pair, which the RAM
        wrapper keeps in flops (8,192 of the apodization generator's new
@@ -295,8 +295,8 @@ that shows it, where there is one.
        bytes. The run ends 436 cycles earlier than on the release tree. The
        case keeps its count of four and stays a known failure, because it no
        longer reaches that many held reads on the large build.
-       ``dma_prompt_release_*`` checks that a held read leaves two cycles
-       after its response and a burst's address three, and
+       ``dma_prompt_release_*`` checks that a held read leaves at most two
+       cycles after its response and a burst's address at most three, and
        ``top_rtb_short_accumulate`` shows three held reads on the large
        build. The rated accumulate case ``top_rate_32x32_60_accumulate``
        gives 99.21 % for each event on this tree.
