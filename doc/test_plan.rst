@@ -548,6 +548,11 @@ Corner cases
        response of a write to the same bytes within 16 cycles, and frame
        memory takes a write only at its response, so a read that went
        ahead of it would fail the line check)
+   * - a short accumulating event whose lines are complete waits for the
+       responses to the previous event's writes of the same lines, written
+       or accumulated, each in a 2 KiB block of its own
+     - ``top_compound_inflight_held`` (the same count of at least four held
+       reads, reached on both builds)
    * - an accumulate event overruns, or is aborted, while its read-backs
        wait on a slow bus, and an accumulate event on the same lines follows
        at once
