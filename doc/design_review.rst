@@ -374,9 +374,12 @@ are in ``known_issues.rst``.
      - Coverage ran outside CI, because a second instrumented build of the
        suite took CI past half an hour.
      - medium
-     - The top-level tests of ``make test`` run on the coverage builds, one
-       per configuration, and the figure comes from those runs.
-     - ``make test`` and ``make coverage`` in CI.
+     - The small build's top-level tests in ``make test`` run on its
+       coverage build, and its figure comes from those runs. ``make
+       coverage`` runs both builds on their coverage builds, outside CI,
+       because the large coverage build runs about fifteen times as slow as
+       the simulator's own build.
+     - ``make test`` (small build) in CI, ``make coverage`` (both builds).
    * - X4
      - The large top, synthesized flat, misses 480 MHz by 3.8 ps on a 60-bit
        add in a focusing converter, which meets alone by +3.8 ps.
@@ -472,9 +475,10 @@ are in ``known_issues.rst``.
        before its halves are picked, so the add ends at a register and the
        FIFO write starts from one. The step is a plain valid and ready stage
        on the FIFO's own room, so throughput is unchanged and the first beat
-       of a burst leaves one cycle later. The flat large top now meets by
+       of a burst leaves one cycle later. The flat large top then met by
        +0.2 ps (the whole-top path, now into ``split_data_reg``, by
-       +95.8 ps).
+       +95.8 ps). Retrospective transmit focusing later added a path into
+       the DMA's send queues that misses by 25 ps (see the known issues).
      - ``make synth SYN_BUILD=large``, ``dma_*`` (with four new checker
        assertions on the stage), the ``top_compound_*``, ``top_iq_compound``
        and ``top_edge_compound_long`` cases, ``top_rate_32x32_60_accumulate``
