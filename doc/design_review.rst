@@ -526,7 +526,8 @@ are in ``known_issues.rst``.
        once every burst has left the send register.
      - A DMA checker assertion that an event completes with no burst of it
        waiting, which failed in ``dma_send_hazard_*`` before the fix, and
-       every DMA and top-level run since.
+       every DMA testbench run since. The top level binds the DMA checker
+       only in ``make test-top-checked-large``.
 
 Retrospective transmit focusing
 -------------------------------

@@ -767,7 +767,7 @@ def uncapped_sum():
 
 def pool_budget(lanes=16, units=8):
     pairs = lanes * units
-    base = 3 * pairs + units * 3 + units * 3 + units * 3
+    base = 3 * pairs + units * 3
     return base, units * 64
 
 
