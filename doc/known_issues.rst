@@ -263,8 +263,11 @@ that shows it, where there is one.
    * - RTB cover points by proxy
      - The cover point of a line write held behind an earlier event's write
        counts a write taken within 16 cycles of the response to an earlier
-       write of its 2 KiB block, and is reached only by
-       ``top_rtb_write_after_write``. A zone edge strictly inside a block is
+       write of its 2 KiB block, whether or not the write was held. It does
+       not tell an earlier event's write from one of the same event, and on
+       the small build 24 cases of ``make test`` reach it, most with writes
+       of one event's own lines. ``top_rtb_write_after_write`` is the case
+       written to reach it behind an earlier event's write. A zone edge strictly inside a block is
        not visible in the RTL and has no cover point (the reason is in
        ``cover_points.txt``). On the small build ``top_rtb_two_pass_30``
        runs its 16 lines in four passes, not two.

@@ -436,6 +436,26 @@ unless the row names one. ``make coverage`` checks them on both builds, and
      - ``top_back_to_back``
    * - wide event followed by a narrow one
      - ``top_wide_narrow``
+   * - transmit model 3 event
+     - every ``top_rtb_*`` case
+   * - model 3 blocks on the near, zone and far branch
+     - ``top_rtb_offaxis_zone``, ``top_rtb_zone_in_block``,
+       ``top_rtb_two_pass_30``, ``top_rtb_frame_overrun`` (near branch),
+       every ``top_rtb_*`` case (zone and far branch)
+   * - a model 3 beam without transmit weight over a whole block beside a
+       weighted one
+     - ``top_rtb_two_pass_30``, ``top_rtb_spread_64x16``, ``top_rtb_smoke``
+       and most other ``top_rtb_*`` cases
+   * - write and accumulate lines in one event
+     - ``top_rtb_short_accumulate``, ``top_rtb_mixed_release``,
+       ``top_rtb_smoke`` and most other ``top_rtb_*`` cases
+   * - a line write taken right after the response to an earlier write of
+       its 2 KiB block
+     - ``top_rtb_write_after_write`` (the write of an earlier event), and on
+       the small build 23 other cases with writes of one event's own lines
+   * - the broken bit of every set identifier in a status record
+     - ``top_rtb_sets_four`` (all four), ``top_rtb_sets_interleaved`` (sets
+       0 and 1), the ``top_compound_*`` failure cases (set 0)
 
 Rated envelope
 --------------
