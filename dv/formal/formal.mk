@@ -12,7 +12,7 @@ FORMAL_JOBS     ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n < 4 ? 
 FORMAL_TIMEOUT  ?= 900
 # Longest first, to keep the run short on few cores
 FORMAL_TASKS := chmem.prove chmem.landed chmem.cover chmem.cover_landed \
-  tile_acc.prove tile_acc.cover tile_acc.drain tile_acc.forward tile_acc.forward_cover \
+  tile_acc.prove tile_acc.cover tile_acc.drain tile_acc.forward tile_acc.forward_cover dma.hold dma.hold_cover \
   convert.stage3 convert.stage7_x1 convert.stage7_x4 convert.stage4 convert.stage8 \
   convert.stage7_x5 convert.stage1 convert.stage2_side convert.stage5 convert.stage6 \
   convert.stage7_side convert.stage9
