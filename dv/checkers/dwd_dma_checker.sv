@@ -83,7 +83,15 @@ module dwd_dma_checker #(
     input logic                                slot_allocate,
     input logic [                         1:0] allocate_tag,
     input logic                                start_slot_used,
-    input logic [                         3:0] event_queued
+    input logic [                         3:0] event_queued,
+    input logic [                     7*64-1:0] slot_lasts,
+    input logic                                send_push,
+    input logic [                         1:0] send_push_tag,
+    input logic [                         5:0] send_push_slot,
+    input logic                                send_push_clear,
+    input logic [                         3:0] send_pops,
+    input logic [                         3:0] recheck_valid,
+    input logic [                         3:0] recheck_blocked
 );
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
@@ -372,6 +380,74 @@ module dwd_dma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (event_queued & ~event_live) == 4'd0)
   else $error("send queue of a closed tag holds a slot, %b", event_queued);
 
+  // A slot's words run from its first to its last, inside its range
+  logic slot_range_disordered;
+
+  always_comb begin
+    slot_range_disordered = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++)
+      if (slot_used[slot] && ((slot_firsts[7*slot+:7] > slot_lasts[7*slot+:7]) ||
+                              (slot_lasts[7*slot+:7] > slot_ends[7*slot+:7])))
+        slot_range_disordered = 1'b1;
+  end
+
+  slot_range_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_range_disordered)
+  else $error("a slot's last word lies outside its range");
+
+  // Send queue entries, as {clear, slot}. An entry queued clear of hazards,
+  // and a head whose registered hazard is clear, must have nothing to wait
+  // for, which is what lets a burst start on a hazard a cycle old.
+  logic [6:0] send_entries[4][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < 4; queue++) send_entries[queue].delete();
+    end else begin
+      for (int queue = 0; queue < 4; queue++) begin
+        if (send_pops[queue] && (send_entries[queue].size() > 0)) void'(send_entries[queue].pop_front());
+        if (send_push && (send_push_tag == 2'(queue))) send_entries[queue].push_back({send_push_clear, send_push_slot});
+      end
+    end
+  end
+
+  function automatic logic slot_waits(input int slot);
+    logic [28:0] block;
+    logic [ 6:0] first;
+    logic [ 6:0] last;
+    logic [ 1:0] tag;
+    block = slot_blocks[29*slot+:29];
+    first = slot_firsts[7*slot+:7];
+    last  = slot_lasts[7*slot+:7];
+    tag   = slot_tags[2*slot+:2];
+    return write_waits(block, first, last, tag) ||
+        (m_wq_valid && earlier(aw_tag, tag) && shares_words(aw_block, aw_first, aw_last, block, first, last));
+  endfunction
+
+  logic clear_entry_waits;
+  logic clear_head_waits;
+
+  always_comb begin
+    clear_entry_waits = 1'b0;
+    clear_head_waits  = 1'b0;
+    for (int queue = 0; queue < 4; queue++) begin
+      for (int position = 0; position < send_entries[queue].size(); position++)
+        if (send_entries[queue][position][6] && slot_waits(int'(send_entries[queue][position][5:0])))
+          clear_entry_waits = 1'b1;
+      if (recheck_valid[queue] && !recheck_blocked[queue] &&
+          ((send_entries[queue].size() == 0) || slot_waits(int'(send_entries[queue][0][5:0]))))
+        clear_head_waits = 1'b1;
+    end
+  end
+
+  send_entry_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_entry_waits)
+  else $error("a send queue entry marked clear has an earlier write to wait for");
+
+  recheck_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_head_waits)
+  else $error("a send queue head whose hazard was registered clear has an earlier write to wait for");
+
   // one completion per accepted event
   logic [3:0] event_open;
 
@@ -512,5 +588,13 @@ bind dwd_dma dwd_dma_checker #(
     .slot_allocate(b_write && b_allocate),
     .allocate_tag(b_tag),
     .start_slot_used(slot_used_reg[send_head]),
-    .event_queued(u_send.queue_valid)
+    .event_queued(u_send.queue_valid),
+    .slot_lasts((7 * 64)'(slot_lasts)),
+    .send_push(send_push),
+    .send_push_tag(b_tag),
+    .send_push_slot(6'(b_slot)),
+    .send_push_clear(u_send.push_clear),
+    .send_pops(u_send.queue_pop),
+    .recheck_valid(u_send.recheck_valid_reg),
+    .recheck_blocked(u_send.recheck_blocked_reg)
 );
