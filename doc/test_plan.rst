@@ -85,6 +85,11 @@ Tests
        or a burst's address more than three, after the write response it
        waited for, or if a later plain event's bursts on other blocks wait
        behind an earlier event's stalled reads.
+   * - ``formal`` (DMA send queues)
+     - The write-after-write hold of the send queues, proved by induction at
+       two slots under the rules that the rest of the DMA keeps, and a burst
+       held and then started behind an earlier event's write, reached as a
+       cover (``dv/formal/README.rst``).
    * - ``top_*_small`` (``make test``, on the small build's coverage build),
        ``top_*_large`` (``make test``, on the simulator's builds)
      - The whole block against the model, one case file per scenario, with
