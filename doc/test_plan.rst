@@ -87,6 +87,11 @@ Tests
        behind an earlier event's stalled reads. ``dma_backlog_*`` fire
        events back to back on either side of the output rule's burst term
        (W4 below).
+   * - ``formal`` (DMA send queues)
+     - The write-after-write hold of the send queues, proved by induction at
+       two slots under the rules that the rest of the DMA keeps, and a burst
+       held and then started behind an earlier event's write, reached as a
+       cover (``dv/formal/README.rst``).
    * - ``top_*_small`` (``make test``, on the small build's coverage build),
        ``top_*_large`` (``make test``, on the simulator's builds)
      - The whole block against the model, one case file per scenario, with
