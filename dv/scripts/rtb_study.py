@@ -663,6 +663,148 @@ def spread_cases():
     return cases
 
 
+# Spread at the rated channel counts
+
+
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
+RATED_FRAMES = ("top_rate_rtb_*.case", "top_rtb_rate_short_*.case")
+BUILDS = dict(large=(16, 8), small=(8, 4))
+AFE_HZ = 480e6
+
+# Case keys that set no geometry, and the keys read here
+FRAME_ONLY = {"name", "seed", "builds", "rtb_frame", "rtb_frames", "rated", "hold", "fire_gap",
+              "axi_latency", "axi_latency_min", "capture_length", "min_active", "min_utilization"}
+GEOMETRY = {"channels", "lines_per_event", "rtb_lines", "rtb_step", "array", "pitch", "line_angle",
+            "line_spacing", "spacing_growth", "focus", "zone", "tx_slope", "focal_width",
+            "f_number", "aperture_min", "sound_speed", "cycles", "start", "count"}
+
+
+def example_cases():
+    """16 lines at 0.3 mm, focus 30 mm, 60 MSPS, at 64 channels (large) and 16 (small)."""
+    beams = _linear_lines(0.0, np.arange(16) - 7.5, 0.3)
+    cases = []
+    for build, channels, c, zone in (("large", 64, 1540, None), ("large", 64, 1350, None),
+                                     ("large", 64, 1540, 30.0), ("small", 16, 1540, None)):
+        units = BUILDS[build][1]
+        label = f"{build}, {channels} x 16, P {16 // units}, focus 30, 60 MSPS, c {c}, f# 1.5"
+        if zone:
+            label += ", Z = z_f"
+        cases.append((units, _rtb(label, 60e6, c, geo.linear_array(channels, 0.3), beams, 30.0, 1.5,
+                                  0.3, 16, zone=zone, **_tx_axis(0.0))))
+    return cases
+
+
+def read_frame(path, build):
+    """Keys of a case file as the harness reads them on one build, None if it skips the build."""
+    keys = dict()
+    for line in path.read_text().splitlines():
+        key, equals, value = line.split("#", 1)[0].partition("=")
+        if equals:
+            keys[key.strip()] = value.strip()
+        elif key.strip():
+            raise ValueError(f"{path.name}: no key in '{key.strip()}'")
+    if keys.get("builds", "both") not in ("both", build):
+        return None
+    chosen = {k: v for k, v in keys.items() if not k.startswith(("large.", "small."))}
+    chosen.update((k[len(build) + 1:], v) for k, v in keys.items() if k.startswith(build + "."))
+    unknown = sorted(set(chosen) - FRAME_ONLY - GEOMETRY)
+    missing = [k for k in ("rtb_frame", "sound_speed") if chosen.get(k, "0") == "0"]
+    if unknown or missing:
+        raise ValueError(f"{path.name}: keys not modelled {', '.join(unknown) or 'none'},"
+                         f" missing {', '.join(missing) or 'none'}")
+    return chosen
+
+
+def _unit_direction(angle):
+    """Rounded to nearest, then the larger part moved toward zero until the length is at most one."""
+    part = [geo.to_dir(math.sin(angle)), geo.to_dir(math.cos(angle))]
+    while part[0] ** 2 + part[1] ** 2 > 1 << 30:
+        larger = 0 if abs(part[0]) > abs(part[1]) else 1
+        part[larger] -= 1 if part[larger] > 0 else -1
+    return part
+
+
+def frame_events(keys, build):
+    """Events of an RTB frame with the header and line fields that the harness writes."""
+    lanes, units = BUILDS[build]
+
+    def number(key, default):
+        return float(keys.get(key, default))
+
+    def integer(key, default):
+        return int(keys.get(key, str(default)), 0)
+
+    kind = keys.get("array", "linear")
+    if kind not in ("linear", "phased"):
+        raise ValueError(f"{kind} array")
+    phased = kind == "phased"
+    channels = max(1, integer("channels", 16) // lanes) * lanes
+    width = integer("lines_per_event", 16)
+    total = integer("rtb_lines", 32)
+    step = integer("rtb_step", 1)
+    fs = AFE_HZ / integer("cycles", 16)
+    c = float(keys["sound_speed"])
+    angle_step = math.radians(number("line_angle", 0.5))
+    spacing = number("line_spacing", 0.0 if phased else 0.3)
+    growth = number("spacing_growth", angle_step if phased else 0.0)
+    focal = number("focus", 30.0)
+    slope = number("tx_slope", 1 / 3)
+    focal_spacing = spacing + growth * focal
+    zone = number("zone", zone_rule(width, focal_spacing, slope, focal))
+    fields = dict(tx_model=TX_VIRTUAL, scale=geo.to_scale(fs, c), n0=integer("start", 0),
+                  count=integer("count", 256), focal=_unsigned(focal), zone=_unsigned(zone),
+                  tx_slope=int(round(slope * 32768)),
+                  tx_min=_unsigned(number("focal_width", 1.5 * focal_spacing)),
+                  spacing=_unsigned(spacing), growth=int(round(growth * (1 << GROWTH_FRAC))),
+                  lines=width, slope=int(round(32768 / (2 * number("f_number", 1.5)))),
+                  ap_min=geo.to_pos(number("aperture_min", 1.0)), sound=c,
+                  **geo.linear_array(channels, number("pitch", 0.2 if phased else 0.3)))
+
+    def line_at(place):
+        angle = place * angle_step if phased else 0.0
+        return (*_unit_direction(angle), geo.to_pos(0.0 if phased else place * spacing))
+
+    events = []
+    middle = (total - 1) / 2.0
+    zero = np.zeros(width, dtype=np.int64)
+    for first in range(0, total - width + 1, step):
+        lines = np.array([line_at(first + b - middle) for b in range(width)], dtype=np.int64)
+        tx_sin, tx_cos, tx_x = line_at(first + (width - 1) / 2.0 - middle)
+        events.append(Event(tx_sin=tx_sin, tx_cos=tx_cos, tx_x=tx_x, beam_x=lines[:, 2], beam_z=zero,
+                            beam_sin=lines[:, 0], beam_cos=lines[:, 1], beam_ap=lines[:, 2],
+                            beam_drift=zero, **fields))
+    return channels, width, units, fs, zone, events
+
+
+def rated_rows():
+    """Worst spread over the events of every rated RTB frame, on each build that runs it."""
+    rows = []
+    paths = sorted(p for pattern in RATED_FRAMES for p in CASES.glob(pattern))
+    for path in paths:
+        for build in BUILDS:
+            try:
+                keys = read_frame(path, build)
+                if keys is None:
+                    continue
+                channels, width, units, fs, zone, events = frame_events(keys, build)
+            except (ValueError, KeyError) as error:
+                rows.append((path.stem, build, None, str(error)))
+                continue
+            worst, at = dict(), dict()
+            for index, ev in enumerate(events):
+                for key, value in spread_event(ev, units).items():
+                    if value > worst.get(key, -1):
+                        worst[key], at[key] = value, index
+            shape = (channels, width, -(-width // units), fs, zone, len(events))
+            rows.append((path.stem, build, shape, (worst, at)))
+    return rows
+
+
+def _columns(spread):
+    keys = [(kind, region) for region in ("zone", "outside") for kind in ("masked", "all", "receive")]
+    return " ".join(f"{spread[k]:5d}" if k in spread else f"{'-':>5s}" for k in keys)
+
+
 # Transmit weight sum over a frame
 
 
@@ -823,6 +965,43 @@ def main():
         print(f"{name:68s} {sp[('masked', 'zone')]:5d} {sp[('all', 'zone')]:5d}"
               f" {sp[('masked', 'outside')]:5d} {sp[('all', 'outside')]:5d}"
               f" {sp[('receive', 'outside')]:5d}")
+
+    print()
+    print(f"window spread of a pass at the rated channel counts, samples, limit {WINDOW_SPREAD},"
+          f" reported only")
+    print(f"{'geometry':68s} {'zone':>5s} {'all':>5s} {'rx':>5s} {'out':>5s} {'all':>5s} {'rx':>5s}")
+    for units, (name, ev) in example_cases():
+        if args.quick:
+            ev.count = min(ev.count, 4096)
+        print(f"{name:68s} {_columns(spread_event(ev, units))}")
+
+    print()
+    print(f"rated RTB frames, worst pass over the frame's events (at: the first event to reach it),"
+          f" fails above {WINDOW_SPREAD} in a masked column")
+    print(f"{'frame':34s} {'build':5s} {'ch':>3s} {'M':>2s} {'P':>2s} {'MSPS':>4s} {'Z mm':>5s}"
+          f" {'events':>6s} {'zone':>5s} {'all':>5s} {'rx':>5s} {'out':>5s} {'all':>5s} {'rx':>5s}"
+          f" {'at':>3s}")
+    rated = rated_rows()
+    if not rated:
+        print(f"no case matches {' or '.join(RATED_FRAMES)}")
+        ok = False
+    for name, build, shape, result in rated:
+        if shape is None:
+            print(f"{name:34s} {build:5s} cannot be modelled: {result}")
+            ok = False
+            continue
+        channels, width, passes, fs, zone, events = shape
+        worst, at = result
+        masked = [k for k in (("masked", "zone"), ("masked", "outside")) if k in worst]
+        if not masked:
+            print(f"{name:34s} {build:5s} no pair in the mask")
+            ok = False
+            continue
+        top = max(masked, key=lambda k: worst[k])
+        over = worst[top] > WINDOW_SPREAD
+        ok = ok and not over
+        print(f"{name:34s} {build:5s} {channels:3d} {width:2d} {passes:2d} {fs / 1e6:4.0f} {zone:5.2f}"
+              f" {events:6d} {_columns(worst)} {at[top]:3d} {'over' if over else 'ok'}")
 
     print()
     print("transmit weight sum at an interior image line over depth, worst of the three scans")
