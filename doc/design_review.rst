@@ -669,12 +669,23 @@ from 144 outputs at 60 MSPS, within the plan's 150).
        cost of a larger departure inside the zone. No zone helps where the
        receive distances alone exceed 24, so the rated points of this
        feature at 60 MSPS name a line spacing, beams per pass and f-number
-       that fit. The study reports the spread at the rated channel counts
-       and fails above 24 on the rated set.
-     - ``run-rtb-study`` with spread rows at 64 x 16 (large) and 16 x 16
-       (small), ``top_rtb_spread_64x16`` (``Z = z_f``, no SPREAD,
-       bit-exact) and ``top_rtb_spread_flagged`` (recommended ``Z``, SPREAD
-       count as the model gives).
+       that fit. The study gives the spread of this example at 64 x 16
+       (large) and 16 x 16 (small), and one row for each rated RTB frame
+       (``top_rate_rtb_*`` and ``top_rtb_rate_short_*``) on each build that
+       runs it. A frame row takes the geometry that the harness builds from
+       the case file, at the frame's channel count and beams per pass, and
+       the worst pass over all of the frame's events. The study fails when
+       the masked spread of a frame row exceeds 24 samples in or outside the
+       zone, or when a case cannot be modelled. The example rows are
+       reported and do not fail.
+     - ``make run-rtb-study``. With the recommended ``Z`` the example
+       reaches 28 samples at 1,540 m/s and 32 at 1,350 m/s on the large
+       build, and 28 outside the zone on the small one. With ``Z = z_f`` the
+       large build stays at 23. None of the 12 rated frame rows (11 cases,
+       ``top_rtb_rate_short_16x160`` on both builds) exceeds 24, and the
+       worst is 23 in ``top_rate_rtb_64x16_60``. ``top_rtb_spread_64x16``
+       (``Z = z_f``, no SPREAD, bit-exact) and ``top_rtb_spread_flagged``
+       (recommended ``Z``, SPREAD count as the model gives).
    * - W2
      - Sine and cosine rounded to nearest give ``sin^2 + cos^2`` above
        ``2^30`` at 2,260 of the 4,501 steering angles from 0 to 45 degrees in
