@@ -775,7 +775,16 @@ and loses the contributions beyond the window. At 30 MSPS the pass of 8
 lines fits (20 samples with the recommended ``Z``, 24 with a 3 mm zone). The
 rated points of retrospective transmit focusing must therefore limit the
 width of a pass at 60 MSPS (fewer or closer lines per pass, or a larger
-receive f-number), which this study does not settle.
+receive f-number).
+
+The study also takes every rated RTB frame of the testbench
+(``top_rate_rtb_*`` and ``top_rtb_rate_short_*``) at its own channel count,
+beams per pass and events, and fails if a masked pass of any of them spreads
+over more than 24 samples. The widest is ``top_rate_rtb_64x16_60`` at 23
+samples, and every small-build frame stays at or below 10. The design
+review's example at 64 channels (16 lines at 0.3 mm, focus 30 mm) is printed
+beside them without failing the study, because with the recommended zone it
+reaches 28 samples outside the zone.
 
 ``make run-rtb-study`` produces every figure of this section and of
 "Transmit model 3" in the focusing chapter.
