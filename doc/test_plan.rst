@@ -741,8 +741,10 @@ Cases
      - Lines off the transmit axis cross the focal zone (linear array,
        60 MSPS, ``Z`` = 3 mm, a line 0.45 mm off the focus). Bit-exact
        lines, and the model's step clamp never acts on a pair with receive
-       and transmit weight (``rtb_clamp_free``).
-     - ``top_rtb_offaxis_zone``
+       and transmit weight (``rtb_clamp_free``). Every rated RTB frame sets
+       the same key.
+     - ``top_rtb_offaxis_zone``, ``top_rate_rtb_*``,
+       ``top_rtb_rate_short_*``
    * - V2
      - Sixteen lines 0.3 mm apart in two passes, focus 30 mm at 30 MSPS.
        No SPREAD, and beams without transmit weight over whole tiles leave
