@@ -117,7 +117,15 @@ Tests
        ``top_rate_128x8_60``, ``top_rate_short_64x4_60_small``,
        ``top_rate_random_short_small``, the short dense-anchor scans
        (``top_rate_sector_short_*``, ``top_rate_apex_short_*``) and the
-       short RTB frames (``top_rtb_rate_short_*``).
+       short RTB frames (``top_rtb_rate_short_*``): the linear frames at
+       60 MSPS (``top_rtb_rate_short_64x16_60``,
+       ``top_rtb_rate_short_32x8_60_small``), the phased frames at 60 MSPS
+       (``top_rtb_rate_short_phased_64x16_60``,
+       ``top_rtb_rate_short_phased_32x8_60_small``), two events of the large
+       linear frame at 30 MSPS (``top_rtb_rate_short_128x16_30``), two events
+       of the small phased frame at 30 MSPS
+       (``top_rtb_rate_short_phased_64x8_30_small``) and the frame of 16
+       short lines on both builds (``top_rtb_rate_short_16x160``).
 
 Accuracy targets
 ----------------

@@ -20,7 +20,8 @@ COV_LONG   := top_line_16384_large top_compound_overrun_follow_large top_line_of
   top_rtb_frame_overrun_large top_line_offset16_boundary_large top_rtb_abort_frame_large \
   top_overrun_hold_pass_large top_rtb_sets_four_large top_overrun_large top_compound_abort_follow_large \
   top_envelope_3_large top_steered_45_large top_envelope_long_large top_rtb_sets_interleaved_large \
-  top_rtb_rate_short_16x160_large top_reset_mid_large top_rtb_mixed_release_large top_random_4_large \
+  top_rtb_rate_short_phased_64x16_60_large top_rtb_rate_short_16x160_large \
+  top_rtb_rate_short_128x16_30_large top_reset_mid_large top_rtb_mixed_release_large top_random_4_large \
   top_iq_compound_large top_rtb_frame_missed_large top_rtb_short_accumulate_large top_rtb_two_pass_30_large \
   top_random_3_large top_line_offset16_rf_large top_random_2_large top_rate_128x8_60_large top_random_1_large \
   top_back_to_back_large top_bus_errors_large top_abort_large \

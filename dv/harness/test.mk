@@ -111,7 +111,9 @@ RATE_CI_TESTS := top_rate_128x8_60_large top_rate_short_64x4_60_small_small \
                  top_rate_sector_short_64x16_60_large top_rate_sector_short_64x4_60_small_small \
                  top_rate_apex_short_128x8_60_large top_rate_apex_short_64x4_60_small_small \
                  top_rtb_rate_short_64x16_60_large top_rtb_rate_short_32x8_60_small_small \
-                 top_rtb_rate_short_16x160_large top_rtb_rate_short_16x160_small
+                 top_rtb_rate_short_16x160_large top_rtb_rate_short_16x160_small \
+                 top_rtb_rate_short_phased_64x16_60_large top_rtb_rate_short_phased_32x8_60_small_small \
+                 top_rtb_rate_short_128x16_30_large top_rtb_rate_short_phased_64x8_30_small_small
 TOP_TESTS     += $(filter $(RATE_CI_TESTS),$(RATE_TESTS))
 
 .PHONY: test-rate
