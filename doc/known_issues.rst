@@ -119,12 +119,22 @@ that shows it, where there is one.
      - The delays of a phantom run are not visible at the block's ports, so
        ``delay_accuracy.py`` scores the model's delays. The model's lines
        equal the RTL's bit for bit.
-   * - Large-build top cases run without bound checkers, except four
-     - Bound checkers make the simulator fall back to a far slower program.
-       Every case runs with the checkers on the small build, and
-       ``top_plane_rf``, ``top_abort``, ``top_reset_mid`` and ``top_overrun``
-       run with them on the large build. The large rated cases bind the
-       utilization monitor alone.
+   * - Large-build top cases in ``make test`` run without bound checkers,
+       except four
+     - Bound checkers make the simulator fall back to a far slower program,
+       and the large coverage build runs about fifteen times as slow as the
+       simulator's bare build. In ``make test`` only ``top_plane_rf``,
+       ``top_abort``, ``top_reset_mid`` and ``top_overrun`` bind every
+       checker on the large build, the rated cases bind the utilization
+       monitor alone and the ``drop_landing`` cases the drop monitor alone,
+       and no line, branch or cover-point coverage of the large build is
+       counted in CI. ``make coverage`` runs every large case with every
+       checker outside CI. Run on this tree before ``top_compound_inflight_held``
+       and the short phased and 30 MSPS RTB frames were added, every large
+       case passed there except the listed ``top_compound_inflight_large``,
+       and ``top_compound_inflight_held`` was run with every checker
+       separately. ``make test-top-checked-large`` runs the same cases ``make
+       with the DMA and FIFO checkers added.
    * - Envelope draws stay away from the rating bounds
      - ``top_envelope_*`` rate every drawn event by the lag formula of
        ``envelope.rst`` and keep the output bandwidth at 80 % of what back
@@ -199,7 +209,9 @@ that shows it, where there is one.
        spreads over 26 to 46 samples, past the lane window's 24, and such an
        event flags SPREAD and loses the contributions beyond the window
        (``top_rtb_spread_flagged`` checks the count against the model). The
-       rated RTB frames at 60 MSPS use passes that fit. The outer lines of an
+       rated RTB frames use passes that fit, and ``make run-rtb-study``
+       fails if one does not (widest 23 samples, ``top_rate_rtb_64x16_60``).
+       The outer lines of an
        event depart from an ideal virtual source by 1 to 6.6 wavelengths at
        5 MHz (``focusing.rst``), and what that does to a compounded image is
        measured only by the lateral width of ``make phantom-rtb``.
@@ -226,14 +238,19 @@ that shows it, where there is one.
        longer than one. Validation makes such an event INVALID. The 8-degree
        limit is the number 1063283884 (``du`` in Q30), which is about
        cos 8.0065 degrees.
-   * - No proof of the write-after-write hold (``make formal``)
-     - A SymbiYosys proof of the hold passed on an intermediate version of
-       the DMA, but on the final send queues the induction needs invariants
-       over every queue entry and did not finish in 10 minutes even at four
-       slots, so it was withdrawn. The hold is checked by the DMA checker's
-       concurrent assertions in every DMA and top-level run, and by
-       ``dma_write_after_write_*``, ``dma_partial_overlap_*`` and
-       ``top_rtb_short_accumulate``.
+   * - The write-after-write hold is proved on the send queues only (``make
+       formal``)
+     - ``dma.hold`` proves the hold by induction on the DMA's send queues
+       and hazard compare at 2 slots and 2-bit block numbers, and the same
+       proof passes at 4 slots outside ``make formal``. The slot table, the
+       event bookkeeping and the outstanding write table are free inputs
+       under rules that the rest of the DMA keeps. The DMA checker checks
+       some of those rules in simulation, but not that a slot keeps its
+       fields while allocated, is queued once, or that a new outstanding
+       write comes from the send register. The hold on compounding reads is
+       not proved. The hold and the queue invariants are also checked by the
+       DMA checker's concurrent assertions in every ``dma_*`` test and in
+       ``make test-top-checked-large``.
    * - DMA progress under a full staging pool
      - A write waits only for earlier events, so the oldest open event is
        never held, but it still needs free staging slots to deliver its
@@ -251,6 +268,21 @@ that shows it, where there is one.
        than one line per transmit, and the check would be marginal. The
        linear phantom scores 2,728 outputs, those with at least 32 channels
        and a non-zero transmit weight.
+   * - Short phased RTB frames below 98 % on the small build (``make test``)
+     - ``top_rtb_rate_short_phased_32x8_60_small`` and
+       ``top_rtb_rate_short_phased_64x8_30_small`` fail on lane utilization,
+       with every line word and status record bit-exact and no sample lost.
+       The idle cycles are channel-memory refill waits, nearly all in the
+       first tile: 50 to 81 per event at 32 x 8 (60 MSPS, 96.15 to
+       97.57 %) and 152 to 153 at 64 x 8 (30 MSPS, 96.37 and 96.39 %).
+       The rated phased frames wait 42 to 105 cycles in their first tile
+       too, but over 1,024 outputs that leaves them at 99.0 to 99.4 %. The
+       holds (1,240 and 800) follow the rule of "Start holds of the rated
+       RTB frames" below. With a hold of 1,256 the 60 MSPS frame idles for
+       no cycle, and with 864 (one tile later) neither does the 30 MSPS
+       frame, so the rule leaves too little margin for phased sectors. The
+       large build's short frames, phased at 60 MSPS and linear at 30 MSPS,
+       pass.
    * - Start holds of the rated RTB frames
      - The start holds of ``top_rate_rtb_*`` were worked out once from the
        model 3 delays of the harness's frame geometry by a script that is
@@ -301,7 +333,11 @@ that shows it, where there is one.
        ``dma_prompt_release_*`` checks that a held read leaves at most two
        cycles after its response and a burst's address at most three, and
        ``top_rtb_short_accumulate`` shows three held reads on the large
-       build. The rated accumulate case ``top_rate_32x32_60_accumulate``
+       build, and ``top_compound_inflight_held`` reaches the scenario on both
+       builds with 14 held reads (large) and 15 (small). It places short
+       accumulating events (16 outputs) behind 128-output writes and
+       accumulated writes of the same lines, each line in a 2 KiB block of
+       its own. The rated accumulate case ``top_rate_32x32_60_accumulate``
        gives 99.21 % for each event on this tree.
    * - Abort sweep cases depend on their draw
      - ``top_edge_abort_status_sweep_*`` reach their scenario (a line write
@@ -360,8 +396,8 @@ that shows it, where there is one.
        other aborted events are compared only in part, as in every abort
        case. The testbench checks that the two runs of a sweep case agree on
        every AXI output and ``irq`` until the abort, not on the APB answers.
-       The six cases run their stimulus twice and add about 20 minutes of
-       processor time to ``make test``. Whether the scenario arises depends
+       The six cases run their stimulus twice, and their twelve runs took
+       86 s of processor time in a CI rehearsal of this tree. Whether the scenario arises depends
        on the draw: with the first seed chosen (318) no line write of the
        next event waited on AW while the held response was out on the large
        build of this tree, and the first run never ended. The cases use a
