@@ -129,12 +129,13 @@ that shows it, where there is one.
        monitor alone and the ``drop_landing`` cases the drop monitor alone,
        and no line, branch or cover-point coverage of the large build is
        counted in CI. ``make coverage`` runs every large case with every
-       checker outside CI. Run on this tree before ``top_compound_inflight_held``
-       and the short phased and 30 MSPS RTB frames were added, every large
-       case passed there except the listed ``top_compound_inflight_large``,
-       and ``top_compound_inflight_held`` was run with every checker
-       separately. ``make test-top-checked-large`` runs the same cases ``make
-       with the DMA and FIFO checkers added.
+       checker outside CI. Run on this tree before
+       ``top_compound_inflight_held`` and the short phased and 30 MSPS RTB
+       frames were added, every large case passed there except the listed
+       ``top_compound_inflight_large``, and ``top_compound_inflight_held``
+       was run with every checker separately. ``make
+       test-top-checked-large`` runs the same cases with the DMA and FIFO
+       checkers added.
    * - Envelope draws stay away from the rating bounds
      - ``top_envelope_*`` rate every drawn event by the lag formula of
        ``envelope.rst`` and keep the output bandwidth at 80 % of what back
