@@ -129,11 +129,12 @@ that shows it, where there is one.
        monitor alone and the ``drop_landing`` cases the drop monitor alone,
        and no line, branch or cover-point coverage of the large build is
        counted in CI. ``make coverage`` runs every large case with every
-       checker outside CI. Run on this tree before
-       ``top_compound_inflight_held`` and the short phased and 30 MSPS RTB
-       frames were added, every large case passed there except the listed
-       ``top_compound_inflight_large``, and ``top_compound_inflight_held``
-       was run with every checker separately. ``make
+       checker outside CI. On this tree every large case passed there except
+       the listed ``top_compound_inflight_large`` (the three large cases
+       added last, ``top_compound_inflight_held`` and the short frames
+       ``top_rtb_rate_short_phased_64x16_60`` and
+       ``top_rtb_rate_short_128x16_30``, were run on that build one by
+       one). ``make
        test-top-checked-large`` runs the same cases with the DMA and FIFO
        checkers added.
    * - Envelope draws stay away from the rating bounds
