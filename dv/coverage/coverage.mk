@@ -83,9 +83,13 @@ $(foreach s,$(COV_MODEL_SOURCES),$(eval $(patsubst %.cpp,$(COV_DIR)/model/%.o,$(
 # compile time than -O1 for those files. The C++ is compiled by a recursive
 # make, which shares the job slots of make -j.
 COV_OPT    ?= -O1
+
+# An implicit net is an error here. A bind that names a signal the RTL no
+# longer has would otherwise create an undriven net, and the property on it
+# could never fail.
 COV_CHECKS  = $(DV_TOP_CHECKS) dv/checkers/dwd_cover.sv
 COV_FLAGS   = $(filter-out --build,$(subst -O2,,$(call DV_TOP_FLAGS,$(1),bare))) $(COV_CHECKS) \
-  -CFLAGS "$(call DV_DROP_DEFINE,$(COV_CHECKS))" --coverage-line --coverage-user -fno-inline
+  -CFLAGS "$(call DV_DROP_DEFINE,$(COV_CHECKS))" --coverage-line --coverage-user -fno-inline -Werror-IMPLICIT
 
 $(COV_DIR)/%/Vdwd_top: $(DV_TOP_SOURCES) $(DV_TOP_HEADERS) $(DV_TOP_RTL) $(DV_TOP_LIST) dv/sim.f \
     $(wildcard dv/checkers/*.sv) $(COV_DIR)/model/reference.a
