@@ -413,7 +413,7 @@ bind dwd_planner_virtual dwd_planner_virtual_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .promote        (promote),
-    .search_done    (searched),
+    .search_done    (searched[0]),
     .tiles          (tiles_reg),
     .next_near_tiles(next_near_tiles),
     .next_far_tiles (next_far_tiles),
