@@ -275,8 +275,8 @@ that shows it, where there is one.
        ``top_rtb_rate_short_phased_64x8_30_small`` fail on lane utilization,
        with every line word and status record bit-exact and no sample lost.
        The idle cycles are channel-memory refill waits, nearly all in the
-       first tile: 50 to 81 per event at 32 x 8 (60 MSPS, 96.15 to
-       97.57 %) and 152 to 153 at 64 x 8 (30 MSPS, 96.37 and 96.39 %).
+       first tile: 51 to 82 per event at 32 x 8 (60 MSPS, 96.15 to
+       97.57 %) and 153 and 154 at 64 x 8 (30 MSPS, 96.37 and 96.39 %).
        The rated phased frames wait 42 to 105 cycles in their first tile
        too, but over 1,024 outputs that leaves them at 99.0 to 99.4 %. The
        holds (1,240 and 800) follow the rule of "Start holds of the rated
