@@ -125,23 +125,24 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | --- | --- | --- |
 | lint, both builds | Verilator `-Wall` and slang clean, waivers with reasons in `lint/verilator.vlt` | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches | 92 runs (sequencer with model 3 validation and sets, channel memory, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes and the write-after-write hold); 84 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
-| top level against the reference model | 123 cases and eleven short rated cases, 244 runs over both builds: linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, AXI latency up to 480; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors and RTB events mixed with release events; every line word, status record, register and counter bit-exact; one short rated case below 98 % and the held-read count of `top_compound_inflight` on the large build fail as known issues | `make test` |
+| unit testbenches | 104 runs (sequencer with model 3 validation and sets, channel memory, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes, the write-after-write hold, the prompt release of held reads and bursts, and the backlog on either side of the output rule's burst term); 96 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
+| top level against the reference model | 121 cases and 14 short rated cases, 250 runs over both builds (the small build's on its coverage build with every checker, the large build's on the simulator's builds): linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, compounding reads held behind in-flight writes of the same lines on both builds, AXI latency up to 480; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors, RTB events mixed with release events, and short rated RTB frames, linear and phased at 60 and 30 MSPS, none with a step clamp on a weighted pair; every line word, status record, register and counter bit-exact; `top_rate_random_short_small` and the two short phased RTB frames of the small build below 98 %, and the held-read count of `top_compound_inflight` on the large build, fail as known issues | `make test` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
-| transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines) | `make run-rtb-study` |
+| transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines); every pass of every rated RTB frame spreads over at most 24 samples (widest 23) | `make run-rtb-study` |
 | RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
 | RF lines against exact delays and ideal interpolation | -35.2 to -44.8 dB, 7 of 8 cases meet -36 dB (phased diverging at 10 MSPS misses, see known issues), all 56 point targets within one output sample on their line | `make phantom-top` |
 | delays of the phantom cases | 99.980 % of 11.25 M counted delays exact, none off by more than one step | `make phantom-top` |
 | retrospective transmit focusing phantoms (point and speckle, a linear frame at 20 MSPS on the large build and a phased frame at 10 MSPS on the small build, focus mid-image), image lines summed over events | against the double-precision RTB sum with the same quantized delays, weights and coefficients -84.8 dB (linear) and -92.4 dB (phased); against exact model 3 delays and ideal interpolation -43.8 and -42.2 dB over outputs with at least 32 contributing channels; every point within one output sample on its line; -6 dB lateral width of a point at twice the focal depth 1.77 lines against 1.77 in the NumPy RTB image and 5.14 with one line per transmit (linear), 2.73 against 2.73 and 3.56 (phased), with zones of 2 and 4 mm (see known issues); lines bit-exact with the model | `make phantom-rtb` |
 | sum of the transmit weights against depth over the RTB phantoms, Hann window | ripple 1.025 (linear) and 1.053 (phased) in double precision, 1.007 and 1.013 with the model's weights, against the stated 1.1 | `make phantom-rtb-weights` (double precision), `make phantom-rtb` (model weights) |
-| proofs | 21 of 21 tasks: accumulator pass order, drain (with the transmit weight of the first group), drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, the retimed span converter equal to the previous one stage by stage (under five carry-save sums left unproved, see known issues), 47 covers reached; no proof of the write-after-write hold (see known issues) | `make formal` |
-| mutants | 54 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went), 13 drawn on the lines that retrospective transmit focusing added or changed, and 11 placed on the DMA fixes, the drop rule, the span converter, the planner's look-ahead and the status record's take (one of them moved with its term into the DMA's hazard module); 49 killed, 3 proved equivalent, 2 waived with their reasons. On this tree the 14 new rows and M049 and M050 were run; the other rows were last run on the release tree, where they gave these results | `make mutants` |
-| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.94 % at 64 x 4 small; 99.21 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.76 to 100 %; lines of 1,032 outputs 99.18 % large and 99.42 % small; short events back to back and random lengths 99.54 to 100 %; below target: one event with a last tile of 2-output blocks 96.76 % (small) and one 72-output event right behind another at 256 x 8 76.49 % (see known issues); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, 99.96 to 100 % linear and 99.01 to 99.38 % phased at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small (the phased waits are channel-memory refills, mostly in the first tile); no sample lost in any rated event. All 46 rated cases were run on this tree one target at a time: 44 pass and the two listed misses fail | `make test-rate` |
+| proofs | 23 of 23 tasks: accumulator pass order, drain (with the transmit weight of the first group), drain bound and forwarding by induction, tracker answers on a freely chosen lane and landed count by induction, the retimed span converter equal to the previous one stage by stage (under five carry-save sums left unproved, see known issues), the DMA's write-after-write hold on its send queues by induction at two slots (under rules that the rest of the DMA keeps, see known issues), 50 covers reached | `make formal` |
+| mutants | 54 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went), 13 drawn on the lines that retrospective transmit focusing added or changed, and 11 placed on the DMA fixes, the drop rule, the span converter, the planner's look-ahead and the status record's take (one of them moved with its term into the DMA's hazard module); 49 killed, 3 proved equivalent, 2 waived with their reasons, every row run on this tree | `make mutants` |
+| lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.94 % at 64 x 4 small; 99.21 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.76 to 100 %; lines of 1,032 outputs 99.18 % large and 99.42 % small; short events back to back and random lengths 99.54 to 100 %; below target: one event with a last tile of 2-output blocks 96.76 % (small) and one 72-output event right behind another at 256 x 8 76.49 % (see known issues); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, 99.96 to 100 % linear and 99.01 to 99.38 % phased at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small (the phased waits are channel-memory refills, mostly in the first tile); no step clamp on a weighted pair of any rated RTB frame; no sample lost in any rated event. The 46 rated runs that `make test-rate` held before the four newest short RTB frames were run on this tree one target at a time: 44 pass and the two listed misses fail. Those four were run by their own targets: phased 64 x 16 at 60 MSPS and linear 128 x 16 at 30 MSPS large reach 100 % and 99.92 %, phased 32 x 8 at 60 MSPS and 64 x 8 at 30 MSPS small 96.15 to 97.57 % (refill waits in the first tile, see known issues) | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
 | timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; units that transmit focusing did not change keep their release-tree figures) | `make synth-units` |
 | timing, whole block | +10.7 ps small (flat, 1.99 M cells, worst path in the IQ demodulator); large misses by 25 ps in the whole-top estimate (flat, 4.96 M cells, from the DMA's slot information into a send queue of the write-after-write hold; worst module estimate +0.1 ps), after two attempts, see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
 | layout, small build | every unit of the current tree in one run, 27 units and submodules (the apodization stepper at four pairs), with each unit's internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf` and `top_rtb_unit_weight` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
-| line and branch coverage, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, in CI (release tree; the rehearsal of this tree had not reached its coverage report when the session ended, and the new cover points were seen hit on the small build case by case) | `make test` (`make coverage`) |
+| line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.3 % of branches, every cover point reached, in CI | `make test` |
+| line and branch coverage of both builds, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, every large case with every checker bound | `make coverage` |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
