@@ -156,6 +156,7 @@ public:
 
     int run();
     bool probe();
+    void record_ports(FILE *file) { ports_ = file; }
 
 private:
     // Clocking
@@ -320,6 +321,10 @@ private:
     int held_reads_ = 0;
     uint64_t statuses_seen_ = 0;
     uint64_t last_status_cycle_ = 0;
+
+    // Port record: what the block puts out, in order, without cycles
+    FILE *ports_ = nullptr;
+    bool ports_irq_ = false;
 
     // Sampled DUT outputs of the current cycle
     struct {
@@ -698,7 +703,21 @@ void Bench::tick() {
         apb_done_at_ = cycle_;
         apb_rdata_ = out_.prdata;
         apb_err_ = out_.pslverr;
+        if (ports_ && apb_pwrite_)
+            std::fprintf(ports_, "apb %05x write %d\n", apb_paddr_, int(out_.pslverr));
+        else if (ports_)
+            std::fprintf(ports_, "apb %05x %08x %d\n", apb_paddr_, out_.prdata, int(out_.pslverr));
     }
+
+    // The start state is random until reset, so irq is recorded only out of reset, from low
+    if (ports_ && !rst_ && out_.irq != ports_irq_) {
+        ports_irq_ = out_.irq;
+        std::fprintf(ports_, "irq %d\n", int(out_.irq));
+    }
+    if (ports_ && aw_taken)
+        std::fprintf(ports_, "aw %010" PRIx64 " %d\n", out_.awaddr, out_.awlen + 1);
+    if (ports_ && ar_taken)
+        std::fprintf(ports_, "ar %010" PRIx64 " %d\n", out_.araddr, out_.arlen + 1);
 
     // Simulation time counts cycles, so assertion messages give the cycle
     context_->timeInc(1);
@@ -747,6 +766,12 @@ void Bench::tick() {
             error("write data beat with no write address presented");
         } else {
             WriteBurst &burst = writes_[index];
+            if (ports_) {
+                std::fprintf(ports_, "w %010" PRIx64 " ", burst.address + 16ull * burst.data.size());
+                for (int byte = 15; byte >= 0; --byte)
+                    std::fprintf(ports_, "%02x", out_.wdata[byte]);
+                std::fprintf(ports_, " %04x\n", out_.wstrb);
+            }
             burst.data.push_back(out_.wdata);
             burst.strobes.push_back(out_.wstrb);
             const bool last = int(burst.data.size()) == burst.beats;
@@ -2228,7 +2253,7 @@ int Bench::run() {
 }  // namespace
 
 int main(int argc, char **argv) {
-    std::string case_path, coverage, phantom_dir;
+    std::string case_path, coverage, phantom_dir, ports_path;
     long long seed_override = -1, state_seed = -1;
     for (int i = 1; i < argc; ++i) {
         const std::string arg = argv[i];
@@ -2242,11 +2267,22 @@ int main(int argc, char **argv) {
             state_seed = std::atoll(argv[++i]);
         else if (arg == "--phantom" && i + 1 < argc)
             phantom_dir = argv[++i];
+        else if (arg == "--ports" && i + 1 < argc)
+            ports_path = argv[++i];
     }
     if (case_path.empty() == phantom_dir.empty()) {
-        std::fprintf(stderr, "usage: %s --case FILE | --phantom DIR [--seed N] [--state-seed N] [--coverage FILE]\n",
+        std::fprintf(stderr,
+                     "usage: %s --case FILE | --phantom DIR [--seed N] [--state-seed N] [--coverage FILE] [--ports FILE]\n",
                      argv[0]);
         return 2;
+    }
+    std::unique_ptr<FILE, int (*)(FILE *)> ports(nullptr, std::fclose);
+    if (!ports_path.empty()) {
+        ports.reset(std::fopen(ports_path.c_str(), "w"));
+        if (!ports) {
+            std::fprintf(stderr, "cannot write %s\n", ports_path.c_str());
+            return 2;
+        }
     }
     Build build;
     build.lanes = DWD_LANES;
@@ -2260,6 +2296,7 @@ int main(int argc, char **argv) {
             return 2;
         }
         Bench bench(scenario, coverage, state_seed, argc, argv);
+        bench.record_ports(ports.get());
         return bench.run();
     }
 
@@ -2303,5 +2340,6 @@ int main(int argc, char **argv) {
             return 1;
     }
     Bench bench(scenario, coverage, state_seed, argc, argv, sweep ? &probe : nullptr);
+    bench.record_ports(ports.get());
     return bench.run();
 }
