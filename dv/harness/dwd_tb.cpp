@@ -156,7 +156,7 @@ public:
 
     int run();
     bool probe();
-    void record_ports(FILE *file) { ports_ = file; }
+    void record_ports(FILE *file);
 
 private:
     // Clocking
@@ -325,6 +325,7 @@ private:
     // Port record: what the block puts out, in order, without cycles
     FILE *ports_ = nullptr;
     bool ports_irq_ = false;
+    bool polling_ = false;                    // APB reads until no event is live, as many as timing takes
 
     // Sampled DUT outputs of the current cycle
     struct {
@@ -359,6 +360,17 @@ Txn &Bench::log(Op op, uint64_t address, uint32_t data) {
     txn.data = data;
     log_.push_back(txn);
     return log_.back();
+}
+
+// Lines first, because the order of writes is kept only within a line
+void Bench::record_ports(FILE *file) {
+    ports_ = file;
+    if (!ports_)
+        return;
+    for (const EventPlan &plan : sc_.events)
+        for (const auto &beam : plan.beams)
+            std::fprintf(ports_, "line %010" PRIx64 " %" PRIu64 "\n", beam[5] | (uint64_t(beam[6] & 0xFF) << 32),
+                         line_length(plan));
 }
 
 // Allowed write bytes: every line of the scenario and the status words of every slot
@@ -706,7 +718,8 @@ void Bench::tick() {
         if (ports_ && apb_pwrite_)
             std::fprintf(ports_, "apb %05x write %d\n", apb_paddr_, int(out_.pslverr));
         else if (ports_)
-            std::fprintf(ports_, "apb %05x %08x %d\n", apb_paddr_, out_.prdata, int(out_.pslverr));
+            std::fprintf(ports_, "%s %05x %08x %d\n", polling_ ? "poll" : "apb", apb_paddr_, out_.prdata,
+                         int(out_.pslverr));
     }
 
     // The start state is random until reset, so irq is recorded only out of reset, from low
@@ -714,10 +727,13 @@ void Bench::tick() {
         ports_irq_ = out_.irq;
         std::fprintf(ports_, "irq %d\n", int(out_.irq));
     }
-    if (ports_ && aw_taken)
+    // Lines and the ring have records of their own, because their order between each other depends on timing
+    if (ports_ && aw_taken && !status_address(out_.awaddr))
         std::fprintf(ports_, "aw %010" PRIx64 " %d\n", out_.awaddr, out_.awlen + 1);
-    if (ports_ && ar_taken)
-        std::fprintf(ports_, "ar %010" PRIx64 " %d\n", out_.araddr, out_.arlen + 1);
+    if (ports_ && ar_taken) {
+        const bool ring = out_.araddr >= sc_.ring_base && out_.araddr < sc_.ring_base + 2048ull * sc_.ring_size;
+        std::fprintf(ports_, "%s %010" PRIx64 " %d\n", ring ? "fetch" : "ar", out_.araddr, out_.arlen + 1);
+    }
 
     // Simulation time counts cycles, so assertion messages give the cycle
     context_->timeInc(1);
@@ -767,7 +783,8 @@ void Bench::tick() {
         } else {
             WriteBurst &burst = writes_[index];
             if (ports_) {
-                std::fprintf(ports_, "w %010" PRIx64 " ", burst.address + 16ull * burst.data.size());
+                std::fprintf(ports_, "%s %010" PRIx64 " ", status_address(burst.address) ? "status" : "w",
+                             burst.address + 16ull * burst.data.size());
                 for (int byte = 15; byte >= 0; --byte)
                     std::fprintf(ports_, "%02x", out_.wdata[byte]);
                 std::fprintf(ports_, " %04x\n", out_.wstrb);
@@ -1319,6 +1336,9 @@ void Bench::fire(bool at_slot) {
     txn.group = groups_this_time_ + 0;
     log_.push_back(txn);
     last_fire_sample_ = txn.sample_time;
+    // A fire is input, but its sample time tells whether two runs had the same stimulus
+    if (ports_)
+        std::fprintf(ports_, "fire %" PRIu64 " %d\n", txn.sample_time, txn.group);
     tick();
 }
 
@@ -1864,8 +1884,10 @@ void Bench::program(bool with_reset_fault) {
             // Start again as soon as no event is live, so the next event follows at once
             if (sc_.abort_fast) {
                 waiting_for_ = "no live event after the abort";
+                polling_ = true;
                 while ((apb_read(reg::kStatus) >> 2) & 7)
                     wait_cycles(uint64_t(sc_.abort_poll));
+                polling_ = false;
                 event = int(statuses_seen_);
 
                 // A fire while the first fetch is held at the bus goes into debt, and that
@@ -2231,6 +2253,16 @@ int Bench::run() {
     compare(results, !hung);
     if (!sc_.phantom_dir.empty())
         write_lines();
+
+    // What the model leaves open, because an aborted or overrun event stops where timing puts it
+    if (ports_) {
+        for (const auto &item : results.lines)
+            if (!item.second.defined)
+                std::fprintf(ports_, "open line %010" PRIx64 " %u\n", item.second.address, item.second.bytes);
+        for (size_t i = 0; i < results.statuses.size(); ++i)
+            if (results.statuses[i].word[0] & (kAborted | kOverrun))
+                std::fprintf(ports_, "open status %zu\n", i);
+    }
 
     for (const EventReport &event : results.events)
         std::printf("event slot %d: flags 0x%03x, captured %d, fire %u, spread %u, %s\n", event.ring_index, event.flags,
