@@ -218,3 +218,52 @@ phantom-rtb: $(DV_PHANTOM_BINARY_large)/Vdwd_top $(DV_PHANTOM_BINARY_small)/Vdwd
 
 phantom-rtb-weights:
 	python3 dv/scripts/rtb_weights.py $(DV_PHANTOM_RTB)
+
+# Release comparison: every top-level case of make test that leaves
+# retrospective transmit focusing off runs on this tree's RTL and on the
+# release RTL with the same testbench, and the outputs at the block's ports
+# must match channel by channel. Only the release run is expected to fail its
+# model check.
+RELEASE_REF    ?= 6c31664
+RELCMP_DIR     := $(BUILD_DIR)/release_compare
+RELCMP_RTL     := $(RELCMP_DIR)/source/rtl
+RELCMP_KEYS    := focus|zone|tx_slope|lines_per_event|focal_width|line_spacing|line_angle|spacing_growth|per_beam|\
+                  beam_modes|set|index|tx_window|tx_window1|rtb_frame|rtb_lines|rtb_step|rtb_frames
+RELCMP_FEATURE := $(shell grep -lE '^[[:space:]]*((large|small)\.)?(e[0-9]+\.)?($(RELCMP_KEYS))[[:space:]]*=' \
+                    $(DV_TOP_CASES) $(DV_RATE_CASES) /dev/null 2>/dev/null) $(wildcard dv/tests/cases/top_rtb_*.case)
+RELCMP_DROP    := $(shell grep -lE '^[[:space:]]*((large|small)\.)?drop_landing[[:space:]]*=' \
+                    $(DV_TOP_CASES) /dev/null 2>/dev/null)
+RELCMP_CASES_large = $(filter-out $(RELCMP_FEATURE),$(DV_TOP_large) \
+                       $(filter $(patsubst %_large,dv/tests/cases/%.case,$(RATE_CI_TESTS)),$(DV_RATE_large)))
+RELCMP_CASES_small = $(filter-out $(RELCMP_FEATURE),$(DV_TOP_small) \
+                       $(filter $(patsubst %_small,dv/tests/cases/%.case,$(RATE_CI_TESTS)),$(DV_RATE_small)))
+RELCMP_PAIRS   = $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(RELCMP_CASES_$(b))))
+RELCMP_BINARY  = $(2)/$(1)$(if $(filter $(3),$(RELCMP_DROP)),-drop,-bare)/Vdwd_top
+RELCMP_BINARIES = $(foreach b,$(BUILDS),$(call RELCMP_BINARY,$(b),$(1),) $(if $(filter $(RELCMP_DROP),\
+                    $(RELCMP_CASES_$(b))),$(call RELCMP_BINARY,$(b),$(1),$(firstword $(RELCMP_DROP)))))
+
+# One run per case, build and RTL, whatever the model check says
+define RELCMP_RUN
+.PHONY: relcmp-$(4)-$(1)_$(2)
+relcmp-$(4)-$(1)_$(2):
+	@mkdir -p $(RELCMP_DIR)/$(4)
+	@rm -f $(RELCMP_DIR)/$(4)/$(1)_$(2).*
+	@echo "run $(4) $(1)_$(2)"
+	@cd $(dir $(call RELCMP_BINARY,$(2),$(3),dv/tests/cases/$(1).case)) && \
+	  ./Vdwd_top --case $(abspath dv/tests/cases/$(1).case) --ports $(abspath $(RELCMP_DIR)/$(4)/$(1)_$(2).ports) \
+	  > $(abspath $(RELCMP_DIR)/$(4)/$(1)_$(2).log) 2>&1; echo $$$$? > $(abspath $(RELCMP_DIR)/$(4)/$(1)_$(2).rc)
+endef
+$(foreach b,$(BUILDS),$(foreach c,$(RELCMP_CASES_$(b)),\
+  $(eval $(call RELCMP_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b),$(DV_TOP_DIR),current)) \
+  $(eval $(call RELCMP_RUN,$(patsubst dv/tests/cases/%.case,%,$(c)),$(b),$(RELCMP_DIR)/dv_top,release))))
+
+.PHONY: release-compare
+release-compare:
+	@mkdir -p $(dir $(RELCMP_RTL))
+	@ref=$$(git rev-parse --verify $(RELEASE_REF)^{commit}) && if [ "$$(cat $(RELCMP_RTL).ref 2>/dev/null)" != "$$ref" ]; then \
+	  rm -rf $(RELCMP_RTL) && git archive $$ref rtl | tar -x -C $(dir $(RELCMP_RTL)) && echo $$ref > $(RELCMP_RTL).ref; fi
+	$(MAKE) --no-print-directory RTL_DIR=$(RELCMP_RTL) DV_TOP_DIR=$(RELCMP_DIR)/dv_top \
+	  $(call RELCMP_BINARIES,$(RELCMP_DIR)/dv_top)
+	$(MAKE) --no-print-directory $(call RELCMP_BINARIES,$(DV_TOP_DIR))
+	-@$(MAKE) -k --no-print-directory $(foreach p,$(RELCMP_PAIRS),relcmp-current-$(p) relcmp-release-$(p))
+	python3 dv/scripts/release_compare.py $(RELCMP_DIR) $(RELCMP_PAIRS)
