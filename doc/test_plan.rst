@@ -690,6 +690,21 @@ small build ``top_random_1``, ``top_compound_broken`` and
 ``top_iq_decimation`` print the same log with the model of this feature as
 with the model of release 1.0.
 
+``make release-compare`` checks this at the block's ports. It runs every
+top-level case of ``make test`` that gives none of these keys, on each build
+the case names, on this tree's RTL and on the RTL of release 1.0 with its
+maintenance fixes (``RELEASE_REF``), and compares the ``--ports`` records of
+the two runs (``dv/README.rst``). It fails on any difference that
+``dv/scripts/release_compare.py`` does not list with its reason, sets aside
+what the model leaves open for ABORTED and OVERRUN events, and compares two
+runs only up to the first fire that the testbench, timing it against the
+block's progress, placed on different samples. Of the 206 pairs of runs (109
+cases, 100 on the large build and 106 on the small one), 161 differed only in
+the ID register's minor version, 4 also in open records, and 41 were compared
+only up to such a fire (``top_apb`` on both builds up to its first fire).
+None differed otherwise, and every release run failed its model check only
+on the ID register and, in ``top_apb``, on the transmit window table.
+
 Checks
 ~~~~~~
 
