@@ -221,9 +221,10 @@ phantom-rtb-weights:
 
 # Release comparison: every top-level case of make test that leaves
 # retrospective transmit focusing off runs on this tree's RTL and on the
-# release RTL with the same testbench, and the outputs at the block's ports
-# must match channel by channel. Only the release run is expected to fail its
-# model check.
+# release RTL with the same testbench, and release_compare.py compares the
+# port records of the two runs. Only the release run is expected to fail its
+# model check. Cases with drop_landing run with the drop monitor bound,
+# because the testbench refuses them without it.
 RELEASE_REF    ?= 6c31664
 RELCMP_DIR     := $(BUILD_DIR)/release_compare
 RELCMP_RTL     := $(RELCMP_DIR)/source/rtl
