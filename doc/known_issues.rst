@@ -137,6 +137,18 @@ that shows it, where there is one.
        one). ``make
        test-top-checked-large`` runs the same cases with the DMA and FIFO
        checkers added.
+   * - The release comparison covers 41 of 206 runs only in part (``make
+       release-compare``)
+     - The testbench times some fires against the block's progress. This
+       tree's RTL has other cycle timing than the release (two more drain
+       cycles per event, among others), and the random back pressure then
+       draws differently, so in 41 runs a fire falls on another sample and
+       from there the two runs capture different data. Those runs are
+       compared only up to that fire, which for ``top_apb`` is its first.
+       Lines and status records of ABORTED and OVERRUN events, and the
+       STATUS reads after an abort that wait for no live event, depend on
+       timing and are not compared. A testbench option that replays one
+       run's fires in the other would close most of this.
    * - Envelope draws stay away from the rating bounds
      - ``top_envelope_*`` rate every drawn event by the lag formula of
        ``envelope.rst`` and keep the output bandwidth at 80 % of what back
