@@ -109,7 +109,8 @@ known issues).
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` and `make phantom-rtb` (phantom data through the
 testbench, scored against the accuracy targets), `make phantom-rtb-weights`,
-`make run-rtb-study`, `make coverage-report`,
+`make run-rtb-study`, `make release-compare` (the cases without the new feature
+on this tree's RTL and on the release RTL, port records compared), `make coverage`, `make coverage-report`,
 `make test-top-checked-large`, `make test-rate-sweep` (the named rated points
 at lines of 64 to 768 outputs), `make synth`, `make synth-units`, `make pnr`,
 `make pnr-units` and the gate-level tests `make gate-reset gate-top`.
