@@ -16,6 +16,8 @@ checkers/dwd_drain_weight_checker.sv
 checkers/dwd_tracker_properties.sv
 checkers/dwd_iq_demod_checker.sv
 checkers/dwd_axi_master_checker.sv
+checkers/dwd_dma_checker.sv
+checkers/dwd_fifo_checker.sv
 checkers/dwd_top_checker.sv
 checkers/dwd_perf_monitor.sv
 checkers/dwd_planner_perf_monitor.sv

@@ -136,11 +136,9 @@ test-rate-sweep: $(foreach b,$(BUILDS),$(call DV_RATE_BINARY,,$(b))/Vdwd_top)
 	  $(RATE_SWEEP_POINTS) 2>&1; echo $$? > $(BUILD_DIR)/rate_sweep.rc; } | tee $(BUILD_DIR)/rate_sweep.txt
 	@exit $$(cat $(BUILD_DIR)/rate_sweep.rc)
 
-# Every large-build case of make test with every checker bound, the DMA and
-# FIFO checkers of the DMA testbench included. It takes hours, so it runs
-# outside CI.
-DV_CHECKED_EXTRA      := dv/checkers/dwd_dma_checker.sv dv/checkers/dwd_fifo_checker.sv
-DV_TOP_BOUND_checked   = $(DV_TOP_CHECKS) $(DV_CHECKED_EXTRA)
+# Every large-build case of make test with every checker bound. It takes
+# hours, so it runs outside CI.
+DV_TOP_BOUND_checked   = $(DV_TOP_CHECKS)
 DV_CHECKED_BINARY     := $(DV_TOP_DIR)/large-checked
 DV_CHECKED_ALL        := $(patsubst dv/tests/cases/%.case,%,$(DV_TOP_large)) \
                          $(patsubst %_large,%,$(filter %_large,$(RATE_CI_TESTS)))
