@@ -526,8 +526,8 @@ are in ``known_issues.rst``.
        once every burst has left the send register.
      - A DMA checker assertion that an event completes with no burst of it
        waiting, which failed in ``dma_send_hazard_*`` before the fix, and
-       every DMA testbench run since. The top level binds the DMA checker
-       only in ``make test-top-checked-large``.
+       every DMA testbench run since, and every top-level run that binds every
+       checker (the small build's runs of ``make test``).
 
 Retrospective transmit focusing
 -------------------------------

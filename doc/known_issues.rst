@@ -135,8 +135,8 @@ that shows it, where there is one.
        ``top_rtb_rate_short_phased_64x16_60`` and
        ``top_rtb_rate_short_128x16_30``, were run on that build one by
        one). ``make
-       test-top-checked-large`` runs the same cases with the DMA and FIFO
-       checkers added.
+       test-top-checked-large`` runs the same cases on the simulator's build
+       with every checker.
    * - The release comparison covers 41 of 206 runs only in part (``make
        release-compare``)
      - The testbench times some fires against the block's progress. This
@@ -263,8 +263,9 @@ that shows it, where there is one.
        fields while allocated, is queued once, or that a new outstanding
        write comes from the send register. The hold on compounding reads is
        not proved. The hold and the queue invariants are also checked by the
-       DMA checker's concurrent assertions in every ``dma_*`` test and in
-       ``make test-top-checked-large``.
+       DMA checker's concurrent assertions in every ``dma_*`` test, in the
+       small build's top-level runs of ``make test`` and in the large
+       build's runs with every checker.
    * - DMA progress under a full staging pool
      - A write waits only for earlier events, so the oldest open event is
        never held, but it still needs free staging slots to deliver its
