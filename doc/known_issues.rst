@@ -130,11 +130,7 @@ that shows it, where there is one.
        and no line, branch or cover-point coverage of the large build is
        counted in CI. ``make coverage`` runs every large case with every
        checker outside CI. On this tree every large case passed there except
-       the listed ``top_compound_inflight_large`` (the three large cases
-       added last, ``top_compound_inflight_held`` and the short frames
-       ``top_rtb_rate_short_phased_64x16_60`` and
-       ``top_rtb_rate_short_128x16_30``, were run on that build one by
-       one). ``make
+       the listed ``top_compound_inflight_large``. ``make
        test-top-checked-large`` runs the same cases on the simulator's build
        with every checker.
    * - The release comparison covers 41 of 206 runs only in part (``make

@@ -145,6 +145,6 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | layout, small build | every unit of the current tree in one run, 27 units and submodules (the apodization stepper at four pairs), with each unit's internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf` and `top_rtb_unit_weight` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
 | line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.3 % of branches, every cover point reached, in CI | `make test` |
-| line and branch coverage of both builds, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, every large case with every checker bound | `make coverage` |
+| line and branch coverage of both builds, target 90 % | large 99.8 % of lines and 99.4 % of branches, small 99.8 % and 99.3 %, both builds together 99.8 % and 99.5 % (the generated sine table included), every cover point reached on both builds, every large case with every checker bound (250 runs, 246 pass and the 4 listed known failures fail; 17 minutes on 6 cores, 5,798 s of processor time) | `make coverage` |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
