@@ -78,26 +78,6 @@ that shows it, where there is one.
        ``dwd_dma`` large (+7.7), ``dwd_seq`` large (+8.7) and ``dwd_apod``
        small (+8.7), and ``dwd_ingest`` (+1.8 and +0.4, release tree
        figures), in ``syn/README.rst``.
-   * - CI run time above half an hour (``.ci/run``)
-     - With the cases of retrospective transmit focusing a rehearsal of
-       ``.ci/run`` on this tree was still in the last few runs of ``make
-       test`` after 44 minutes (beside other jobs) and did not reach ``make
-       formal`` and ``make mutants`` before the session ended, so no full
-       CI time of this tree was measured. On the release tree, on a clean
-       clone with an empty home folder, ``.ci/run`` took 42.4
-       minutes on 8 cores (lint and elaboration 100 s, ``make test`` 1,765 s,
-       ``make formal`` 254 s, ``make mutants`` 427 s), against an aim of
-       about 30. ``make test`` is bound by its total work, about 13,900
-       processor seconds before the abort sweep, not by one long chain, so
-       the three shortened cases, the single make call that keeps every job
-       slot busy and four formal tasks at once saved little, and the six
-       abort sweep cases, which run their stimulus twice, added about 20
-       processor minutes. About 40 % of the top-level simulation is the
-       loading of both banks of every table over APB with random idle
-       cycles between accesses. Loading the tables without those gaps, while
-       keeping them for the other accesses, would save about 3 minutes of
-       wall time and was not done. On a two-core machine ``make test`` alone
-       would take about two hours, past the limit of a CI run.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the few cycles between

@@ -88,23 +88,25 @@ make lint elab test formal mutants
 This is what CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang
 on both builds, and `make elab` has synthesis read the whole design and refuse
 latches, loops and undriven or multiply driven nets. `make test` runs the unit
-testbenches, then the top-level harness against the reference model on both
-builds with seven short rated cases. The top-level cases run on one Verilator
-build per configuration, with every checker bound and with line, branch and
-cover-point coverage, and `make test` fails when lines or branches of either
-build fall below 90 %, a cover point of `dv/coverage/cover_points.txt` is
-missed, or a run or its data is missing (`make coverage` runs that part alone,
-see `dv/README.rst`). `make formal` runs the proofs (see
-`dv/formal/README.rst`), and `make mutants` applies the deliberate test bugs of
-`dv/mutants/mutants.tsv` one by one and runs each against its test. On the
-release tree CI took 42.4 minutes on 8 cores on a clean clone with an empty
-home folder (`make test` 29.4 of them). A rehearsal on this tree, which adds
-the cases of retrospective transmit focusing, had lint and elaboration pass
-in 84 s and was still in the last few runs of `make test` after 44 minutes,
-with only the known failures, when the session ended. It ran beside other
-jobs, and its `make formal` and `make mutants` steps did not run; `make
-formal` and the new mutant rows were run separately on the same RTL (see the
-known issues).
+testbenches and the top-level harness against the reference model on both
+builds in one make call, with the short rated cases of `RATE_CI_TESTS`. The
+small build's cases run on its Verilator coverage build with every checker
+bound and with line, branch and cover-point coverage, and `make test` fails
+when its lines or branches fall below 90 %, a cover point of
+`dv/coverage/cover_points.txt` is missed, or a run or its data is missing.
+The large build's cases run on the simulator's faster builds, with every
+checker in four cases, the utilization monitor in the rated cases and the
+drop monitor where a case states where its drops land. `make coverage` runs
+both builds on their coverage builds with every checker (see
+`dv/README.rst`). `make formal` runs the proofs (see `dv/formal/README.rst`),
+and `make mutants` applies the deliberate test bugs of
+`dv/mutants/mutants.tsv` one by one and runs each against its tests.
+On this tree `.ci/run` passed on a clean clone with an empty home folder in
+13.1 minutes on 8 cores (lint and elaboration 62 s, `make test` 449 s, `make
+formal` 112 s, `make mutants` 161 s) and in 32.4 minutes pinned to 2 cores
+(52, 1,382, 163 and 346 s), with about 3,800 to 4,500 s of processor time:
+392 tests, 380 pass and the 12 known failures fail, 23 of 23 proofs and 54
+mutant rows as in the table below.
 
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` and `make phantom-rtb` (phantom data through the
