@@ -53,22 +53,101 @@ def read_info(path, rtl):
     return lines, branches
 
 
-def read_exclusions(path):
-    """Exclusions as (file, first line, last line, reason)."""
+def read_exclusions(path, problems):
+    """Exclusion rules that can be read, each with the source text of its first
+    and last line. The others are reported and left out."""
     rules = []
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
+    current = None
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
         if not text or text.startswith("#"):
+            continue
+        where = f"{path}:{number}"
+        if raw[0].isspace():
+            match = re.match(r"(\d+):(.*)$", text)
+            if current is None:
+                problems.append(f"{where}: source text '{text}' belongs to no exclusion")
+            elif current == "unread":
+                pass
+            elif not match:
+                problems.append(f"{where}: cannot parse source text '{text}' of exclusion {current['rule']}")
+                current["broken"] = True
+            else:
+                line = int(match.group(1))
+                if line not in (current["first"], current["last"]):
+                    problems.append(f"{where}: exclusion {current['rule']} holds text for line {line},"
+                                    f" which is neither its first nor its last line")
+                    current["broken"] = True
+                elif line in current["text"]:
+                    problems.append(f"{where}: exclusion {current['rule']} holds two texts for line {line}")
+                    current["broken"] = True
+                else:
+                    current["text"][line] = match.group(2).strip()
             continue
         match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
         if not match:
-            raise SystemExit(f"{path}:{number}: cannot parse exclusion '{text}'")
+            problems.append(f"{where}: cannot parse exclusion '{text}'")
+            current = "unread"
+            continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
+        rule = f"{match.group(1)}:{first}" + (f"-{last}" if last != first else "")
+        current = {"rule": rule, "where": where, "file": match.group(1), "first": first, "last": last,
+                   "reason": match.group(4), "text": {}, "broken": False}
+        rules.append(current)
+        if last < first:
+            problems.append(f"{where}: exclusion {rule} ends before it starts")
+            current["broken"] = True
         if len(match.group(4).split()) < 4:
-            raise SystemExit(f"{path}:{number}: exclusion without a written reason")
-        rules.append((match.group(1), first, last, match.group(4)))
-    return rules
+            problems.append(f"{where}: exclusion {rule} without a written reason")
+            current["broken"] = True
+    read = []
+    for rule in rules:
+        missing = [line for line in sorted({rule["first"], rule["last"]}) if line not in rule["text"]]
+        if missing:
+            problems.append(f"{rule['where']}: exclusion {rule['rule']} gives no source text for line "
+                            + " or ".join(str(line) for line in missing))
+        elif not rule["broken"]:
+            read.append(rule)
+    return read
+
+
+def check_exclusions(rules, rtl, list_path, problems):
+    """Rules whose first and last lines still hold the source text they give.
+    An edit above an excluded line moves it, and a rule by number alone would
+    then exclude the code that took its place."""
+    current = []
+    for rule in rules:
+        sources = sorted(name for name in rtl if name == rule["file"] or name.endswith("/" + rule["file"]))
+        if len(sources) != 1:
+            problems.append(f"{rule['where']}: exclusion {rule['rule']} names "
+                            + ("no file" if not sources else "more than one file") + f" of {list_path}")
+            continue
+        source = Path(sources[0])
+        if not source.is_file():
+            problems.append(f"{rule['where']}: exclusion {rule['rule']} names {source}, which is missing")
+            continue
+        lines = [line.strip() for line in source.read_text(errors="replace").splitlines()]
+        stale = False
+        for line, text in sorted(rule["text"].items()):
+            if line > len(lines):
+                problems.append(f"{rule['where']}: exclusion {rule['rule']}: line {line} is past the end of"
+                                f" {source} ({len(lines)} lines), the rule expects '{text}'")
+                stale = True
+            elif lines[line - 1] != text:
+                places = [str(index + 1) for index, held in enumerate(lines) if held == text]
+                if not places:
+                    found = "found nowhere in the file"
+                elif len(places) <= 3:
+                    found = "found at line " + ", ".join(places)
+                else:
+                    found = f"found {len(places)} times in the file"
+                problems.append(f"{rule['where']}: exclusion {rule['rule']}: line {line} now holds"
+                                f" '{lines[line - 1]}', the rule expects '{text}' ({found})")
+                stale = True
+        if not stale:
+            current.append(rule)
+    return current
 
 
 def read_points(path):
@@ -133,8 +212,9 @@ class Exclusions:
         self.used = [0] * len(rules)
 
     def excluded(self, source, number):
-        for index, (name, first, last, _) in enumerate(self.rules):
-            if (source == name or source.endswith("/" + name)) and first <= number <= last:
+        for index, rule in enumerate(self.rules):
+            name = rule["file"]
+            if (source == name or source.endswith("/" + name)) and rule["first"] <= number <= rule["last"]:
                 self.used[index] += 1
                 return True
         return False
@@ -281,7 +361,10 @@ def main():
                 problems.append(f"{merged_dat} is older than the runs of the {build} build")
 
     rtl = read_list(args.rtl_list)
-    exclusions = Exclusions(read_exclusions(args.exclusions))
+    rules = read_exclusions(args.exclusions, problems) if args.exclusions.exists() else []
+    if not args.exclusions.exists():
+        problems.append(f"missing {args.exclusions}")
+    exclusions = Exclusions(check_exclusions(rules, rtl, args.rtl_list, problems))
 
     # Figures per build and over both
     sets = {build: figures(args.dir / build, rtl, problems, build) for build in builds}
@@ -300,10 +383,10 @@ def main():
         hit_lines, all_lines, hit_branches, all_branches = totals(*data)
         print(f"{label:<10} {hit_lines:>6}/{all_lines:<6} {percent(hit_lines, all_lines):5.1f}"
               f" {hit_branches:>6}/{all_branches:<6} {percent(hit_branches, all_branches):5.1f}")
-    for index, (name, first, last, _) in enumerate(exclusions.rules):
+    for index, rule in enumerate(exclusions.rules):
         if not exclusions.used[index]:
-            problems.append(f"exclusion {name}:{first}-{last} matches no coverage point")
-    print(f"{len(exclusions.rules)} exclusions")
+            problems.append(f"{rule['where']}: exclusion {rule['rule']} matches no coverage point")
+    print(f"{len(exclusions.rules)} exclusions applied")
 
     # Each build and the union must reach the target
     below = {"line": [], "branch": []}
