@@ -4,29 +4,26 @@ SYN_BUILD ?= large
 SYN_TOP   ?= $(TOP)
 SYN_DIR   ?= $(BUILD_DIR)/synth/$(SYN_BUILD)/$(SYN_TOP)$(if $(SYN_HIER),_hier)
 SYN_SDC   ?= syn/dwd_top.sdc
-# The build's LANES and UNITS, for a top that has these parameters
-SYN_HAS    = $(shell grep -l -E 'parameter +integer +$(1) *=' $(RTL_DIR)/$(SYN_TOP).v 2>/dev/null)
-SYN_BUILD_PARAMS = $(if $(call SYN_HAS,LANES),LANES=$(LANES_$(SYN_BUILD))) $(if $(call SYN_HAS,UNITS),UNITS=$(UNITS_$(SYN_BUILD)))
 
-# Parameters of one unit that replace the build's, as NAME=VALUE words in
-# SYN_OVERRIDE_<unit>. Synthesis takes them, so the layout and the proof of
-# that unit do too. A submodule gets the values of its instance, where these
-# differ from its defaults.
-SYN_OVERRIDE_dwd_block_planner ?= SLOT_W=5
-SYN_OVERRIDE_dwd_planner_issue ?= SLOT_W=5
-SYN_OVERRIDE_dwd_sqrt_pool     ?= SLOT_W=5
-SYN_OVERRIDE_dwd_focus_eval    ?= INFO_W=15
-SYN_OVERRIDE_dwd_focus_convert ?= INFO_W=6
-SYN_OVERRIDE_dwd_apod_beam     ?= TAG_W=$(if $(filter large,$(SYN_BUILD)),6,5)
-SYN_OVERRIDE_dwd_apod_pair     ?= INDEX_W=12
-SYN_OVERRIDE_dwd_delay_stepper ?= SLOT_W=5
-SYN_OVERRIDE_dwd_span_scheduler ?= SLOT_W=5
-# The apodization stepper repeats the same logic for every lane, unit and
-# pair, and is built with fewer pairs to keep its layout under the 40,000
-# cells of the split rule (syn/README.rst).
-SYN_OVERRIDE_dwd_apod_stepper  ?= SLOTS=8 SLOT_W=3 LANES=4 UNITS=1
-SYN_OVERRIDDEN = $(foreach word,$(SYN_OVERRIDE_$(SYN_TOP)),$(firstword $(subst =, ,$(word)))=%)
-SYN_PARAMS ?= $(strip $(filter-out $(SYN_OVERRIDDEN),$(SYN_BUILD_PARAMS)) $(SYN_OVERRIDE_$(SYN_TOP)))
+# A unit synthesized alone takes the parameters of its first instance in the
+# build's top, read from an elaboration of the top, so that its netlist,
+# layout and proof are those of the unit the build contains. A module
+# instanced with different values (the delay pairs' LANE) takes the first.
+# The top itself takes the build's LANES and UNITS.
+SYN_TOP_PARAMS    = -G LANES=$(LANES_$(SYN_BUILD)) -G UNITS=$(UNITS_$(SYN_BUILD))
+SYN_INSTANCE_ARGS = --top $(TOP) --list $(RTL_LIST) $(SYN_TOP_PARAMS) $(addprefix -D ,$(SYN_DEFINES))
+SYN_PARAMS_FILE   = $(SYN_DIR)/params.txt
+
+# Words in SYN_OVERRIDE_<unit> replace the instance's values, only for a unit
+# that is laid out at a reduced size on purpose. The apodization stepper
+# repeats the same logic for every lane, unit and pair, and is built with
+# fewer pairs to keep its layout under the 40,000 cells of the split rule
+# (syn/README.rst).
+SYN_OVERRIDE_dwd_apod_stepper ?= SLOTS=8 SLOT_W=3 LANES=4 UNITS=1
+
+# Read when the synth recipe runs, after synth-params has written the file
+SYN_PARAMS ?= $(file <$(SYN_PARAMS_FILE))
+
 SYN_UNITS := dwd_seq dwd_regs dwd_ingest dwd_chmem dwd_apod dwd_window_bank \
              dwd_coef_table dwd_beam_unit dwd_iq_fir_table dwd_iq_demod dwd_dma dwd_axi_master \
              dwd_focus
@@ -58,13 +55,26 @@ SYN_KEEP        = $(if $(SYN_HIER),$(filter-out $(SYN_TOP),$(SYN_UNITS)))
 # Inner stages guide the equivalence proof (SYN_STAGES=1 keeps them)
 SYN_STAGES_DIR  = $(if $(SYN_STAGES),$(SYN_DIR)/stages)
 
-.PHONY: synth synth-units synth-table
-synth:
+.PHONY: synth synth-params synth-units synth-table unit-params
+synth: synth-params
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)'"; exit 1; }
 	@mkdir -p $(SYN_DIR)
-	@echo "synth $(SYN_TOP) $(SYN_BUILD), log in $(SYN_DIR)/synth.log"
+	@echo "synth $(SYN_TOP) $(SYN_BUILD) $(SYN_PARAMS), log in $(SYN_DIR)/synth.log"
 	@$(call SYNTH_RUN,$(SYN_TOP),$(SYN_DIR),$(RTL_LIST),$(SYN_SDC),$(SYN_PARAMS),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_TECH_LEF),$(SYN_DONT_USE),$(SYN_FLOP_BITS),$(SYN_STAGES_DIR),$(SYN_KEEP)) \
 	  2> $(SYN_DIR)/synth.log || { grep -E '^(ERROR|Error)' $(SYN_DIR)/synth.log | head -20; exit 1; }
+
+# Parameters of SYN_TOP in its build, for the synth recipe
+synth-params:
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_PARAMS_FILE)
+	@python3 syn/instance_params.py $(SYN_INSTANCE_ARGS) $(addprefix --set ,$(SYN_OVERRIDE_$(SYN_TOP))) \
+	  $(SYN_TOP) > $(SYN_PARAMS_FILE).new \
+	  || { rm -f $(SYN_PARAMS_FILE).new; echo "synth $(SYN_TOP) $(SYN_BUILD): FAILED, no parameters from its instance in $(TOP)"; exit 1; }
+	@mv $(SYN_PARAMS_FILE).new $(SYN_PARAMS_FILE)
+
+# Every unit synthesized and laid out alone, with its instance and parameters
+unit-params:
+	@python3 syn/instance_params.py $(SYN_INSTANCE_ARGS) --names $(sort $(TOP) $(SYN_UNITS) $(PNR_UNITS))
 
 # Every unit top alone, keeping on past a failure
 synth-units:
