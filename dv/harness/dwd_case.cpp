@@ -248,7 +248,8 @@ static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc,
         }
 
         const std::string kind = file.text(bank ? "window1" : "window", other ? "tukey" : file.text("window", "hann"));
-        if (kind != "hann" && kind != "rect" && kind != "tukey" && kind != "zero" && kind != "random") {
+        if (kind != "hann" && kind != "rect" && kind != "tukey" && kind != "zero" && kind != "random" &&
+            kind != "ramp") {
             *error = "unknown window " + kind;
             return false;
         }
@@ -264,6 +265,8 @@ static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc,
                 w = (k < 64 || k > 191) ? (1 - std::cos(M_PI * std::min(k, 255 - k) / 64.0)) / 2 : 1;
             else if (kind == "random")
                 w = double(rng() % 65536) / 65535.0;
+            else if (kind == "ramp")
+                w = k / 255.0;
             window[k] = uint32_t(std::lround(65535 * w));
         }
 
