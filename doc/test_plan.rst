@@ -603,6 +603,15 @@ Corner cases
    * - a whole tile has zero apodization
      - ``top_zero_apod_tile`` (zero tiles before and after active ones in
        one line), ``top_zero_apod`` (every tile of an event)
+   * - an element enters the aperture from the left inside a block, so at
+       the anchor before its entry it lies just beyond the left edge (``Dn``
+       a little below -2^18) and the weight must ramp up from ``win[0]``
+     - ``top_apod_window_ramp`` (a ramp window, ``win[0] = 0`` and
+       ``win[255] = 65535``, one or two such anchors in each of six events)
+   * - the same anchors with a window whose ``win[0]`` is neither zero nor
+       ``win[255]``
+     - ``top_apod_window_random`` (the lines of ``top_apod_window_ramp``
+       with a random window)
    * - channel memory overruns under output stall, and the next event is
        exact
      - ``top_overrun`` (OVERRUN required)
