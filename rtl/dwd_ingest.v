@@ -143,6 +143,7 @@ module dwd_ingest #(
   reg [15:0] length_reg;
   reg [15:0] wait_reg;
   reg window_reg;
+  reg follow_reg;
   reg [15:0] sample_reg;
   reg [15:0] started_reg;
   reg [4:0] expect_reg;
@@ -153,19 +154,26 @@ module dwd_ingest #(
   wire group_zero = beat && (beat_user_reg == {GROUP_W{1'b0}});
   wire group_active = (beat_group < groups_reg);
   wire next_in_window = (wait_reg == 16'd0) && (started_reg != length_reg);
-  wire later_beat = beat && window_reg && group_active && !group_zero;
+
+  // Framing is followed from the first group-0 beat after the fire, the wait
+  // included, while turns and zero words come only from the window. The two
+  // gates stay separate registers to keep the turn path as short as before.
+  wire later_beat = beat && follow_reg && group_active && !group_zero;
   wire in_order = later_beat && (beat_group == expect_reg);
   wire out_of_order = later_beat && !in_order;
-  wire incomplete = window_reg && (expect_reg != groups_reg);
+  wire incomplete = follow_reg && (expect_reg != groups_reg);
   wire zero_missing = group_zero && incomplete;
+  wire stored_beat = beat && window_reg && group_active && !group_zero;
+  wire in_order_turn = stored_beat && (beat_group == expect_reg);
+  wire window_incomplete = window_reg && (expect_reg != groups_reg);
   wire start_turn = group_zero && next_in_window;
-  wire turn = start_turn || in_order;
+  wire turn = start_turn || in_order_turn;
   wire [15:0] turn_sample = start_turn ? started_reg : sample_reg;
   wire last_turn = turn && (beat_group == groups_reg - 5'd1) && (turn_sample == length_reg - 16'd1);
   wire close_late = group_zero && (wait_reg == 16'd0) && (started_reg == length_reg);
   wire close_fire = cut_reg && run_reg;
   wire close = last_turn || close_late || close_fire;
-  wire sample_close = (group_zero || close_fire) && incomplete;
+  wire sample_close = (group_zero || close_fire) && window_incomplete;
   wire [15:0] close_samples = last_turn ? length_reg : started_reg;
   wire begin_now = cut_reg && cut_start_reg;
 
@@ -178,6 +186,7 @@ module dwd_ingest #(
       length_reg  <= 16'd0;
       wait_reg    <= 16'd0;
       window_reg  <= 1'b0;
+      follow_reg  <= 1'b0;
       sample_reg  <= 16'd0;
       started_reg <= 16'd0;
       expect_reg  <= 5'd0;
@@ -190,6 +199,7 @@ module dwd_ingest #(
       length_reg  <= cut_length_reg;
       wait_reg    <= cut_offset_reg;
       window_reg  <= 1'b0;
+      follow_reg  <= 1'b0;
       started_reg <= 16'd0;
       expect_reg  <= 5'd0;
       framing_reg <= 1'b0;
@@ -197,6 +207,8 @@ module dwd_ingest #(
       if (zero_missing) begin
         framing_reg <= 1'b1;
       end
+      follow_reg <= 1'b1;
+      expect_reg <= 5'd1;
       if (close_late) begin
         run_reg    <= 1'b0;
         window_reg <= 1'b0;
@@ -207,7 +219,6 @@ module dwd_ingest #(
         window_reg  <= 1'b1;
         sample_reg  <= started_reg;
         started_reg <= started_reg + 16'd1;
-        expect_reg  <= 5'd1;
         if (last_turn) begin
           run_reg <= 1'b0;
         end
