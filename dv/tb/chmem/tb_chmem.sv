@@ -16,6 +16,9 @@ module tb_chmem #(
   localparam integer EDGE_EVENTS = 24;
   localparam integer COLLISION_ROUNDS = 40;
   localparam integer REUSE_ROUNDS = 12;
+  localparam integer WAIT_ROUNDS = 3;
+  localparam integer WAIT_ROLES = 7;
+  localparam integer WAIT_OFFSET = 20;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -171,6 +174,8 @@ module tb_chmem #(
   longint cap_base_of[$];  // GROUPS_MAX entries per capture
   int cap_previous_of[$];
   int cap_role_of[$];
+  int cap_wait_role_of[$];
+  int cap_errors_of[$];
 
   longint total_words[GROUPS_MAX];
 
@@ -180,6 +185,7 @@ module tb_chmem #(
   // framing state of the running capture
   int running = -1;
   int frame_wait, frame_started, frame_window, frame_expect, frame_sample;
+  int frame_zeros;  // group-0 beats since the fire
 
   // write pointer per group for checking the word order
   int write_capture[GROUPS_MAX];
@@ -210,6 +216,26 @@ module tb_chmem #(
   int reuse_asked[LANES];
   int reuse_requests = 0;
   int reuse_stale = 0;
+
+  // wait phase: G = 4 in sample times of 8 cycles, with framing faults placed
+  // in the wait for sample time O and around it. By role:
+  //   0  groups 0, 2, 1, 3 in sample time 5
+  //   1  group 2 missing in sample time 5, fire together with a group-0 beat
+  //   2  as 0, then the next fire in sample time 8, still in the wait
+  //   3  as 0, then a drop in sample time 8
+  //   4  group 0 again after group 1 in sample time 5, which moves the window
+  //   5  O = 0 and groups 0, 2, 1, 3 in sample time 0
+  //   6  group 3 missing in the last sample time, so the next group-0 beat
+  //      ends the capture
+  // The fire slot within the sample time also varies by role, so some fires
+  // leave beats of a sample time after them that no framing may count.
+  localparam int WAIT_FIRE_SLOT[WAIT_ROLES] = '{5, 0, 2, 5, 1, 0, 3};
+  // framing errors that each role's stream holds, by the sample stream rule
+  localparam int WAIT_ERRORS[WAIT_ROLES] = '{3, 2, 3, 3, 1, 3, 1};
+  bit wait_phase = 0;
+  int wait_started = 0;
+  int wait_role = 0;
+  int script[$];
 
   // refill requests
   bit lane_busy[LANES];
@@ -313,11 +339,16 @@ module tb_chmem #(
     if (running < 0) return;
     c = running;
     groups = cap_groups_of[c];
+    // Framing is followed from the first group-0 beat after the fire, the wait
+    // for sample time O included. Beats before it are not counted.
     if (group == 0) begin
-      if (frame_window && frame_expect < groups) begin
+      if (frame_expect > 0 && frame_expect < groups) begin
         framing_total++;
+        cap_errors_of[c]++;
         cap_framing_of[c] = 1;
       end
+      frame_expect = 1;
+      frame_zeros++;
       if (frame_wait == 0 && frame_started == cap_length_of[c]) begin
         model_end(0);
       end else if (frame_wait > 0) begin
@@ -327,17 +358,19 @@ module tb_chmem #(
         frame_window = 1;
         frame_sample = frame_started;
         frame_started++;
-        frame_expect = 1;
         model_store(0, data);
         if (groups == 1 && frame_sample == cap_length_of[c] - 1) model_end(0);
       end
-    end else if (group < groups && frame_window) begin
+    end else if (group < groups && frame_expect > 0) begin
       if (group == frame_expect) begin
-        model_store(group, data);
         frame_expect++;
-        if (group == groups - 1 && frame_sample == cap_length_of[c] - 1) model_end(0);
+        if (frame_window) begin
+          model_store(group, data);
+          if (group == groups - 1 && frame_sample == cap_length_of[c] - 1) model_end(0);
+        end
       end else begin
         framing_total++;
+        cap_errors_of[c]++;
         cap_framing_of[c] = 1;
       end
     end
@@ -359,6 +392,8 @@ module tb_chmem #(
     cap_end_cycle_of.push_back(0);
     cap_previous_of.push_back(tag_capture[tag]);
     cap_role_of.push_back(collision_phase ? collision_started % 4 : -1);
+    cap_wait_role_of.push_back(wait_phase ? wait_role : -1);
+    cap_errors_of.push_back(0);
     if (collision_phase) collision_started++;
     for (int g = 0; g < GROUPS_MAX; g++) cap_base_of.push_back(total_words[g]);
     running = cap_count;
@@ -369,6 +404,7 @@ module tb_chmem #(
     frame_started = 0;
     frame_window = 0;
     frame_expect = 0;
+    frame_zeros = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -682,6 +718,25 @@ module tb_chmem #(
   int plan_period = 8;
   int plan_errors = 0;
 
+  // the beats of one sample time in the wait phase, back to back from slot 0
+  task automatic wait_script();
+    int role, target;
+    script = '{0, 1, 2, 3};
+    if (running < 0) return;
+    role = cap_wait_role_of[running];
+    if (role < 0) return;
+    if (role == 5) target = 0;
+    else if (role == 6) target = WAIT_OFFSET + cap_length_of[running] - 1;
+    else target = 5;
+    if (frame_zeros != target) return;
+    case (role)
+      1: script = '{0, 1, 3};
+      4: script = '{0, 1, 0, 1, 2, 3};
+      6: script = '{0, 1, 2};
+      default: script = '{0, 2, 1, 3};
+    endcase
+  endtask
+
   task automatic drive_stream(bit fire_now);
     int group;
     bit send;
@@ -696,8 +751,14 @@ module tb_chmem #(
         stream_errors = change_errors;
         stream_change = 0;
       end
+      if (wait_phase) wait_script();
     end
-    if (gap_left > 0) begin
+    if (wait_phase) begin
+      if (script.size() != 0) begin
+        send = 1;
+        group = script.pop_front();
+      end
+    end else if (gap_left > 0) begin
       gap_left--;
     end else if (next_group < stream_groups &&
                  (stream_period - slot_in_period) > (stream_groups - next_group - 1)) begin
@@ -778,6 +839,16 @@ module tb_chmem #(
       plan_period = (fire_groups < 2) ? 2 : fire_groups;
       plan_errors = 0;
     end
+    if (wait_phase) begin
+      wait_role = wait_started % WAIT_ROLES;
+      fire_start = 1;
+      fire_groups = 4;
+      fire_offset = (wait_role == 5) ? 0 : WAIT_OFFSET;
+      fire_length = $urandom_range(24, 60);
+      plan_groups = 4;
+      plan_period = 8;
+      plan_errors = 0;
+    end
     if (collision_phase) begin
       fire_start = 1;
       fire_offset = 0;
@@ -801,6 +872,19 @@ module tb_chmem #(
     end
   endtask
 
+  // A fire of the wait phase comes at its role's slot once no capture runs,
+  // or in sample time 8 of a role 2 capture. A role 3 capture is dropped there.
+  function automatic bit wait_cut_due(int role);
+    return running >= 0 && cap_wait_role_of[running] == role && frame_zeros == 9 &&
+        slot_in_period == 5;
+  endfunction
+
+  function automatic bit wait_fire_due();
+    if (!tag_free[fire_tag_next]) return 0;
+    if (running < 0) return slot_in_period == WAIT_FIRE_SLOT[wait_role];
+    return wait_cut_due(2);
+  endfunction
+
   task automatic drive_fire(output bit fire_now);
     fire_now = 0;
     tx_fire = 0;
@@ -820,6 +904,7 @@ module tb_chmem #(
       if (fire_start || reuse_phase) fire_tag_next = (fire_tag_next + 1) % 4;
       if (reuse_phase && fire_start && reuse_started % 5 == 4) reuse_target = cap_count - 1;
       if (reuse_phase) reuse_started++;
+      if (wait_phase) wait_started++;
       plan_event();
       fire_at = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(3, 400) : 1000000000);
       if (edge_phase) fire_at = cycle + GROUPS_MAX * $urandom_range(4, 12);
@@ -845,8 +930,8 @@ module tb_chmem #(
     // A drop ends the running capture like a fire, one cycle earlier since
     // no fire cycle comes first, and the capture is not early. Long captures
     // are left alone, as they are the ones that overwrite.
-    if (running >= 0 && !edge_phase && !collision_phase && !reuse_phase &&
-        cap_length_of[running] < 1000 && $urandom_range(0, 1999) == 0) begin
+    if (wait_phase ? wait_cut_due(3) : (running >= 0 && !edge_phase && !collision_phase &&
+        !reuse_phase && cap_length_of[running] < 1000 && $urandom_range(0, 1999) == 0)) begin
       fire_now = 1;
       drop_pending = 1;
       drop_tag = cap_tag_of[running][TAG_W-1:0];
@@ -854,9 +939,13 @@ module tb_chmem #(
       model_end(0);
       return;
     end
-    if (running < 0 && fire_at > cycle + 40) fire_at = cycle + $urandom_range(2, 40);
-    if (cycle < fire_at) return;
-    if (fire_start && !tag_free[fire_tag_next]) return;
+    if (wait_phase) begin
+      if (!wait_fire_due()) return;
+    end else begin
+      if (running < 0 && fire_at > cycle + 40) fire_at = cycle + $urandom_range(2, 40);
+      if (cycle < fire_at) return;
+      if (fire_start && !tag_free[fire_tag_next]) return;
+    end
     fire_now = 1;
     tx_fire = 1;
     fire_pending = 1;
@@ -1024,6 +1113,41 @@ module tb_chmem #(
     wait (running < 0);
     repeat (200) @(negedge clk);
     reuse_phase = 0;
+
+    // wait phase
+    begin
+      int first, seen_before, total_before;
+      first = cap_count;
+      seen_before = framing_seen;
+      total_before = framing_total;
+      wait_phase = 1;
+      plan_event();
+      stream_change = 1;
+      change_groups = plan_groups;
+      change_period = plan_period;
+      change_errors = plan_errors;
+      event_limit += WAIT_ROLES * WAIT_ROUNDS;
+      wait (event_index >= event_limit && !fire_pending);
+      wait (running < 0);
+      repeat (200) @(negedge clk);
+      wait_phase = 0;
+      for (int c = first; c < cap_count; c++) begin
+        int role;
+        role = cap_wait_role_of[c];
+        if (cap_errors_of[c] != WAIT_ERRORS[role])
+          fail($sformatf("wait role %0d capture %0d: the stream held %0d framing errors, meant %0d",
+                         role, c, cap_errors_of[c], WAIT_ERRORS[role]));
+        if ((role == 2 || role == 3) && (cap_samples_of[c] != 0 || !cap_ended_of[c]))
+          fail($sformatf("wait role %0d capture %0d did not end in the wait", role, c));
+      end
+      if (cap_count - first != WAIT_ROLES * WAIT_ROUNDS)
+        fail($sformatf("wait phase started %0d captures", cap_count - first));
+      if (framing_seen - seen_before != framing_total - total_before)
+        fail($sformatf("wait phase framing errors %0d, expected %0d", framing_seen - seen_before,
+                       framing_total - total_before));
+      $display("wait phase: %0d captures, framing %0d", cap_count - first,
+               framing_total - total_before);
+    end
     requests_on = 0;
     idle_since = cycle;
     while (cycle - idle_since < 4000) begin
