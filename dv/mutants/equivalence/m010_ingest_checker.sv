@@ -15,8 +15,7 @@ module m010_ingest_checker (
     input wire        close_fire,
     input wire        expect_done,
     input wire        window_reg,
-    input wire        later_beat,
-    input wire        zero_missing,
+    input wire        stored_beat,
     input wire        sample_close
 );
 
@@ -48,8 +47,7 @@ module m010_ingest_checker (
       assume (!rst_n);
     end
     if (started_reg) begin
-      assert (later_beat == (beat && mutant_window_reg && group_active && !group_zero));
-      assert (zero_missing == (group_zero && mutant_window_reg && !expect_done));
+      assert (stored_beat == (beat && mutant_window_reg && group_active && !group_zero));
       assert (sample_close == ((group_zero || close_fire) && mutant_window_reg && !expect_done));
     end
   end
@@ -68,7 +66,6 @@ bind dwd_ingest m010_ingest_checker u_m010 (
     .close_fire  (close_fire),
     .expect_done (expect_reg == groups_reg),
     .window_reg  (window_reg),
-    .later_beat  (later_beat),
-    .zero_missing(zero_missing),
+    .stored_beat (stored_beat),
     .sample_close(sample_close)
 );
