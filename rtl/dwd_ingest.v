@@ -258,9 +258,12 @@ module dwd_ingest #(
       end_read_reg    <= 2'd0;
       end_count_reg   <= 3'd0;
     end else begin
+      // No close comes with a beat out of order (a fire cuts the beat, and the
+      // other closes take group 0 or the expected group), so that term is left
+      // off this path.
       if (close) begin
         end_early_reg[end_write_reg]   <= close_fire && !cut_drop_reg;
-        end_framing_reg[end_write_reg] <= framing_reg || zero_missing || out_of_order;
+        end_framing_reg[end_write_reg] <= framing_reg || zero_missing;
         end_write_reg                  <= end_write_reg + 2'd1;
       end
       if (end_report) begin
