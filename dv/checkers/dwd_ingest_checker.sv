@@ -19,7 +19,9 @@ module dwd_ingest_checker #(
     input wire [               `DWD_TAG_W-1:0] cap_report_tag,
     input wire [                          4:0] cap_report_groups,
     input wire [                         15:0] cap_end_samples,
-    input wire                                 pack_overflow
+    input wire                                 pack_overflow,
+    input wire                                 close,
+    input wire                                 out_of_order
 );
 
   `include "dwd_build.vh"
@@ -34,6 +36,10 @@ module dwd_ingest_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(cap_begin && cap_end))
   else $error("begin and end reported together");
+
+  // The framing flag of a closing capture leaves this term out.
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> !out_of_order)
+  else $error("capture closed on a beat out of order");
 
   // Words of a capture go out between its begin and end reports, in sequence
   // per group, and the end report comes after exactly its word count.
@@ -99,5 +105,7 @@ bind dwd_ingest dwd_ingest_checker #(
     .cap_report_tag   (cap_report_tag),
     .cap_report_groups(cap_report_groups),
     .cap_end_samples  (cap_end_samples),
-    .pack_overflow    (pack_overflow)
+    .pack_overflow    (pack_overflow),
+    .close            (close),
+    .out_of_order     (out_of_order)
 );
