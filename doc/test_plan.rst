@@ -28,7 +28,11 @@ Tests
        compounding sets, against a behavioural sequencer model.
    * - ``chmem_*``
      - Packing phase, bank write order, arrival tracker answers (arrived,
-       outside capture, overwritten), early capture end, odd lengths.
+       outside capture, overwritten), early capture end, odd lengths, and
+       framing counts and flags. A directed phase places framing faults in
+       the wait for sample time ``O`` (beats out of order, a missing group,
+       a repeated group-0 beat, a fire or drop that ends the wait), at
+       ``O = 0`` and in the last sample time.
    * - ``focus-study``, ``focus-*``
      - The focusing arithmetic against exact geometry, and the RTL delays
        bit-exact against the study's integer model. ``focus-behind-*`` runs
