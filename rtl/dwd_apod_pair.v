@@ -339,8 +339,10 @@ module dwd_apod_pair #(
       wire signed [45:0] scaled = (product_wide <<< 8) - product_wide;
       wire signed [45:0] shifted_scaled = scaled >>> 20;
       wire signed [27:0] centred = shifted_scaled[27:0] + CENTRE;
-      assign position[slot] = (above_6_reg[slot] || centred > TOP) ? TOP
-          : (below_6_reg[slot] || centred < 0) ? 28'd0 : centred;
+      // The flags come from the full offset and must win over both compares,
+      // because centred is formed from the 19-bit offset that wraps past them.
+      assign position[slot] = above_6_reg[slot] ? TOP : below_6_reg[slot] ? 28'd0
+          : (centred > TOP) ? TOP : (centred < 0) ? 28'd0 : centred;
     end
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_accept
       wire signed [39:0] step_wide = {{21{accept_step_6_reg[slot][18]}}, accept_step_6_reg[slot]};
