@@ -324,7 +324,8 @@ def windows():
     tukey = np.round(65535 * tukey).astype(np.int64)
     hamming = np.round(65535 * (0.54 - 0.46 * np.cos(2 * np.pi * k / 255))).astype(np.int64)
     rect = np.full(256, 65535, dtype=np.int64)
-    return {"hann": hann, "tukey": tukey, "hamming": hamming, "rect": rect}
+    ramp = 257 * k
+    return {"hann": hann, "tukey": tukey, "hamming": hamming, "rect": rect, "ramp": ramp}
 
 
 def make_event(kind, rng, lanes, units, window, beams=None, groups=None):
@@ -381,11 +382,15 @@ def make_event(kind, rng, lanes, units, window, beams=None, groups=None):
 
 # Study
 
+STUDY_WINDOWS = ("hann", "tukey", "hamming", "rect")
+
+
 def study(seed, lanes, units):
     rng = np.random.default_rng(seed)
     rows = []
     for kind in ("linear", "phased", "convex"):
-        for name, win in windows().items():
+        for name in STUDY_WINDOWS:
+            win = windows()[name]
             header, bw, ew, w = make_event(kind, rng, lanes, units, win, beams=units, groups=2)
             ev = Event(header, bw, ew, w, lanes, units)
             err_same, err_ideal, n_out = [], [], 0
@@ -428,6 +433,14 @@ def variant(name):
             for row in beam_words:
                 row[4] = 0x8000 if rng.integers(2) else 0x7FFF
             header[11] = (header[11] & 0xFFFF0000) | 0x0400
+        elif name == "shallow":
+            # Lines from near the skin with a small minimum aperture, so that
+            # the aperture more than doubles within a block and elements enter
+            # it from well beyond its left edge
+            fnum = rng.uniform(1.0, 2.0)
+            header[11] = (header[11] & 0xFFFF0000) | int(round(32768 / (2 * fnum)))
+            header[12] = int(round(0.3 * 4096))
+            header[2] = (header[2] & 0xFFFF) | (int(rng.integers(0, 101)) << 16)
         elif name == "junk":
             header[0] = (header[0] & ~(3 << 11)) | (int(rng.integers(3)) << 11)
             for word in range(15, HEADER_WORDS):
@@ -554,7 +567,8 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
 # Testbench cases: one event per line, with the action the testbench takes
 
 ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3, "reuse": 4, "reuse_header": 5}
-VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep", "junk", "rtb_random") + tuple(RTB_EVENTS)
+VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep", "shallow", "junk",
+            "rtb_random") + tuple(RTB_EVENTS)
 
 
 def export_case(case_file, directory, lanes, units):
