@@ -285,12 +285,16 @@ Results Model::run(const std::vector<Txn> &log) {
             fetch();
             break;
         case Op::DupBeat:
-            if (capturing_ >= 0)
-                events_[capturing_].dup_beats.push_back({txn.sample_time, txn.group});
-            break;
         case Op::DropBeat:
-            if (capturing_ >= 0)
-                events_[capturing_].drop_beats.push_back({txn.sample_time, txn.group});
+        case Op::SwapBeat:
+            if (capturing_ >= 0) {
+                Event &event = events_[capturing_];
+                event.beat_faults.push_back({txn.sample_time, txn.op, txn.group});
+                // The harness does not count a repeated group-0 beat, but the block starts a sample
+                // time on it, so one in the wait moves the stored window one period earlier
+                if (txn.op == Op::DupBeat && txn.group == 0 && int64_t(txn.sample_time) < event.capture_start)
+                    --event.capture_start;
+            }
             break;
         case Op::StatusIssued:
             if (!issued_ahead_.erase(i))
@@ -361,6 +365,7 @@ void Model::end_capture(uint64_t sample_time, bool by_fire, int cut_groups) {
     if (int64_t(sample_time) < end) {
         event.captured = int(std::max<int64_t>(0, int64_t(sample_time) - event.capture_start));
         event.early = by_fire;
+        event.cut_sample = sample_time;
         if (event.captured > 0 && cut_groups >= 0 && cut_groups < event.desc.groups)
             event.cut_groups = cut_groups;
     } else {
@@ -719,6 +724,85 @@ void Model::complete(Event &event) {
         irq_status_ |= kIrqRingEmpty;
 }
 
+Framing replay_framing(int groups, uint64_t first_sample, const std::vector<BeatFault> &faults,
+                       uint64_t next_limit) {
+    constexpr int kRepeat = 0x100;
+    Framing framing;
+
+    // Beats below G of every faulty period, built as the harness builds them
+    std::map<uint64_t, std::vector<int>> periods;
+    for (const BeatFault &fault : faults) {
+        if (periods.count(fault.sample_time))
+            continue;
+        auto has = [&](Op op, int group) {
+            for (const BeatFault &other : faults)
+                if (other.sample_time == fault.sample_time && other.op == op && other.group == group)
+                    return true;
+            return false;
+        };
+        std::vector<int> &order = periods[fault.sample_time];
+        for (int g = 0; g < groups; ++g) {
+            if (has(Op::DropBeat, g))
+                continue;
+            order.push_back(g);
+            if (has(Op::DupBeat, g))
+                order.push_back(g | kRepeat);
+        }
+        for (const BeatFault &other : faults) {
+            if (other.sample_time != fault.sample_time || other.op != Op::SwapBeat)
+                continue;
+            auto first = std::find(order.begin(), order.end(), other.group);
+            auto second = std::find(order.begin(), order.end(), other.group + 1);
+            if (first != order.end() && second != order.end())
+                std::iter_swap(first, second);
+        }
+    }
+
+    // Expected group, -1 until the first group-0 beat after the fire
+    int expected = -1;
+    bool filling = false;
+    uint64_t current = 0;
+    uint64_t next_time = first_sample;
+    auto group_zero = [&] {
+        if (expected >= 1 && expected < groups)
+            ++framing.errors;
+        expected = 1;
+    };
+    for (const auto &period : periods) {
+        const uint64_t time = period.first;
+        if (time > next_time) {
+            group_zero();
+            expected = groups;
+            filling = false;
+            next_time = time;
+        }
+        for (int beat : period.second) {
+            const int group = beat & 0xFF;
+            if (group == 0) {
+                group_zero();
+                // A repeated group-0 beat starts a sample time that the harness does not count
+                filling = !(beat & kRepeat);
+                if (filling) {
+                    current = time;
+                    framing.stored[time] = 1;
+                    next_time = time + 1;
+                }
+            } else if (expected < 0) {
+                continue;
+            } else if (group == expected) {
+                if (filling)
+                    framing.stored[current] |= 1u << group;
+                ++expected;
+            } else {
+                ++framing.errors;
+            }
+        }
+    }
+    if (!periods.empty() && next_time < next_limit)
+        group_zero();
+    return framing;
+}
+
 // Engine: capture, delays, weights, taps, FIR, sums, outputs
 void Model::process(Event &event) {
     const Descriptor &d = event.desc;
@@ -753,26 +837,29 @@ void Model::process(Event &event) {
     const int captured = event.captured;
     const TableBank &tables = event.tables;
 
-    // Framing faults inside the capture
-    std::map<int, int> zero_from;
-    for (const auto &dup : event.dup_beats) {
-        const int64_t s = int64_t(dup.first) - event.capture_start;
-        if (s >= 0 && s < captured && dup.second < d.groups) {
+    // Framing, from the first sample time after the fire to the end of the capture
+    const uint64_t run_end = event.early ? event.cut_sample : uint64_t(event.capture_start + captured);
+    std::vector<BeatFault> faults;
+    for (const BeatFault &fault : event.beat_faults)
+        if (fault.sample_time >= event.fire_sample && fault.sample_time < run_end)
+            faults.push_back(fault);
+    std::map<int, uint32_t> stored;
+    if (!faults.empty()) {
+        const Framing framing = replay_framing(d.groups, event.fire_sample, faults, event.early ? run_end : UINT64_MAX);
+        if (framing.errors) {
             event.flags |= kFraming;
-            count(kFramingErrors);
+            count(kFramingErrors, framing.errors);
+        }
+        for (const auto &time : framing.stored) {
+            const int64_t s = int64_t(time.first) - event.capture_start;
+            if (s >= 0 && s < captured)
+                stored[int(s)] = time.second;
         }
     }
-    for (const auto &drop : event.drop_beats) {
-        const int64_t s = int64_t(drop.first) - event.capture_start;
-        if (s < 0 || s >= captured || drop.second >= d.groups || drop.second == 0)
-            continue;
-        // Every later group of that sample time is out of order, and the next group-0 beat finds it short
-        event.flags |= kFraming;
-        count(kFramingErrors, uint64_t(d.groups - drop.second));
-        zero_from[int(s)] = std::min(zero_from.count(int(s)) ? zero_from[int(s)] : d.groups, drop.second);
+    if (event.cut_groups >= 0 && captured > 0) {
+        auto cut = stored.emplace(captured - 1, (1u << d.groups) - 1).first;
+        cut->second &= (1u << event.cut_groups) - 1;
     }
-    if (event.cut_groups >= 0 && captured > 0)
-        zero_from[captured - 1] = event.cut_groups;
 
     // Ingest
     std::vector<std::vector<int16_t>> samples(channels, std::vector<int16_t>(captured, 0));
@@ -784,8 +871,8 @@ void Model::process(Event &event) {
         const int64_t offset = sign_extend(trim, 16);
         const int64_t gain = trim >> 16;
         for (int s = 0; s < captured; ++s) {
-            auto zero = zero_from.find(s);
-            if (zero != zero_from.end() && c / lanes >= zero->second)
+            auto kept = stored.find(s);
+            if (kept != stored.end() && !((kept->second >> (c / lanes)) & 1))
                 continue;
             const int64_t x = sign_extend(uint32_t(stream_.adc(c, uint64_t(event.capture_start + s))), 14);
             const int64_t y = ((x - offset) * gain + 2048) >> 12;

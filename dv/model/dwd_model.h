@@ -228,6 +228,7 @@ enum class Op {
     FetchDone,
     StatusIssued,
     LinesWritten,
+    SwapBeat,
 };
 
 struct Txn {
@@ -289,6 +290,25 @@ struct EventReport {
     uint64_t silent_blocks = 0;
     std::string shape;
 };
+
+// A beat fault in one sample period of the stream: a repeated, missing or swapped beat
+struct BeatFault {
+    uint64_t sample_time = 0;  // group-0 beats before the period
+    Op op = Op::DupBeat;       // DupBeat, DropBeat or SwapBeat (the group and the next trade places)
+    int group = 0;
+};
+
+// Framing errors of one capture, and the groups stored in each sample time filled by a faulty period
+struct Framing {
+    uint64_t errors = 0;
+    std::map<uint64_t, uint32_t> stored;
+};
+
+// Replays the beats of a capture from its first sample time after the fire. Periods without a fault
+// hold groups 0 to G-1 in order. The group-0 beat that follows the last fault is judged only when it
+// comes before next_limit.
+Framing replay_framing(int groups, uint64_t first_sample, const std::vector<BeatFault> &faults,
+                       uint64_t next_limit);
 
 class StreamSource {
 public:
@@ -354,9 +374,9 @@ private:
         uint32_t spread = 0;
         uint64_t clamped = 0;
         uint64_t silent_blocks = 0;
-        std::vector<std::pair<uint64_t, int>> dup_beats;
-        std::vector<std::pair<uint64_t, int>> drop_beats;
+        std::vector<BeatFault> beat_faults;
         int cut_groups = -1;
+        uint64_t cut_sample = 0;  // group-0 beats before the fire that ended the capture
         TableBank tables;
         uint32_t mute_seen = 0;
     };

@@ -1004,6 +1004,41 @@ static void sets_and_modes() {
     expect("set test lines not zero", any, 1);
 }
 
+// Framing rules of the sample stream on four groups, with the fire before sample time 0 and the
+// fault in sample time 5, inside the wait for a capture offset of 20
+static void framing_examples() {
+    const struct {
+        const char *what;
+        uint64_t time;
+        Op op;
+        int group;
+        uint64_t errors;
+        long long stored;  // groups stored in the faulty sample time, -1 for none
+    } cases[] = {
+        {"groups 0, 2, 1, 3", 5, Op::SwapBeat, 1, 3, 0x3},
+        {"group 2 missing", 5, Op::DropBeat, 2, 2, 0x3},
+        {"group 2 repeated", 5, Op::DupBeat, 2, 1, 0xF},
+        {"group 3 with a group beyond G", 5, Op::SwapBeat, 3, 0, 0xF},
+        {"group 0 repeated", 5, Op::DupBeat, 0, 1, 0x1},
+        {"group 0 missing", 5, Op::DropBeat, 0, 3, -1},
+        {"group 0 missing before the first group-0 beat", 0, Op::DropBeat, 0, 0, -1},
+        {"groups 1, 0, 2, 3 in sample time 0", 0, Op::SwapBeat, 0, 3, 0x1},
+    };
+    for (const auto &c : cases) {
+        const Framing framing = replay_framing(4, 0, {{c.time, c.op, c.group}}, UINT64_MAX);
+        expect(c.what, (long long)framing.errors, (long long)c.errors);
+        const auto kept = framing.stored.find(c.time);
+        expect(c.what, kept == framing.stored.end() ? -1 : (long long)kept->second, c.stored);
+    }
+
+    // Two faulty sample times in a row, and a missing last group that a fire cuts short
+    const Framing twice = replay_framing(4, 0, {{5, Op::DropBeat, 3}, {6, Op::DropBeat, 0}}, UINT64_MAX);
+    expect("group 3 in the period after its own", (long long)twice.errors, 2);
+    expect("group 3 in the period after its own", (long long)twice.stored.at(5), 0xF);
+    const Framing cut = replay_framing(4, 0, {{9, Op::DropBeat, 3}}, 10);
+    expect("group 3 cut by a fire", (long long)cut.errors, 0);
+}
+
 int main(int argc, char **argv) {
     std::string study = std::string(__FILE__).substr(0, std::string(__FILE__).rfind('/') + 1) +
                         "../tests/cases/focus_study_delays.txt";
@@ -1027,6 +1062,7 @@ int main(int argc, char **argv) {
     nco_example();
     abort_status_issue();
     sets_and_modes();
+    framing_examples();
     std::printf("%s\n", failures ? "model self-test failed" : "model self-test passed");
     return failures ? 1 : 0;
 }
