@@ -648,6 +648,19 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             sc.drop_sample = int(drop[1]);
             sc.drop_group = int(drop[2]);
         }
+        sc.framing_errors = file.integer("framing_errors", -1);
+        auto swap = file.list("swap_beat");
+        if (swap.size() == 3) {
+            sc.swap_event = int(swap[0]);
+            sc.swap_sample = int(swap[1]);
+            sc.swap_group = int(swap[2]);
+        }
+        // The harness does not count a repeated group-0 beat, so the model can place the window
+        // only when the repeat and the beats it takes lie in the wait
+        if (sc.dup_event >= 0 && sc.dup_group == 0 && sc.dup_sample > -2) {
+            *error = "dup_beat of group 0 must lie at least two sample times before the capture offset";
+            return false;
+        }
     }
     {
         auto align = file.list("line_align");
@@ -667,6 +680,10 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     if (sc.afe_groups < 1 || sc.afe_groups > build.groups_max() || sc.afe_groups > sc.cycles) {
         *error = "afe_groups must be 1..GROUPS_MAX and at most cycles";
+        return false;
+    }
+    if (sc.swap_event >= 0 && (sc.swap_group < 0 || sc.swap_group + 1 >= sc.afe_groups)) {
+        *error = "swap_beat needs a group that the AFE sends, with another after it";
         return false;
     }
 

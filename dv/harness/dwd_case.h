@@ -166,6 +166,8 @@ struct Scenario {
     bool busy_bank_check = false;
     int dup_event = -1, dup_sample = 0, dup_group = 1;
     int drop_event = -1, drop_sample = 0, drop_group = 1;
+    int swap_event = -1, swap_sample = 0, swap_group = 1;
+    long long framing_errors = -1;  // framing errors the model must count over the run
     long long watchdog = 2000000;
     bool dump = false;
     int min_utilization = 0;

@@ -243,8 +243,8 @@ private:
     int period_phase_ = 0;
     int groups_this_time_ = 0;
     std::vector<int> beat_plan_;
-    long long dup_at_ = -1, drop_at_ = -1;
-    int dup_group_ = 0, drop_group_ = 0;
+    long long dup_at_ = -1, drop_at_ = -1, swap_at_ = -1;
+    int dup_group_ = 0, drop_group_ = 0, swap_group_ = 0;
     bool beat_valid_ = false;
     int beat_group_ = 0;
     uint64_t beat_time_ = 0;
@@ -444,8 +444,21 @@ void Bench::drive() {
             if (now == dup_at_ && g == dup_group_)
                 beat_plan_.push_back(g | 0x100);
         }
-        if (now == dup_at_ || now == drop_at_)
-            log(now == dup_at_ ? Op::DupBeat : Op::DropBeat).group = now == dup_at_ ? dup_group_ : drop_group_;
+        if (now == dup_at_)
+            log(Op::DupBeat).group = dup_group_;
+        // Without its group-0 beat the period does not advance the count, so the drop is disarmed
+        if (now == drop_at_) {
+            log(Op::DropBeat).group = drop_group_;
+            drop_at_ = -1;
+        }
+        if (now == swap_at_) {
+            auto first = std::find(beat_plan_.begin(), beat_plan_.end(), swap_group_);
+            auto second = std::find(beat_plan_.begin(), beat_plan_.end(), swap_group_ + 1);
+            if (first != beat_plan_.end() && second != beat_plan_.end())
+                std::iter_swap(first, second);
+            log(Op::SwapBeat).group = swap_group_;
+            swap_at_ = -1;
+        }
     }
     if (period_phase_ < int(beat_plan_.size())) {
         beat_valid_ = true;
@@ -1816,13 +1829,23 @@ void Bench::program(bool with_reset_fault) {
             write_error_to_ = write_error_from_ + 16;
             log(Op::StatusError, write_error_from_);
         }
+        // Beat faults count from sample time O, and a negative time reaches back into the wait
+        auto fault_at = [&](const char *key, int sample) {
+            if (plan.capture_offset + sample < 0)
+                error(std::string(key) + " lies before sample time 0 of event " + std::to_string(event));
+            return (long long)(fired + plan.capture_offset) + sample;
+        };
         if (sc_.dup_event == event) {
-            dup_at_ = (long long)(fired + plan.capture_offset + sc_.dup_sample);
+            dup_at_ = fault_at("dup_beat", sc_.dup_sample);
             dup_group_ = sc_.dup_group;
         }
         if (sc_.drop_event == event) {
-            drop_at_ = (long long)(fired + plan.capture_offset + sc_.drop_sample);
+            drop_at_ = fault_at("drop_beat", sc_.drop_sample);
             drop_group_ = sc_.drop_group;
+        }
+        if (sc_.swap_event == event) {
+            swap_at_ = fault_at("swap_beat", sc_.swap_sample);
+            swap_group_ = sc_.swap_group;
         }
         const uint64_t capture_end = fired + plan.capture_offset + plan.capture_length;
         next_earliest = plan.invalid || plan.missed ? fired + sc_.fire_gap : capture_end + sc_.fire_gap;
@@ -2104,6 +2127,21 @@ void Bench::compare(const Results &results, bool complete) {
         if ((results.events[i].flags & expect) != expect) {
             std::snprintf(text, sizeof text, "event %zu completed with flags 0x%03x, the case expects 0x%03x", i,
                           results.events[i].flags, expect);
+            error(text);
+        }
+    }
+    // Reads of the counter clear it, so their expected values add up to the count of the run
+    if (sc_.framing_errors >= 0) {
+        long long counted = 0;
+        for (const ApbExpect &expect : results.apb) {
+            const Txn &txn = log_[expect.txn];
+            if (txn.op == Op::ApbRead && expect.data_checked &&
+                txn.address == reg::kCounterBase + 4 * uint32_t(kFramingErrors))
+                counted += expect.rdata;
+        }
+        if (counted != sc_.framing_errors) {
+            std::snprintf(text, sizeof text, "the model counts %lld framing errors, the case expects %lld", counted,
+                          sc_.framing_errors);
             error(text);
         }
     }
