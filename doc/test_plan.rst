@@ -101,7 +101,8 @@ Tests
        test-top-checked-large`` runs them on the simulator with every
        checker (outside CI).
    * - ``model_selftest``
-     - The model's own arithmetic examples from ``arithmetic.rst``.
+     - The model's own arithmetic examples from ``arithmetic.rst``, and
+       the framing rules of the sample stream on faulty sample times.
    * - ``phantom-top``, then ``das_reference.py`` (outside CI)
      - RF lines of the phantom cases against double-precision delay-and-sum,
        and point targets, with ``dv/scripts/das_reference.py``.
@@ -614,6 +615,21 @@ Corner cases
    * - the index-0 event of a compounding set is INVALID
      - ``top_compound_broken`` (COMPOUND_BROKEN required on the rest of the
        set, the next set exact)
+   * - groups 1 and 2 swapped in sample time 5 of the wait for a capture
+       offset of 20 (``G`` = 4, 8 cycles per sample)
+     - ``top_framing_wait_swap`` (FRAMING required, ``FRAMING_ERRORS`` 3,
+       lines exact, the events around it without FRAMING)
+   * - group 2 missing in sample time 5 of the same wait
+     - ``top_framing_wait_missing`` (FRAMING required, ``FRAMING_ERRORS`` 2,
+       lines exact, the events around it without FRAMING)
+   * - a repeated group-0 beat in the wait, which opens the window one
+       period earlier, and a missing group-0 beat in the next event
+     - ``top_framing_wait_group0`` (FRAMING required on both,
+       ``FRAMING_ERRORS`` 4, lines exact)
+   * - the first sample time after the fire without its group-0 beat, and
+       with groups 1 and 0 swapped
+     - ``top_framing_wait_first`` (no FRAMING on the first, FRAMING and
+       ``FRAMING_ERRORS`` 3 on the second, lines exact)
 
 Design review cases
 -------------------
