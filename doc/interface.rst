@@ -280,6 +280,8 @@ and then four idle cycles, which repeats every 8 cycles.
 Beats are used only while a capture runs. Outside a capture every beat is
 dropped without a count. Inside a capture:
 
+* a beat that arrives after the fire and before the first group-0 beat after
+  it is dropped without a count,
 * a beat of group ``G`` or higher is dropped without a count,
 * a beat whose group is the next one expected is stored,
 * a beat of any other group below ``G`` (out of order, repeated or after a
@@ -328,8 +330,9 @@ samples 0 to ``L-1``. The capture *runs* from the fire until it ends, so the
 wait for sample time ``O`` counts as part of it. A capture ends in one of
 three ways:
 
-* after the beat of group ``G-1`` of sample time ``O+L-1`` (or at the next
-  group-0 beat if that beat never comes),
+* after the beat of group ``G-1`` of sample time ``O+L-1`` (or, if that beat
+  never comes, at the next group-0 beat, which counts one framing error and
+  flags FRAMING),
 * at the next counted fire, which flags the event FIRE_EARLY,
 * at an abort, or when the event overruns.
 
@@ -390,8 +393,11 @@ to the head, the fire debt is cleared and the fire sequence numbering restarts.
 While the ring runs, the sequencer fetches the next descriptor whenever its
 event table (four entries) has a free entry and the fetch pointer differs from
 the tail. An event is *live* from the start of its fetch until its status
-write has its response. It is *fetched* once every beat of its descriptor has
-arrived.
+write has its response. Its header request first shows ``m_axi_arvalid`` at
+most 3 cycles after that start, plus one cycle for every cycle in between in
+which the read address channel is stalled (``m_axi_arvalid`` high and
+``m_axi_arready`` low) or 8 read bursts are outstanding. It is *fetched* once
+every beat of its descriptor has arrived.
 
 The sequencer reads a descriptor in two bursts: the 128-byte header (8 beats,
 the status words included and ignored) and then the beam entries (``2*B``
@@ -407,6 +413,7 @@ A counted fire that finds no fetched event waiting is owed. The debt
 MISSED_FIRE interrupt status bit is set. Every descriptor fetched while the
 debt is not zero pays one unit of it. It completes with status MISSED,
 captures nothing and reports the sequence number of the oldest owed fire.
+Such a descriptor is not validated, so its record never carries INVALID.
 The debt is cleared at every ring start. This keeps descriptor ``j`` paired with
 fire ``j`` even when the fetch falls behind.
 
@@ -417,7 +424,8 @@ Clearing ``CTRL.ENABLE`` stops the ring. Fires are then ignored and no
 descriptor is fetched. Events that have fired run to completion and write
 their status. Fetched events that have not fired are dropped without a
 status, and the head stops at the first of them, so they are fetched again at
-the next start.
+the next start. A fetch in flight at the stop finishes the burst already
+requested and is then dropped in the same way.
 
 Writing 1 to ``CTRL.ABORT`` aborts every live event whose status write has
 not been issued, and clears ``CTRL.ENABLE``. A running capture ends at once.
@@ -450,12 +458,13 @@ An event whose descriptor is still being fetched when the abort takes effect
 is live, so it is aborted as well. Its fetch runs to the end, and the event
 then completes like a fetched event that had not fired, with its status write,
 head advance, counters and interrupt status bits. Its status record holds DONE
-and ABORTED, INVALID if the descriptor fails validation and MISSED if it pays
-a fire debt. The spread count and the captured sample count are 0, and the
-fire number is 0, or the owed fire's number for a MISSED event. The abort
-starts no fetch, so the head stops at the first slot whose fetch had not
-begun. If the fetch ends with an error response, the slot gets no status, the
-ring halts as below and the next start fetches the slot again.
+and ABORTED, MISSED if it pays a fire debt, and INVALID if the descriptor
+fails validation and pays no fire debt. The spread count and the captured
+sample count are 0, and the fire number is 0, or the owed fire's number for a
+MISSED event. The abort starts no fetch, so the head stops at the first slot
+whose fetch had not begun. If the fetch ends with an error response, the slot
+gets no status, the ring halts as below and the next start fetches the slot
+again.
 
 An error response on a descriptor read halts the ring. ``STATUS.HALTED`` and
 the RING_HALT interrupt status bit are set, the failed descriptor is not
@@ -1099,9 +1108,15 @@ register, a byte whose strobe is low keeps its value.
 
 RC registers are read-only counters that any write clears, whatever its data
 and strobes. The counters at 0x040 to 0x060 are 32 bits wide and saturate at
-``0xFFFFFFFF``. A counter counts events a few cycles after they happen, so an
-event close to a clearing write may be counted before or after the clear, but
-never lost or counted twice.
+``0xFFFFFFFF``. A counter counts an event within 6 cycles after it happens, so
+a read whose access phase starts 6 or more cycles after the event returns it.
+The cycle of a counted event is that of its fire, its stream beat or its
+error response (the last beat for a read burst), and for EVENTS_DONE,
+OVERRUNS, RANGE_EVENTS and INVALID_EVENTS that of the status write's
+response. SPREAD_OVERFLOWS holds the spread count of a status record from the
+cycle after that write first shows ``m_axi_awvalid``. An event close to a
+clearing write may be counted before or after the clear, but never lost or
+counted twice.
 
 A write to RING_SIZE sets RING_HEAD and RING_TAIL to 0. RING_BASE_LO,
 RING_BASE_HI and RING_SIZE can only be written while the ring is idle
@@ -1198,7 +1213,7 @@ advances the tail over a descriptor that names it. A write that completes
 before the fetch is used by that event.
 
 The saturation counters are not banked and can be read and cleared at any
-time. They count only samples of captured beats.
+time. They count only samples stored as capture samples 0 to ``L-1``.
 
 APB accesses
 ------------
