@@ -1080,7 +1080,7 @@ clamp are unchanged. The first-tile hold evaluates both ends of tile 0 on
 tile 0's branch. The exact reference takes each output's branch from its
 tile, with ``Kin``, ``Kfar`` and the offsets computed in double precision
 from ``w`` and ``|P - F|`` at the tile edges, on the quantized inputs and
-without the hold to the tile count.
+with ``Kin`` and ``Kfar`` held to the tile count as above.
 
 For example, take 60 MSPS and 1,350 m/s (``S = 46603378``), ``z_f = 30`` mm,
 ``Z = 7.2`` mm, ``A = (1.35, 0)`` mm with ``u = (0, 32767)``, and a beam
