@@ -1193,30 +1193,9 @@ The rated cases run lines of 1,024 outputs (512 at 256 x 8 and 30 MSPS).
 96, 128, 192, 256, 384, 512 and 768 outputs and everything else as in its
 case. Each line gets the start hold that its case's rule gives for that length
 (the start lag of the line plus one tile, rounded up to 8), so short lines hold
-less. The table gives the shortest length from which every longer one meets
-98 % in all three events, and the lowest event at each length below it.
-
-================  =====  ========  ===============================================
-rated point       build  shortest  lowest event below it (outputs: util %)
-================  =====  ========  ===============================================
-128 x 8, 60 MSPS  large  64
-64 x 16, 60 MSPS  large  256       192: 97.77, 128: 97.52, 96: 92.53, 64: 97.71
-256 x 8, 30 MSPS  large  128       96: 96.24, 64: 99.81
-64 x 4, 60 MSPS   small  64
-32 x 8, 60 MSPS   small  64
-16 x 16, 60 MSPS  small  768       512: 97.13, 384: 96.24, 256: 94.51, 192: 92.70,
-                                   128: 89.90, 96: 87.37, 64: 85.76
-================  =====  ========  ===============================================
-
-These short lines miss the 98 % that every rated point must meet, because
-most of the loss does not shrink with the line. At 16 x 16 every event idles
-for 82 cycles in the near-skin blocks of its first tile, and from 256 outputs
-on for about 35 more in the later tiles, so only a line of 768 outputs or more
-keeps within 2 %. At 96 outputs the last tile holds 32 outputs and takes the
-last-tile waits described above (58 of the 60 idle cycles at 256 x 8 and 50 of
-62 at 64 x 16). This is why 256 x 8 meets the target at 64 outputs but not at
-96. The idle cycles by class are from ``dv/scripts/utilization.py blocks`` on
-the sweep's logs in ``build/rate_sweep/logs``.
+less. The sweep reports, for each point, the shortest length from which every
+longer one meets 98 % in all three events. The figures of this tree are in the
+measured results of ``README.md``.
 
 DMA staging
 ~~~~~~~~~~~
