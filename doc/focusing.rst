@@ -1221,9 +1221,10 @@ With the zone edges on tile edges every geometry meets the delay target
 on a counted pair. With the exact edges and no extra anchors, 7 of the 14
 geometries have delays off by more than one step, and the worst falls to
 98.734 %. The last two column pairs differ only in the anchors of the blocks
-that hold a zone edge. The table was run again with ``Kin`` and ``Kfar``
-held to the tile count and came out the same, because every line of the
-study reaches its far branch. ``Z`` comes from the recommended rule except in the rows that name
+that hold a zone edge. The study's script takes the exact reference's
+zone edges without holding ``Kin`` and ``Kfar`` to the tile count. Every line
+of the study reaches its far branch, where the hold changes nothing, and a run
+with the hold came out the same. ``Z`` comes from the recommended rule except in the rows that name
 it. The phased rows use lines 0.5 degrees apart and the convex rows lines
 half an element apart, so their lines lie within 7.75 and 5.6 degrees of the
 transmit axis.

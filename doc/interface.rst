@@ -283,7 +283,8 @@ dropped without a count. Inside a capture:
 * a beat that arrives after the fire and before the first group-0 beat after
   it is dropped without a count,
 * a beat of group ``G`` or higher is dropped without a count,
-* a beat whose group is the next one expected is stored,
+* a beat whose group is the next one expected is stored, or in the wait for
+  sample time ``O`` only checked and dropped,
 * a beat of any other group below ``G`` (out of order, repeated or after a
   missing group) is dropped, counted as one framing error, and flags the
   capturing event FRAMING,
@@ -293,7 +294,7 @@ dropped without a count. Inside a capture:
 
 After a group-0 beat the next expected group is 1, and after the beat of group
 ``g`` it is ``g+1``. Samples of every group that had no stored beat in a
-sample time of the capture are stored as zero. Framing errors go to the
+stored sample time are stored as zero. Framing errors go to the
 ``FRAMING_ERRORS`` counter.
 
 Transmit fire and capture
