@@ -154,11 +154,11 @@ equiv:
 
 # Every unit of one build through layout and proof, keeping on past a
 # failure, then the figures of each. Units past 40,000 cells are taken as
-# their submodules (syn/README.rst). The largest come first, so that a
+# their submodules, except the four that syn/README.rst names. The largest come first, so that a
 # parallel run starts the long layouts early.
 PNR_UNITS ?= dwd_dma dwd_apod_tables dwd_focus_eval dwd_iq_demod dwd_seq dwd_chmem \
-             dwd_near_store dwd_apod_stepper dwd_ingest_trim dwd_apod_beam_sets dwd_apod_pair \
-             dwd_coef_table dwd_tile_acc dwd_ingest_pack dwd_span_scheduler dwd_focus_convert \
+             dwd_near_store dwd_apod_stepper dwd_ingest dwd_apod_beam_sets dwd_apod_pair \
+             dwd_coef_table dwd_tile_acc dwd_span_scheduler dwd_focus_convert \
              dwd_lane dwd_apod_beam dwd_window_lane dwd_block_planner dwd_delay_pair dwd_regs \
              dwd_iq_fir_table dwd_axi_master dwd_window_prep dwd_lane_sum dwd_drain_weight
 
