@@ -58,30 +58,34 @@ that shows it, where there is one.
        outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
-   * - The flat large top misses 480 MHz by 25 ps (``make synth
+   * - The flat large top misses 480 MHz by 165 ps (``make synth
        SYN_BUILD=large``)
      - With retrospective transmit focusing the flat large top first missed
        by 176.3 ps, because synthesis built the DMA stage's 32-bit
        compounding add as a ripple chain. The add is now a carry-select add
-       (``dwd_add_select``). The second run, the last attempt for this
-       landing, keeps +0.1 ps in the worst module estimate but misses by
-       25 ps in the estimate of the whole top, from ``u_dma.b_info_reg`` into
-       the storage of a DMA send queue, which the write-after-write hold
-       added: the slot information fans out to four queues of 64 entries
-       (32 small). This is the best figure. The flat small top meets by
-       +10.7 ps, and ``dwd_dma`` alone meets by +7.7 ps (large). Registering
-       the queue entry a cycle earlier was not tried.
+       (``dwd_add_select``). The second run, the last attempt at the target,
+       missed by 25 ps in the estimate of the whole top, from
+       ``u_dma.b_info_reg`` into the storage of a DMA send queue, which the
+       write-after-write hold added: the slot information fans out to four
+       queues of 64 entries (32 small). That is the best figure. On this
+       tree, whose DMA is unchanged, the same path misses by 165 ps. The
+       worst module estimate keeps +0.1 ps, and ``make synth`` judges its
+       result by the module estimates, so it passes while the estimate of
+       the whole top misses. The flat small top meets by +44.0 ps, and
+       ``dwd_dma`` alone meets by +7.7 ps (large). Registering the queue
+       entry a cycle earlier was not tried.
    * - Thin timing margins (``make synth-units``, ``make synth``)
      - Several units meet 480 MHz alone by less than 10 ps: ``dwd_focus``
        (+0.3 ps large, +0.6 small), ``dwd_beam_unit`` (+1.9 large, +0.2
        small), ``dwd_window_bank`` small (+0.5), ``dwd_regs`` large (+0.5),
-       ``dwd_dma`` large (+7.7), ``dwd_seq`` large (+8.7) and ``dwd_apod``
-       small (+8.7), and ``dwd_ingest`` (+1.8 and +0.4, release tree
-       figures), in ``syn/README.rst``.
+       ``dwd_dma`` large (+7.7), ``dwd_seq`` large (+8.7) and ``dwd_ingest``
+       large (+9.9), in ``syn/README.rst``.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
-       descriptor request on the bus. An abort in the few cycles between
-       a fetch's internal start and its request is checked by the
+       descriptor request on the bus. An abort in the cycles between a
+       fetch's internal start and its request (at most 3, plus any cycle in
+       which the read address channel is stalled, as ``interface.rst``
+       gives) is checked by the
        sequencer testbench only, and ``top_abort_after_completion`` can
        land there or not depending on timing.
    * - ``phantom_phased_diverging_10``: -35.2 dB against exact delays
@@ -396,3 +400,17 @@ that shows it, where there is one.
        quickly. With seed 1 the release tree's status writer failed every
        point before the AWVALID cycle on the large build; seed 2, which the
        cases use now, was not run against that status writer.
+   * - Coverage exclusions are checked at their ends
+     - ``coverage_report.py`` fails when an excluded line no longer holds the
+       text its rule gives, but for a range it compares only the first and
+       last lines, so code added inside the excluded range of
+       ``dwd_focus_mult.v`` would be left out of the figures without a
+       complaint.
+   * - The RTB study's exact reference takes the zone edges without the hold
+       (``make run-rtb-study``)
+     - ``focusing.rst`` defines the exact model 3 reference with ``Kin`` and
+       ``Kfar`` held to the tile count, as the hardware holds them.
+       ``rtb_study.py`` takes its exact edges without that hold. Every line
+       of the study reaches its far branch, where the two agree, so the
+       study's figures stand, but a line that ends before its zone is not
+       scored against the reference as defined.
