@@ -429,8 +429,9 @@ unless the row names one. ``make coverage`` checks them on both builds, and
        event's hold pass, the dropped tag back after two invalid events)
    * - descriptor read, line write and status write errors
      - ``top_bus_errors``
-   * - framing error, repeated and missing beat
-     - ``top_framing``
+   * - framing error, repeated and missing beat, and one in the wait for
+       sample time O
+     - ``top_framing``, ``top_framing_wait_swap``
    * - trims, saturation counters and mute
      - ``top_trims_mute``
    * - APB errors, partial strobes and busy banks

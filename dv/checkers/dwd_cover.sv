@@ -63,6 +63,7 @@ module dwd_cover #(
     input logic [      4:0] beat_group,
     input logic [      4:0] beat_expected,
     input logic             beat_zero_missing,
+    input logic             beat_in_wait,
     input logic             trim_turn,
     input logic [LANES-1:0] trim_clip,
     input logic [LANES-1:0] trim_mute,
@@ -397,6 +398,9 @@ module dwd_cover #(
   beat_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
       beat_zero_missing || (beat_out_of_order && beat_group > beat_expected));
+  framing_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_in_wait && (beat_out_of_order || beat_zero_missing));
   saturation :
   cover property (@(posedge clk) disable iff (!rst_n) trim_turn && trim_clip != '0);
   mute :
@@ -598,6 +602,7 @@ bind dwd_top dwd_cover #(
     .beat_group       (u_ingest.beat_group),
     .beat_expected    (u_ingest.expect_reg),
     .beat_zero_missing(u_ingest.zero_missing),
+    .beat_in_wait     (u_ingest.follow_reg && !u_ingest.window_reg),
     .trim_turn        (u_ingest.u_trim.t3_turn_reg),
     .trim_clip        (u_ingest.u_trim.t3_clip),
     .trim_mute        (u_ingest.u_trim.t3_mute_reg),
