@@ -198,6 +198,7 @@ void Model::reset_state() {
         }
     enable_ = false;
     halted_ = false;
+    settled_ = -1;
     read_error_slot_ = UINT64_MAX;
     fetch_stalled_ = false;
     sat_uncertain_ = false;
@@ -353,6 +354,7 @@ void Model::settle(uint64_t sample_time) {
     if (int64_t(now_sample_) >= event.capture_start + event.desc.capture_length) {
         event.captured = event.desc.capture_length;
         event.capture_done = true;
+        settled_ = capturing_;
         capturing_ = -1;
     }
 }
@@ -481,6 +483,14 @@ void Model::fire(const Txn &txn) {
     }
     quiet_ = false;
     const uint32_t seq = ++fire_seq_;
+    if (capturing_ < 0 && settled_ >= 0) {
+        Event &last = events_[size_t(settled_)];
+        if (int64_t(txn.samples_before) == last.capture_start + last.desc.capture_length) {
+            last.fire_at_end = true;
+            last.end_groups = txn.group;
+        }
+    }
+    settled_ = -1;
     end_capture(txn.samples_before, true, txn.group);
     fetch();
 
@@ -517,6 +527,7 @@ void Model::fire(const Txn &txn) {
 
 void Model::abort(const Txn &txn) {
     end_capture(txn.sample_time, false);
+    settled_ = -1;
     drop_unstarted();
     issue_ahead(txn.cycle);
     for (size_t i = next_unseen_; i < events_.size(); ++i) {
@@ -808,6 +819,28 @@ void Model::process(Event &event) {
     const Descriptor &d = event.desc;
     const bool stopped = (event.flags & kAborted) && !event.lines_written;
     const bool failed = (event.flags & (kInvalid | kMissed)) || stopped || event.overrun || !event.valid;
+
+    // A fire in the period of the last stored sample time ends the capture when that sample time
+    // is not whole yet, because the capture ends only after its last group or the next group-0 beat
+    if (event.fire_at_end && !event.early) {
+        const int64_t end = event.capture_start + d.capture_length;
+        bool open = event.end_groups >= 0 && event.end_groups < d.groups;
+        std::vector<BeatFault> faults;
+        for (const BeatFault &fault : event.beat_faults)
+            if (fault.sample_time >= event.fire_sample && int64_t(fault.sample_time) < end)
+                faults.push_back(fault);
+        if (!open && !faults.empty()) {
+            const Framing framing = replay_framing(d.groups, event.fire_sample, faults, uint64_t(end));
+            const auto last = framing.stored.find(uint64_t(end - 1));
+            open = last != framing.stored.end() && !((last->second >> (d.groups - 1)) & 1);
+        }
+        if (open) {
+            event.early = true;
+            event.cut_sample = uint64_t(end);
+            if (event.end_groups >= 0 && event.end_groups < d.groups)
+                event.cut_groups = event.end_groups;
+        }
+    }
 
     if (event.overrun) {
         event.flags |= kOverrun;

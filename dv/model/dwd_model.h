@@ -377,6 +377,10 @@ private:
         std::vector<BeatFault> beat_faults;
         int cut_groups = -1;
         uint64_t cut_sample = 0;  // group-0 beats before the fire that ended the capture
+        // The next fire came after the group-0 beat of the last stored sample time, with this many
+        // beats of that period before it
+        bool fire_at_end = false;
+        int end_groups = -1;
         TableBank tables;
         uint32_t mute_seen = 0;
     };
@@ -436,6 +440,7 @@ private:
     uint32_t debt_ = 0;
     std::deque<uint32_t> owed_seq_;
     uint32_t fire_seq_ = 0;
+    long settled_ = -1;  // event whose capture settle() ended, until the next fire
     uint32_t counter_[reg::kCounters] = {};
     std::vector<uint32_t> saturation_;
     uint64_t now_sample_ = 0;
