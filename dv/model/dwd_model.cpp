@@ -526,6 +526,10 @@ void Model::fire(const Txn &txn) {
 }
 
 void Model::abort(const Txn &txn) {
+    if (capturing_ >= 0) {
+        events_[size_t(capturing_)].abort_in_capture = true;
+        events_[size_t(capturing_)].abort_sample = txn.sample_time;
+    }
     end_capture(txn.sample_time, false);
     settled_ = -1;
     drop_unstarted();
@@ -859,6 +863,30 @@ void Model::process(Event &event) {
             }
         if (event.early)
             event.flags |= kFireEarly;
+
+        // Framing errors before an abort are counted. The beats of the sample period in which the
+        // abort took effect may fall on either side of it, so a fault there leaves the counter open.
+        if (stopped && event.abort_in_capture && event.abort_sample > 0) {
+            std::vector<BeatFault> faults;
+            bool unsure = false;
+            for (const BeatFault &fault : event.beat_faults) {
+                if (fault.sample_time < event.fire_sample || fault.sample_time >= event.abort_sample)
+                    continue;
+                if (fault.sample_time + 1 == event.abort_sample)
+                    unsure = true;
+                else
+                    faults.push_back(fault);
+            }
+            if (!faults.empty()) {
+                const Framing framing = replay_framing(d.groups, event.fire_sample, faults, event.abort_sample);
+                if (framing.errors) {
+                    event.flags |= kFraming;
+                    count(kFramingErrors, framing.errors);
+                }
+            }
+            if (unsure)
+                ++partial_events_[kFramingErrors];
+        }
         return;
     }
     if (event.early)
@@ -1290,7 +1318,12 @@ void Model::apb_read(const Txn &txn, size_t index) {
     if (address >= reg::kCounterBase && address < reg::kCounterBase + 4 * reg::kCounters) {
         const int counter = int(address - reg::kCounterBase) / 4;
         const uint32_t partial = partial_events_[counter];
-        if (partial && (counter == kSpreadOverflows || counter == kRangeEvents)) {
+        if (partial && counter == kFramingErrors) {
+            // A beat fault in the period of an abort adds at most a beat of every group and a group-0 beat
+            expect.ranged = true;
+            expect.rdata_max = uint32_t(std::min<uint64_t>(
+                uint64_t(counter_[counter]) + uint64_t(partial) * uint64_t(build_.groups_max() + 2), 0xFFFFFFFFu));
+        } else if (partial && (counter == kSpreadOverflows || counter == kRangeEvents)) {
             // At least what the completed events counted, and for RANGE_EVENTS at most one per partial event more
             expect.ranged = true;
             expect.rdata_max = counter == kRangeEvents

@@ -381,6 +381,8 @@ private:
         // beats of that period before it
         bool fire_at_end = false;
         int end_groups = -1;
+        bool abort_in_capture = false;
+        uint64_t abort_sample = 0;  // group-0 beats before the abort
         TableBank tables;
         uint32_t mute_seen = 0;
     };
