@@ -1027,11 +1027,21 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             plan.capture_offset = offset;
             plan.capture_length = length;
             plan.late = i >= events;
-            plan.early_at = early_set.count(i) ? int(file.event_integer(i, "early_at", length / 2)) : -1;
+            plan.early = early_set.count(i) != 0;
+            plan.early_at = plan.early ? int(file.event_integer(i, "early_at", length / 2)) : -1;
+            if (plan.early && plan.early_at < -offset) {
+                *error = "early_at must not lie before the first sample time after the fire";
+                return false;
+            }
             plan.overrun = i == overrun_event;
             plan.overrun_expected = file.event_integer(i, "overrun_expected", 0) != 0;
             plan.fire_delay = int(file.event_integer(i, "fire_delay", 0));
             plan.fire_after_descriptor = int(file.event_integer(i, "fire_after_descriptor", -1));
+            plan.fire_phase = int(file.event_integer(i, "fire_phase", -1));
+            if (plan.fire_phase >= sc.cycles) {
+                *error = "fire_phase must lie within the sample period";
+                return false;
+            }
             plan.missed = missed_set.count(i) != 0;
             plan.abort_after_fire = int(file.event_integer(i, "abort_after_fire", -1));
             {
@@ -1142,7 +1152,7 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
             return false;
         }
         const EventPlan &plan = sc.events[size_t(i)];
-        if (plan.invalid || plan.overrun || plan.early_at >= 0 || plan.fire_after_descriptor >= 0 ||
+        if (plan.invalid || plan.overrun || plan.early || plan.fire_after_descriptor >= 0 ||
             sc.abort_events.count(int(i))) {
             *error = "missed_event takes a valid descriptor without overrun_event, early, fire_after_descriptor or "
                      "abort_event";

@@ -93,7 +93,8 @@ struct EventPlan {
     int capture_length = 0;
     bool invalid = false;
     bool late = false;          // written after the extra fires
-    int early_at = -1;          // next fire comes this many samples into the capture
+    bool early = false;
+    int early_at = -1;          // next fire comes this many samples into the capture, or before it into the wait
     bool overrun = false;
     bool overrun_expected = false;  // from the channel memory lag, no write stall
     uint32_t expect = 0;            // status flags the model must report for this event
@@ -102,6 +103,7 @@ struct EventPlan {
     bool beam_modes = false;        // beam word 7 holds the MODE bit, not junk
     int fire_delay = 0;             // cycles between the event being ready and its fire
     int fire_after_descriptor = -1;  // fire exactly this many cycles after its descriptor's last beat
+    int fire_phase = -1;             // phase of the sample period of its fire, or -1 for the first idle cycle
     bool missed = false;            // fired while the last beat of its descriptor is held, so it pays a fire debt
     int abort_after_fire = -1;      // cycles from its fire to an abort, or -1 for halfway through the capture
     bool abort_to_status_set = false;

@@ -186,7 +186,7 @@ private:
     bool fetched(int event) const;
     bool last_beat_held() const;
     uint32_t apb_read(uint32_t address) { return apb(false, address, 0); }
-    void fire(bool at_slot = true);
+    void fire(bool at_slot = true, int phase = -1);
     void write_descriptor(int event, uint32_t slot);
     void load_tables();
     void fold_drive(int drawn);
@@ -1328,9 +1328,9 @@ void Bench::report_abort() {
                 abort->cycle - 1, last_fetch_request_, last_status_cycle_ - 1);
 }
 
-void Bench::fire(bool at_slot) {
+void Bench::fire(bool at_slot, int phase) {
     // Fire in the first idle cycle after the beats of a sample time, or with the last beat at full rate
-    const int slot = std::min(sc_.afe_groups + 1, sc_.cycles - 1);
+    const int slot = phase >= 0 ? phase : std::min(sc_.afe_groups + 1, sc_.cycles - 1);
     if (at_slot)
         wait_until("fire slot", [&] { return period_phase_ == slot; });
     fire_now_ = true;
@@ -1776,7 +1776,7 @@ void Bench::program(bool with_reset_fault) {
         if (plan.overrun) {
             w_stall_ = true;
         }
-        fire(!after_descriptor);
+        fire(!after_descriptor, plan.fire_phase);
         if (plan.missed) {
             std::printf("fire in cycle %" PRIu64 " with the last beat of descriptor %d held\n", cycle_ - 1, event);
             for (ReadBurst &burst : reads_)
@@ -1849,7 +1849,7 @@ void Bench::program(bool with_reset_fault) {
         }
         const uint64_t capture_end = fired + plan.capture_offset + plan.capture_length;
         next_earliest = plan.invalid || plan.missed ? fired + sc_.fire_gap : capture_end + sc_.fire_gap;
-        if (plan.early_at >= 0)
+        if (plan.early)
             next_earliest = fired + plan.capture_offset + plan.early_at;
 
         // A table access to the bank of a capturing event must fail
