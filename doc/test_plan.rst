@@ -643,6 +643,40 @@ Corner cases
        with groups 1 and 0 swapped
      - ``top_framing_wait_first`` (no FRAMING on the first, FRAMING and
        ``FRAMING_ERRORS`` 3 on the second, lines exact)
+   * - group 1 missing, groups 2 and 3 swapped and group 2 repeated in
+       sample time ``O-1``, on a bus of 120 to 200 cycles latency
+     - ``top_framing_wait_last`` (FRAMING required on all three,
+       ``FRAMING_ERRORS`` 6, lines exact)
+   * - faults in the single sample time of the wait for ``O`` = 1
+     - ``top_framing_wait_offset_one`` (no FRAMING without group 0,
+       ``FRAMING_ERRORS`` 4 over the others, lines exact)
+   * - faults in the first sample time after the fire with ``O`` = 0, which
+       is stored
+     - ``top_framing_wait_offset_zero`` (groups the fault left out stored
+       as zero, ``FRAMING_ERRORS`` 4, lines exact)
+   * - a missing, a swapped and a repeated group-0 beat in the wait of
+       events with one group while the AFE sends four
+     - ``top_framing_wait_one_group`` (no FRAMING, ``FRAMING_ERRORS`` 0,
+       lines exact)
+   * - faults on the last groups in the wait at the build's largest group
+       count
+     - ``top_framing_wait_groups_max`` (FRAMING required,
+       ``FRAMING_ERRORS`` 4, lines exact)
+   * - the last group of the last stored sample time missing, and the next
+       fire before the next group-0 beat
+     - ``top_framing_last_sample_fire`` (FIRE_EARLY required, no FRAMING,
+       ``FRAMING_ERRORS`` 0)
+   * - every fire in the cycle of a group-0 beat, with faults in the next
+       sample time
+     - ``top_framing_wait_fire_group0`` (FRAMING on the faulty events only,
+       ``FRAMING_ERRORS`` 5, lines exact)
+   * - a new fire in the wait after a fault in it, once well after the
+       fault and once right after it
+     - ``top_framing_wait_refire`` (FRAMING and FIRE_EARLY required,
+       ``FRAMING_ERRORS`` 4)
+   * - an abort in the wait after a missing group, then a restart
+     - ``top_framing_wait_abort`` (``FRAMING_ERRORS`` 4 with the 2 before
+       the abort, the later events exact)
 
 Design review cases
 -------------------
