@@ -419,6 +419,8 @@ unless the row names one. ``make coverage`` checks them on both builds, and
        ``top_overrun_hold_pass`` (current event)
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid``
+   * - resets of one cycle at power-up and in mid-traffic, with every checker
+     - ``top_reset_mid_one_cycle``
    * - overrun and a clean next event
      - ``top_overrun``, ``top_overrun_hold_pass`` (the drop in the next
        event's hold pass, the dropped tag back after two invalid events)

@@ -589,6 +589,11 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     sc.fires_while_stopped = int(file.integer("fires_while_stopped", 0));
     sc.reset_at = file.integer("reset_at", -1);
+    sc.reset_cycles = int(file.integer("reset_cycles", 0));
+    if (sc.reset_cycles < 0) {
+        *error = "reset_cycles takes 1 or more, or 0 for a drawn length";
+        return false;
+    }
     sc.apb_first_cycle = file.integer("apb_first_cycle", 0) != 0;
     sc.apb_errors = file.integer("apb_errors", 0) != 0;
     sc.busy_bank_check = file.integer("busy_bank_check", 0) != 0;

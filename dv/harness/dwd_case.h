@@ -161,6 +161,7 @@ struct Scenario {
     int status_error = -1;
     int fires_while_stopped = 0;
     long long reset_at = -1;
+    int reset_cycles = 0;  // length of every reset, drawn when 0
     bool apb_first_cycle = false;
     bool apb_errors = false;
     bool busy_bank_check = false;

@@ -575,11 +575,8 @@ void Bench::check_protocol() {
         if (reset_cycles_ >= 2 && (out_.awvalid || out_.wvalid || out_.arvalid || out_.bready || out_.rready ||
                                    out_.pready))
             error("a VALID, READY or PREADY is high during reset");
-        prev_valid_ = false;
         return;
     }
-
-    prev_valid_ = true;
 
     auto check_address = [&](const char *channel, uint64_t address, int len, int size, int burst, int cache, int prot,
                              int id) {
@@ -743,7 +740,9 @@ void Bench::tick() {
     if (rst_)
         ++reset_cycles_;
 
+    // The outputs of a reset cycle still show the state before it
     prev_ = out_;
+    prev_valid_ = !rst_;
     prev_aw_taken_ = aw_taken;
     prev_ar_taken_ = ar_taken;
     prev_w_taken_ = w_taken;
@@ -1579,7 +1578,8 @@ void Bench::apb_error_checks() {
 }
 
 void Bench::program(bool with_reset_fault) {
-    do_reset(8 + int(rng_() % 16));
+    const int drawn_reset = 8 + int(rng_() % 16);
+    do_reset(sc_.reset_cycles > 0 ? sc_.reset_cycles : drawn_reset);
 
     // An access whose setup phase is in the first cycle after reset
     if (sc_.apb_first_cycle)
