@@ -69,13 +69,20 @@ module dwd_apod_checker #(
 
   localparam integer PAIRS = LANES * UNITS;
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // Valid and payload hold until taken, unless a drop of their own tag
   // withdraws them
   wire header_dropped = drop_valid && (drop_tag == ab_context[1:0]);
   wire beat_dropped = drop_valid && (drop_tag == ac_tag);
 
   ab_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       ab_valid && !ab_ready |=> header_dropped
       || (ab_valid && $stable(
       ab_context
@@ -84,7 +91,7 @@ module dwd_apod_checker #(
   )));
 
   ac_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       ac_valid && !ac_ready |=> beat_dropped
       || (ac_valid && $stable(
       ac_weight

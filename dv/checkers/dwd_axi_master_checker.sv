@@ -55,21 +55,28 @@ module dwd_axi_master_checker (
   ) && !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
       !m_axi_bready && (rq_ready == 2'b00) && (wq_ready == 2'b00) && (wd_ready == 2'b00));
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // handshakes hold until accepted
   ar_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_araddr, m_axi_arlen}
   ));
 
   aw_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       {m_axi_awaddr, m_axi_awlen}
   ));
 
   w_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
@@ -108,7 +115,7 @@ module dwd_axi_master_checker (
   // A status write's first AWVALID is the cycle after its grant, which the
   // status writer relies on
   status_grant_on_aw_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       wq_valid[1] && wq_ready[1] |=> m_axi_awvalid && (m_axi_awaddr == $past(
       wq_addr[79:40]
   )));

@@ -14,9 +14,16 @@ module dwd_beam_unit_checker (
   // Six lane stages and two sum stages
   localparam integer STAGES = 8;
 
+  // $past looks STAGES cycles back here, so the check waits that long after a
+  // reset. A disable condition reads current values, hence $sampled.
+  logic [STAGES-1:0] reset_recent;
+
+  always_ff @(posedge clk) reset_recent <= {reset_recent[STAGES-2:0], !rst_n};
+
   // A beat reaches the accumulator with the weight it came in with
   weight_with_its_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|reset_recent))
+      acc_valid |-> $past(
       unit_valid, STAGES
   ) && (acc_tx_weight == $past(
       tx_weight, STAGES

@@ -36,22 +36,30 @@ module dwd_chmem_checker #(
 
   localparam integer TAG_W = `DWD_TAG_W;
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // A fire that starts a capture retires the tag's previous capture
   wire arm = cap_valid && cap_start;
 
   // writes land in the next cycle, at the addressed slot
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
                    wr_valid |=> write_valid_reg && (write_address_reg == $past({wr_group, wr_slot})))
   else $error("write did not land one cycle after issue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |-> $past(wr_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      write_valid_reg |-> $past(wr_valid))
   else $error("bank write without an issued word");
 
   // landed counts only grow, by one word per write
   genvar group;
   generate
     for (group = 0; group < GROUPS_MAX; group = group + 1) begin : g_group
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
                        (issued[16*group+:16] == $past(issued[16*group+:16])) ||
                        (issued[16*group+:16] == $past(issued[16*group+:16]) + 16'd1))
       else $error("landed count of group %0d moved back", group);
@@ -72,7 +80,7 @@ module dwd_chmem_checker #(
   end
 
   landed_grows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
                    since_begin == 2'd3 && !cap_begin && $stable(landed_tag) |->
                    landed_samples >= $past(landed_samples))
   else $error("landed samples of tag %0d fell from %0d to %0d", landed_tag, $past(landed_samples),
@@ -273,7 +281,7 @@ module dwd_chmem_checker #(
       // Once the end is registered, a held request goes in its first cycle
       // without a write in it or the cycle before
       ended_never_waits :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
                        rq_valid[lane] && $past(rq_valid[lane] && !rq_ready[lane]) &&
                        $stable({tag, group, word}) && $past(ended) && ended && !wr_valid &&
                        !$past(wr_valid) |-> rq_ready[lane])

@@ -96,6 +96,13 @@ module dwd_dma_checker #(
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // sample streams from the IQ demodulators
   genvar unit;
   generate
@@ -104,7 +111,7 @@ module dwd_dma_checker #(
       wire ot_dropped = drop_valid && (drop_tag == s_ot_tag[2*unit+:2]);
 
       ot_holds :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
           s_ot_valid[unit] && !s_ot_ready[unit] && !ot_dropped |=> s_ot_valid[unit] && $stable(
           {
             s_ot_tag[2*unit+:2],
@@ -120,21 +127,21 @@ module dwd_dma_checker #(
 
   // client requests hold until accepted
   wq_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_wq_valid && !m_wq_ready |=> m_wq_valid && $stable(
       {m_wq_addr, m_wq_len}
   ))
   else $error("write request changed before it was accepted");
 
   wd_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_wd_valid && !m_wd_ready |=> m_wd_valid && $stable(
       {m_wd_data, m_wd_strb, m_wd_last}
   ))
   else $error("write data changed before it was accepted");
 
   rq_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_rq_valid && !m_rq_ready |=> m_rq_valid && $stable(
       {m_rq_addr, m_rq_len}
   ))
@@ -231,14 +238,14 @@ module dwd_dma_checker #(
       (split_valid ? int'(split_lower) + int'(split_upper) : 0);
 
   word_held_while_split_stalls :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       word_valid && split_valid && !beat_room |=> word_valid && $stable(
       {word_new, word_old, word_lower, word_upper, word_accumulate}
   ))
   else $error("sender word changed while the beat split was stalled");
 
   split_held_while_beats_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       split_valid && !beat_room |=> split_valid && $stable(
       {split_data, split_lower, split_upper, split_last, split_strb}
   ))
@@ -372,7 +379,7 @@ module dwd_dma_checker #(
   else $error("write request of closed tag %0d", aw_tag);
 
   delivered_stays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       (event_live & $past(event_live) & $past(event_delivered) & ~event_delivered) == 4'd0)
   else $error("an open event's delivery fell, %b", event_delivered);
 

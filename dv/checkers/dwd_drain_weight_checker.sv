@@ -28,6 +28,13 @@ module dwd_drain_weight_checker #(
 
   localparam integer BEAM_W = `DWD_BEAM_W(UNITS);
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   typedef struct packed {
     logic [1:0]          tag;
     logic [BEAM_W-1:0]   beam;
@@ -113,7 +120,7 @@ module dwd_drain_weight_checker #(
   // The input is refused only after the output was held, so the drain keeps
   // the rate of the accumulator alone
   ready_after_stall_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       !s_sm_ready |-> $past(m_sm_valid && !m_sm_ready));
 
   wire m_dropped = drop_valid && (drop_tag == m_sm_tag);
@@ -123,7 +130,7 @@ module dwd_drain_weight_checker #(
       m_sm_valid && !m_sm_ready && !m_dropped |=> m_sm_valid);
 
   payload_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_sm_valid && !m_sm_ready && !m_dropped |=>
       $stable(
       {m_sm_tag, m_sm_beam, m_sm_sample, m_sm_line_last, m_sm_data}
@@ -131,7 +138,7 @@ module dwd_drain_weight_checker #(
 
   // Nothing of a dropped tag is offered after the drop cycle
   dropped_output_gone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       drop_valid |=> !(m_sm_valid && (m_sm_tag == $past(
       drop_tag
   ))));

@@ -386,6 +386,13 @@ module dwd_planner_virtual_checker #(
     input wire [2*UNITS-1:0] branch
 );
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   reg ordered;
   integer u;
 
@@ -399,10 +406,11 @@ module dwd_planner_virtual_checker #(
   end
 
   a_zone_tiles_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(search_done) |-> ordered);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      $rose(search_done) |-> ordered);
 
   a_branch_on_tile_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       $stable(tile) && $stable(pass) && !$past(promote) |-> $stable(branch));
 
 endmodule

@@ -24,8 +24,16 @@ module dwd_ingest_checker #(
 
   `include "dwd_build.vh"
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // a started capture always follows a fire
-  assert property (@(posedge clk) disable iff (!rst_n) cap_valid && cap_start |-> $past(tx_fire))
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      cap_valid && cap_start |-> $past(tx_fire))
   else $error("capture started without a fire");
 
   // Sample times shorter than the pending queues can drain would lose words.

@@ -23,6 +23,13 @@ module dwd_iq_demod_checker #(
     input logic [                   4:0] outstanding_reg
 );
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   wire ot_dropped = drop_valid && (drop_tag == m_ot_tag);
 
   ot_valid_holds :
@@ -30,7 +37,7 @@ module dwd_iq_demod_checker #(
       m_ot_valid && !m_ot_ready && !ot_dropped |=> m_ot_valid);
 
   ot_payload_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_ot_valid && !m_ot_ready && !ot_dropped |=>
       $stable(
       {m_ot_tag, m_ot_beam, m_ot_sample, m_ot_line_last, m_ot_data}

@@ -30,13 +30,20 @@ module dwd_regs_checker (
     input logic        table_answer
 );
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // requester side of the protocol, which the slave relies on
   setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
   inputs_stable_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       s_apb_psel && s_apb_penable && !s_apb_pready |=>
       s_apb_psel && s_apb_penable &&
       $stable(
@@ -72,7 +79,7 @@ module dwd_regs_checker (
 
   // table bus holds its request until an owner answers
   table_request_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       tbl_valid && !table_answer |=>
       tbl_valid && $stable(
       {tbl_table, tbl_bank, tbl_addr, tbl_write, tbl_wdata}
@@ -88,7 +95,7 @@ module dwd_regs_checker (
   localparam logic [2:0] TABLE_SATURATION = 3'd7;
 
   table_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) $rose(
       tbl_valid
   ) && (tbl_table != TABLE_SATURATION) |-> !busy_before[tbl_bank]);
 
@@ -108,7 +115,8 @@ module dwd_regs_checker (
 
   // register state
   irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status & irq_enable)));
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      irq == $past(|(irq_status & irq_enable)));
 
   abort_clears_enable :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |-> !ctrl_enable);

@@ -66,6 +66,13 @@ module dwd_seq_checker (
     input logic [`DWD_HDR_W-1:0] alloc_header
 );
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   wire [2:0] live = alloc_ptr - done_ptr;
   wire [2:0] fired_count = fire_ptr - done_ptr;
   wire [2:0] offered_count = evt_ptr - done_ptr;
@@ -106,13 +113,19 @@ module dwd_seq_checker (
 
   // A beat that answers no fire ends the running capture of a dropped event
   answer_needs_fire_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) cap_valid && !$past(
       fire_bind || fire_owe
   ) |-> !cap_start && drop_valid && (drop_tag == cap_tag) && started_open &&
       (started_tag == cap_tag));
 
+  // This one looks two cycles back, so it waits that long after a reset
+  logic [1:0] reset_recent;
+
+  always_ff @(posedge clk) reset_recent <= {reset_recent[0], !rst_n};
+
   drop_ends_running_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|reset_recent))
+      drop_valid && !$past(
       fire_bind || fire_owe
   ) && !$past(
       fire_bind || fire_owe, 2
@@ -124,7 +137,8 @@ module dwd_seq_checker (
 
   // The drop mark tells the ingest that no fire ended the capture
   drop_marks_beats_without_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> (cap_drop == !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      cap_valid |-> (cap_drop == !$past(
       fire_bind || fire_owe
   )))
   else $error("capture beat with a wrong drop mark");
@@ -134,7 +148,8 @@ module dwd_seq_checker (
   else $error("drop mark without a capture beat");
 
   start_needs_binding :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> cap_valid && $past(fire_bind));
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      cap_start |-> cap_valid && $past(fire_bind));
 
   // a fire binds to a live entry that has not fired, exactly once
   bind_to_unfired_entry :
@@ -142,7 +157,8 @@ module dwd_seq_checker (
       fire_bind && !bind_commit |-> live_mask[fire_tag] && !fired[fire_tag]);
 
   bound_entry_stays_fired :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_bind |=> fired[$past(fire_tag)]);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      fire_bind |=> fired[$past(fire_tag)]);
 
   // table order: done <= offered <= fired <= allocated, at most four live
   table_order :
@@ -151,14 +167,14 @@ module dwd_seq_checker (
 
   // entries are freed only by a completed status write
   free_after_status :
-  assert property (@(posedge clk) disable iff (!rst_n) done_ptr != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) done_ptr != $past(
       done_ptr
   ) |-> $past(
       stat_done
   ));
 
   head_moves_with_status :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_head != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) ring_head != $past(
       ring_head
   ) |-> $past(
       stat_done
@@ -225,7 +241,7 @@ module dwd_seq_checker (
 
   // client handshakes hold
   descriptor_request_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       desc_rq_valid && !desc_rq_ready |=> desc_rq_valid && $stable(
       {desc_rq_addr, desc_rq_len}
   ));
@@ -235,13 +251,13 @@ module dwd_seq_checker (
       desc_rq_valid |-> {1'b0, desc_rq_addr[10:4]} + {1'b0, desc_rq_len} < 8'd128);
 
   status_request_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       stat_wq_valid && !stat_wq_ready |=> stat_wq_valid && $stable(
       stat_wq_addr
   ));
 
   status_data_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       stat_wd_valid && !stat_wd_ready |=> stat_wd_valid && $stable(
       stat_wd_data
   ));
@@ -249,7 +265,7 @@ module dwd_seq_checker (
   // An abort withdraws an event that is being offered, so the offer may fall
   // then without a transfer.
   offer_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       evt_valid && !(evt_ready_focus && evt_ready_apod) && !ctrl_abort |=>
       evt_valid && $stable(
       evt_tag
@@ -283,7 +299,7 @@ module dwd_seq_checker (
   end
 
   fetch_ends_in_commit_error_or_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) $rose(
       fetch_idle
   ) |-> $past(
       commit
@@ -301,7 +317,8 @@ module dwd_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) aborted_since_start |-> !evt_valid);
 
   enable_needs_empty_table :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctrl_enable) |-> live == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      $rose(ctrl_enable) |-> live == 3'd0);
 
   // Broken bits of the compounding sets, rebuilt from the records written. A
   // failed record sets its set's bit, and an index-0 record clears it unless

@@ -13,11 +13,18 @@ module dwd_stepper_checker #(
   // The converters' latency and the window's removal of a dead block bound it
   localparam integer PURGE_BOUND = LANES + 16;
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   genvar t;
   generate
     for (t = 0; t < 4; t = t + 1) begin : g_tag
       a_purge_in_time :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last)) $rose(
           dropped[t]
       ) |-> ##[0:PURGE_BOUND] !tag_busy[t])
       else $error("tag %0d still busy %0d cycles after its drop", t, PURGE_BOUND);

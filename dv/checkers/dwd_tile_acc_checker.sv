@@ -44,6 +44,13 @@ module dwd_tile_acc_checker #(
   // Ready cycles a complete buffer may wait: the older buffer and its own
   localparam integer DRAIN_BOUND = 2 * `DWD_TILE_OUTPUTS;
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // Every committed sum, to compare the forwarded reads against
   logic [27:0] shadow[0:127];
   logic [127:0] shadow_known;
@@ -105,7 +112,7 @@ module dwd_tile_acc_checker #(
       m_sm_valid && !m_sm_ready && !sm_dropped |=> m_sm_valid);
 
   sm_payload_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       m_sm_valid && !m_sm_ready && !sm_dropped |=>
       $stable(
       {m_sm_tag, m_sm_beam, m_sm_sample, m_sm_line_last, m_sm_data, m_sm_tx_weight}
@@ -143,7 +150,7 @@ module dwd_tile_acc_checker #(
           load && drain_last |-> loaded + 7'd1 == count);
 
       freed_after_drain :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
           state == STATE_DONE ##1 state == STATE_FREE |->
           $past(load && drain_last) || $past(buffer_dropped[buffer]));
 

@@ -95,6 +95,13 @@ module dwd_window_bank_checker #(
   localparam integer GROUP_W = `DWD_GROUP_W(LANES);
   localparam integer PAIRS = LANES * UNITS;
 
+  // The first cycle after a reset still samples the cycle before it, so the
+  // checks that use $past, $stable or $rose skip it. A disable condition reads
+  // current values, in which the register has already moved on, hence $sampled.
+  logic reset_last;
+
+  always_ff @(posedge clk) reset_last <= !rst_n;
+
   // Tags named on drop_valid, from the next cycle until their next fire
   logic [3:0] dropped;
 
@@ -112,7 +119,7 @@ module dwd_window_bank_checker #(
 
   // Streams hold until taken, except that a beat of a dropped tag may go away
   fb_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       fb_valid && !fb_ready |=> (fb_valid && $stable(
       {fb_context, fb_first_delay, fb_hold_sample}
   )) || dropping[$past(
@@ -120,7 +127,7 @@ module dwd_window_bank_checker #(
   )]);
 
   ab_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       ab_valid && !ab_ready |=> (ab_valid && $stable(
       {ab_context, ab_active}
   )) || dropping[$past(
@@ -128,7 +135,7 @@ module dwd_window_bank_checker #(
   )]);
 
   fc_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       fc_valid && !fc_ready |=> (fc_valid && $stable(
       {fc_delay, fc_last, fc_tag}
   )) || dropping[$past(
@@ -136,7 +143,7 @@ module dwd_window_bank_checker #(
   )]);
 
   ac_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
       ac_valid && !ac_ready |=> (ac_valid && $stable(
       {ac_weight, ac_zero, ac_tx_weight, ac_last, ac_tag}
   )) || dropping[$past(
@@ -216,7 +223,7 @@ module dwd_window_bank_checker #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_request
       rq_holds :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
           rq_valid[lane] && !rq_ready[lane] |=> rq_valid[lane] &&
           $stable(
           {rq_tag[lane*2+:2], rq_group[lane*GROUP_W+:GROUP_W], rq_word[lane*16+:16]}
@@ -226,8 +233,13 @@ module dwd_window_bank_checker #(
 
   // A block start waits for a free buffer in every unit of the pass. The
   // decision sees acc_free registered, and the beat leaves two cycles later.
+  // The check looks three cycles back, so it waits that long after a reset.
+  logic [2:0] reset_recent;
+
+  always_ff @(posedge clk) reset_recent <= {reset_recent[1:0], !rst_n};
+
   pass_starts_on_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|reset_recent))
       ln_valid && ln_context[23] && (ln_index == 6'd0) |->
       &($past(
       acc_free, 3
