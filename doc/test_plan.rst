@@ -364,6 +364,9 @@ unless the row names one. ``make coverage`` checks them on both builds, and
      - ``top_focused_offaxis``, ``top_wide_narrow``, ``top_random_*``
    * - invalid descriptor of every kind
      - ``top_invalid``, ``top_invalid_tx_model`` (transmit model 3)
+   * - beam counts of BEAMS_MAX + 1 and 63 in the first descriptors after
+       power-up, with the DMA's line lookup never used before
+     - ``top_invalid_beams_first``
    * - early fire, RANGE and FIRE_EARLY
      - ``top_early_fire``
    * - capture length not a multiple of 4

@@ -1001,6 +1001,17 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                 }
             }
 
+            // A beam count field outside 1 to BEAMS_MAX, so the beam entries are not read
+            if (file.has(event_key(i, "beam_field"))) {
+                const long long field = file.event_integer(i, "beam_field", 0);
+                if ((field >= 1 && field <= build.beams_max()) || field < 0 || field > 0x3F) {
+                    *error = "beam_field takes 0 or BEAMS_MAX + 1 to 63";
+                    return false;
+                }
+                h[0] = (h[0] & ~0x3Fu) | uint32_t(field);
+                plan.invalid = true;
+            }
+
             // A drawn cost-rule break claims fewer core cycles per sample than the groups and passes need
             const int passes = (beams + build.units - 1) / build.units;
             if (envelope && drawn[i]["cost_break"] != 0) {

@@ -71,7 +71,8 @@ DV_RATE_large := $(shell grep -L '^builds *= *small' $(DV_RATE_CASES) /dev/null 
 DV_RATE_small := $(shell grep -L '^builds *= *large' $(DV_RATE_CASES) /dev/null 2>/dev/null | grep -v /dev/null)
 
 # Large-build cases that also run with every checker bound
-DV_TOP_CHECKED_large := top_plane_rf top_abort top_reset_mid top_overrun top_reset_mid_one_cycle
+DV_TOP_CHECKED_large := top_plane_rf top_abort top_reset_mid top_overrun top_reset_mid_one_cycle \
+                        top_invalid_beams_first
 DV_TOP_CHECKED_small  = $(patsubst dv/tests/cases/%.case,%,$(DV_TOP_small) $(DV_RATE_small))
 
 # Large-build cases that state where their drops land
