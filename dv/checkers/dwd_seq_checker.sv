@@ -59,10 +59,6 @@ module dwd_seq_checker (
     input logic [           1:0] drop_tag,
     input logic                  head_compound,
     input logic [           1:0] head_set,
-    input logic [          31:0] line_control,
-    input logic                  dma_line_accumulate,
-    input logic [           4:0] dma_line_beam,
-    input logic [           1:0] dma_line_tag,
     input logic [`DWD_HDR_W-1:0] alloc_header
 );
 
@@ -341,16 +337,6 @@ module dwd_seq_checker (
       stat_wd_valid |-> stat_wd_data[`DWD_ST_COMPOUND_BROKEN] == (head_compound && set_broken[head_set]))
   else $error("COMPOUND_BROKEN differs from the broken bit of the record's set");
 
-  // Without CONTROL bit 19 every line of a live event follows the index
-  wire [5:0] line_beams = line_control[`DWD_CTL_BEAMS];
-
-  line_accumulate_by_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      live_mask[dma_line_tag] && !line_control[`DWD_CTL_PER_BEAM] &&
-      ({1'b0, dma_line_beam} < line_beams) |->
-      dma_line_accumulate == (line_control[`DWD_CTL_COMPOUND] != 8'd0))
-  else $error("line accumulates against the compounding index");
-
   // a committed model 3 event has its lines, focus and zone
   wire [31:0] alloc_control = alloc_header[`DWD_HDR_CONTROL*32+:32];
   wire [31:0] alloc_tx_aperture = alloc_header[`DWD_HDR_TX_APERTURE*32+:32];
@@ -423,10 +409,6 @@ bind dwd_seq dwd_seq_checker u_seq_checker (
     .drop_tag           (drop_tag),
     .head_compound      (entry_compound[head_tag]),
     .head_set           (entry_set[2*head_tag+:2]),
-    .line_control       (hdr_table[dma_line_tag*`DWD_HDR_W+`DWD_HDR_CONTROL*32+:32]),
-    .dma_line_accumulate(dma_line_accumulate),
-    .dma_line_beam      (5'(dma_line_beam)),
-    .dma_line_tag       (dma_line_tag),
     .alloc_header       (hdr_table[alloc_tag*`DWD_HDR_W+:`DWD_HDR_W]),
     .commit_ok          (commit_ok)
 );

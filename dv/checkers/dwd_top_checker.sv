@@ -39,7 +39,13 @@ module dwd_top_checker #(
     input logic [      1:0] dma_hdr_tag,
     input logic [    767:0] dma_hdr,
     input logic             ln_valid,
-    input logic [      1:0] ln_tag
+    input logic [      1:0] ln_tag,
+
+    // Line lookup of the DMA's stage A
+    input logic                          dma_line_lookup,
+    input logic [                   1:0] dma_line_tag,
+    input logic [`DWD_BEAM_W(UNITS)-1:0] dma_line_beam,
+    input logic                          line_accumulate
 );
 
   localparam integer APB_CYCLES_MAX = 32;
@@ -214,6 +220,26 @@ module dwd_top_checker #(
       dma_hdr_read |-> seq_live[dma_hdr_tag] && dma_hdr == dma_expected)
   else $error("top: DMA header of tag %0d differs from the live entry", dma_hdr_tag);
 
+  // Without CONTROL bit 19 every line of a live event follows the index. The
+  // DMA uses the looked-up bit only while its stage A holds a word. Otherwise
+  // the port names an old tag and beam, whose bit may belong to an event that
+  // never read its beam entries (INVALID or MISSED) and is still random.
+  logic [31:0] line_control;
+
+  assign line_control = entry[dma_line_tag][32*`DWD_HDR_CONTROL+:32];
+
+  line_accumulate_by_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_line_lookup && seq_live[dma_line_tag] && !line_control[`DWD_CTL_PER_BEAM] &&
+      (6'(dma_line_beam) < line_control[`DWD_CTL_BEAMS]) |->
+      line_accumulate == (line_control[`DWD_CTL_COMPOUND] != 8'd0))
+  else
+    $error(
+        "top: line of tag %0d beam %0d accumulates against the compounding index",
+        dma_line_tag,
+        dma_line_beam
+    );
+
 endmodule
 
 bind dwd_top dwd_top_checker #(
@@ -252,6 +278,10 @@ bind dwd_top dwd_top_checker #(
     .dma_hdr_tag      (dma_hdr_tag),
     .dma_hdr          (dma_hdr),
     .ln_valid         (ln_valid),
-    .ln_tag           (ln_context[1:0])
+    .ln_tag           (ln_context[1:0]),
+    .dma_line_lookup  (u_dma.a_valid_reg),
+    .dma_line_tag     (dma_line_tag),
+    .dma_line_beam    (dma_line_beam),
+    .line_accumulate  (dma_line_accumulate)
 );
 
