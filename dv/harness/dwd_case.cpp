@@ -592,6 +592,11 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
     }
     sc.fires_while_stopped = int(file.integer("fires_while_stopped", 0));
     sc.reset_at = file.integer("reset_at", -1);
+    sc.reset_cycles = int(file.integer("reset_cycles", 0));
+    if (sc.reset_cycles < 0) {
+        *error = "reset_cycles takes 1 or more, or 0 for a drawn length";
+        return false;
+    }
     sc.apb_first_cycle = file.integer("apb_first_cycle", 0) != 0;
     sc.apb_errors = file.integer("apb_errors", 0) != 0;
     sc.busy_bank_check = file.integer("busy_bank_check", 0) != 0;
@@ -1014,6 +1019,17 @@ bool build_scenario(const CaseFile &file, const Build &build, Scenario &sc, std:
                         plan.beams[0][5] |= 8;
                     break;
                 }
+            }
+
+            // A beam count field outside 1 to BEAMS_MAX, so the beam entries are not read
+            if (file.has(event_key(i, "beam_field"))) {
+                const long long field = file.event_integer(i, "beam_field", 0);
+                if ((field >= 1 && field <= build.beams_max()) || field < 0 || field > 0x3F) {
+                    *error = "beam_field takes 0 or BEAMS_MAX + 1 to 63";
+                    return false;
+                }
+                h[0] = (h[0] & ~0x3Fu) | uint32_t(field);
+                plan.invalid = true;
             }
 
             // A drawn cost-rule break claims fewer core cycles per sample than the groups and passes need
