@@ -249,7 +249,7 @@ static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc,
 
         const std::string kind = file.text(bank ? "window1" : "window", other ? "tukey" : file.text("window", "hann"));
         if (kind != "hann" && kind != "rect" && kind != "tukey" && kind != "zero" && kind != "random" &&
-            kind != "ramp") {
+            kind != "ramp" && kind != "ramp_down") {
             *error = "unknown window " + kind;
             return false;
         }
@@ -267,6 +267,8 @@ static bool build_tables(const CaseFile &file, const Build &build, Scenario &sc,
                 w = double(rng() % 65536) / 65535.0;
             else if (kind == "ramp")
                 w = k / 255.0;
+            else if (kind == "ramp_down")
+                w = (255 - k) / 255.0;
             window[k] = uint32_t(std::lround(65535 * w));
         }
 
@@ -343,6 +345,10 @@ static bool build_tx_window(const CaseFile &file, Scenario &sc, std::mt19937_64 
                 w = u <= 0.5 ? 1 : (1 + std::cos(M_PI * (u - 0.5) / 0.5)) / 2;
             else if (kind == "random")
                 w = double(rng() % 65536) / 65535.0;
+            else if (kind == "ramp")
+                w = j / 255.0;
+            else if (kind == "ramp_down")
+                w = (255 - j) / 255.0;
             else if (kind != "zero") {
                 *error = "unknown transmit window " + kind;
                 return false;
