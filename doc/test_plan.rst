@@ -617,6 +617,24 @@ Corner cases
        ``win[255]``
      - ``top_apod_window_random`` (the lines of ``top_apod_window_ramp``
        with a random window)
+   * - linear lines steered to plus and minus 45 degrees, where elements
+       enter and leave at the right edge of the aperture as well as the left,
+       with plane and diverging transmits
+     - ``top_apod_window_steered`` (a ramp in bank 0, a falling ramp in
+       bank 1, f-numbers 0.5 to 4)
+   * - phased and convex sectors with asymmetric windows, the acceptance
+       angle cutting elements inside a wide aperture
+     - ``top_apod_window_sector`` (a random window and a falling ramp,
+       f-numbers 0.5 and 4, acceptance of 20 to 45 degrees)
+   * - no minimum aperture from the skin (half-width 0, ``Dn`` shifted up
+       by 17 bits), a minimum aperture that holds the edge, and a line at
+       ``n0`` = 16,400 whose half-width has 30 bits
+     - ``top_apod_window_depth`` (ramps in both directions, the deep edge
+       moved across the elements by its drift)
+   * - transmit model 3 with an asymmetric transmit window whose outer lines
+       reach ``|u| = 1``, banks swapped between events
+     - ``top_apod_window_rtb`` (a ramp transmit window in bank 0 and a
+       random one in bank 1, linear and phased arrays)
    * - channel memory overruns under output stall, and the next event is
        exact
      - ``top_overrun`` (OVERRUN required)

@@ -16,7 +16,7 @@ COV_TESTS  := $(foreach n,$(COV_NAMES),$(notdir $(n))_$(patsubst %/,%,$(dir $(n)
 # cycles and the small-build runs at over about 80,000, longest first (a cycle
 # of the large build takes about three times as long). A new case of that
 # length goes into the list at its place, and other new cases after it.
-COV_LONG   := top_line_16384_large top_compound_overrun_follow_large top_line_offset16_iq_large \
+COV_LONG   := top_apod_window_depth_large top_line_16384_large top_compound_overrun_follow_large top_line_offset16_iq_large \
   top_rtb_frame_overrun_large top_line_offset16_boundary_large top_rtb_abort_frame_large \
   top_overrun_hold_pass_large top_rtb_sets_four_large top_overrun_large top_compound_abort_follow_large \
   top_envelope_3_large top_steered_45_large top_envelope_long_large top_rtb_sets_interleaved_large \
@@ -25,7 +25,7 @@ COV_LONG   := top_line_16384_large top_compound_overrun_follow_large top_line_of
   top_iq_compound_large top_rtb_frame_missed_large top_rtb_short_accumulate_large top_rtb_two_pass_30_large \
   top_random_3_large top_line_offset16_rf_large top_random_2_large top_rate_128x8_60_large top_random_1_large \
   top_back_to_back_large top_bus_errors_large top_abort_large \
-  top_line_16384_small top_line_offset16_boundary_small top_line_offset16_iq_small \
+  top_apod_window_depth_small top_line_16384_small top_line_offset16_boundary_small top_line_offset16_iq_small \
   top_compound_overrun_follow_small top_rtb_frame_overrun_small top_rtb_abort_frame_small \
   top_rtb_sets_four_small top_overrun_hold_pass_small
 COV_FIRST  := $(foreach t,$(COV_LONG),$(filter $(t),$(COV_TESTS)))
