@@ -104,11 +104,13 @@ that shows it, where there is one.
        ``delay_accuracy.py`` scores the model's delays. The model's lines
        equal the RTL's bit for bit.
    * - Large-build top cases in ``make test`` run without bound checkers,
-       except four
+       except eight
      - Bound checkers make the simulator fall back to a far slower program,
        and the large coverage build runs about fifteen times as slow as the
        simulator's bare build. In ``make test`` only ``top_plane_rf``,
-       ``top_abort``, ``top_reset_mid`` and ``top_overrun`` bind every
+       ``top_abort``, ``top_reset_mid``, ``top_overrun``,
+       ``top_apod_window_ramp``, ``top_apod_window_random``,
+       ``top_reset_mid_one_cycle`` and ``top_invalid_beams_first`` bind every
        checker on the large build, the rated cases bind the utilization
        monitor alone and the ``drop_landing`` cases the drop monitor alone,
        and no line, branch or cover-point coverage of the large build is
@@ -414,3 +416,14 @@ that shows it, where there is one.
        of the study reaches its far branch, where the two agree, so the
        study's figures stand, but a line that ends before its zone is not
        scored against the reference as defined.
+   * - Limits of the framing and window cases
+     - A repeated group-0 beat inside the stored sample times cannot be
+       tested at the top level, because the repeated beat carries data the
+       model cannot know, and a case places at most one each of
+       ``dup_beat``, ``drop_beat`` and ``swap_beat``. The FRAMING flag of an
+       aborted event is not compared, only the counter. The asymmetric window
+       cases reach the transmit window's entries up to about 240 but not the
+       last one (j = 255) at the ports. The ramp cases fail on the old window
+       position only at anchors where an element lies just beyond the left
+       edge, so a change of pitch, minimum aperture, sound speed or line
+       starts can take those anchors away.
