@@ -102,11 +102,12 @@ both builds on their coverage builds with every checker (see
 and `make mutants` applies the deliberate test bugs of
 `dv/mutants/mutants.tsv` one by one and runs each against its tests.
 On this tree `.ci/run` passed on a clean clone with an empty home folder in
-13.1 minutes on 8 cores (lint and elaboration 62 s, `make test` 449 s, `make
-formal` 112 s, `make mutants` 161 s) and in 32.4 minutes pinned to 2 cores
-(52, 1,382, 163 and 346 s), with about 3,800 to 4,500 s of processor time:
-392 tests, 380 pass and the 12 known failures fail, 23 of 23 proofs and 54
-mutant rows as in the table below.
+12.3 minutes on 8 cores (lint and elaboration 43 s, `make test` 434 s, `make
+formal` 105 s, `make mutants` 152 s), with about 4,300 s of processor time:
+434 tests, 422 pass and the 12 known failures fail, 23 of 23 proofs and 54
+mutant rows as in the table below. It was not run pinned to 2 cores on this
+tree; the tree before the window position and framing mends took 32.4
+minutes there.
 
 Further targets run outside CI: `make test-rate` (every rated point with the
 utilization monitor), `make phantom-top` and `make phantom-rtb` (phantom data through the
@@ -146,7 +147,7 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | timing, whole block | +44.0 ps small (flat, 2.01 M cells, worst path in the IQ demodulator); large misses by 165 ps in the whole-top estimate (flat, 4.93 M cells, from the DMA's slot information into a send queue of the write-after-write hold, the path that missed by 25 ps before the window position and framing mends; worst module estimate +0.1 ps), see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
 | layout, small build | every unit of this tree in one run, 26 units and submodules (the ingest whole, the apodization stepper at four pairs), each at the parameters of its instance in the build and with its internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf`, `top_rtb_unit_weight`, `top_apod_window_ramp` and `top_framing_wait_swap` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
-| line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.3 % of branches, every cover point reached, in CI | `make test` |
+| line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.4 % of branches, every cover point reached, in CI | `make test` |
 | line and branch coverage of both builds, target 90 % | large 99.8 % of lines and 99.5 % of branches, small 99.8 % and 99.4 %, both builds together 99.8 % and 99.6 % (the generated sine table included, five exclusions, each checked against the text of its line), every cover point reached on both builds, every large case with every checker bound (292 runs, 288 pass and the 4 listed known failures fail; 14.5 minutes with `-j8` on 8 cores, 6,290 s of processor time) | `make coverage` |
 
 Everything that is not met or not yet run is listed in `doc/known_issues.rst`.
