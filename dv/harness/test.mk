@@ -240,6 +240,10 @@ RELCMP_CASES_large = $(filter-out $(RELCMP_FEATURE),$(DV_TOP_large) \
 RELCMP_CASES_small = $(filter-out $(RELCMP_FEATURE),$(DV_TOP_small) \
                        $(filter $(patsubst %_small,dv/tests/cases/%.case,$(RATE_CI_TESTS)),$(DV_RATE_small)))
 RELCMP_PAIRS   = $(foreach b,$(BUILDS),$(patsubst dv/tests/cases/%.case,%_$(b),$(RELCMP_CASES_$(b))))
+# Cases that test a fault of the release mended since: the window position
+# beyond the left aperture edge and framing in the wait for sample time O
+RELCMP_MENDED  = $(patsubst dv/tests/cases/%.case,%,$(wildcard dv/tests/cases/top_apod_window_*.case \
+                   dv/tests/cases/top_framing_wait_*.case))
 RELCMP_BINARY  = $(2)/$(1)$(if $(filter $(3),$(RELCMP_DROP)),-drop,-bare)/Vdwd_top
 RELCMP_BINARIES = $(foreach b,$(BUILDS),$(call RELCMP_BINARY,$(b),$(1),) $(if $(filter $(RELCMP_DROP),\
                     $(RELCMP_CASES_$(b))),$(call RELCMP_BINARY,$(b),$(1),$(firstword $(RELCMP_DROP)))))
@@ -268,4 +272,4 @@ release-compare:
 	  $(call RELCMP_BINARIES,$(RELCMP_DIR)/dv_top)
 	$(MAKE) --no-print-directory $(call RELCMP_BINARIES,$(DV_TOP_DIR))
 	-@$(MAKE) -k --no-print-directory $(foreach p,$(RELCMP_PAIRS),relcmp-current-$(p) relcmp-release-$(p))
-	python3 dv/scripts/release_compare.py $(RELCMP_DIR) $(RELCMP_PAIRS)
+	python3 dv/scripts/release_compare.py $(RELCMP_DIR) $(RELCMP_PAIRS) --mended $(RELCMP_MENDED)

@@ -135,8 +135,11 @@ def compare(records, cuts):
 
 def main():
     root = Path(sys.argv[1])
-    pairs = sys.argv[2:]
-    counts = {"equal": 0, "explained": 0, "open": 0, "cut": 0}
+    words = sys.argv[2:]
+    # Cases after --mended test a fault of the release that this tree mends
+    split = words.index("--mended") if "--mended" in words else len(words)
+    pairs, mended = words[:split], set(words[split + 1:])
+    counts = {"equal": 0, "explained": 0, "open": 0, "cut": 0, "mended": 0}
     failed = {"no result": [], "unexplained": []}
     for pair in pairs:
         states = [verdict(root / side, pair) for side in ("current", "release")]
@@ -172,13 +175,19 @@ def main():
             print(f"    {reason or 'unexplained'}")
         if open_differ:
             print(f"    {OPEN_REASON}")
-        if open_ones:
+        # A mended fault explains a difference only where the release fails
+        # the reference model and this tree passes
+        if open_ones and pair.rsplit("_", 1)[0] in mended and states == ["PASS", "FAIL"]:
+            print(f"    the release has the fault that this case tests, mended in this tree")
+            counts["mended"] += 1
+        elif open_ones:
             failed["unexplained"].append(pair)
         else:
             counts["cut" if index is not None else "open" if open_differ else "explained" if found else "equal"] += 1
     print(f"{len(pairs)} case runs compared: {counts['equal']} equal, {counts['explained']} differ only as the "
           f"specification changed, {counts['open']} differ also in open records, {counts['cut']} compared up to "
-          f"a fire on another sample, {len(failed['unexplained'])} differ unexplained, "
+          f"a fire on another sample, {counts['mended']} fail on the release where it has a mended fault, "
+          f"{len(failed['unexplained'])} differ unexplained, "
           f"{len(failed['no result'])} did not finish")
     return 1 if any(failed.values()) or not pairs else 0
 
