@@ -119,12 +119,12 @@ that shows it, where there is one.
        the listed ``top_compound_inflight_large``. ``make
        test-top-checked-large`` runs the same cases on the simulator's build
        with every checker.
-   * - The release comparison covers 41 of 206 runs only in part (``make
+   * - The release comparison covers 45 of 246 runs only in part (``make
        release-compare``)
      - The testbench times some fires against the block's progress. This
        tree's RTL has other cycle timing than the release (two more drain
        cycles per event, among others), and the random back pressure then
-       draws differently, so in 41 runs a fire falls on another sample and
+       draws differently, so in 45 runs a fire falls on another sample and
        from there the two runs capture different data. Those runs are
        compared only up to that fire, which for ``top_apb`` is its first.
        Lines and status records of ABORTED and OVERRUN events, and the

@@ -798,12 +798,20 @@ the two runs (``dv/README.rst``). It fails on any difference that
 ``dv/scripts/release_compare.py`` does not list with its reason, sets aside
 what the model leaves open for ABORTED and OVERRUN events, and compares two
 runs only up to the first fire that the testbench, timing it against the
-block's progress, placed on different samples. Of the 206 pairs of runs (109
-cases, 100 on the large build and 106 on the small one), 161 differed only in
-the ID register's minor version, 4 also in open records, and 41 were compared
-only up to such a fire (``top_apb`` on both builds up to its first fire).
-None differed otherwise, and every release run failed its model check only
-on the ID register and, in ``top_apb``, on the transmit window table.
+block's progress, placed on different samples. The cases of
+``RELCMP_MENDED`` (``top_apod_window_*`` and ``top_framing_wait_*``) test two
+faults of the release that this tree mends, the window position beyond the
+left aperture edge and framing in the wait for sample time O. Their runs may
+differ only where the release run fails its model check and this tree's run
+passes. Of the 246 pairs of runs (129 cases, 120 on the large build and 126
+on the small one), 171 differed only in the ID register's minor version, 4
+also in open records, and 45 were compared only up to such a fire
+(``top_apb`` on both builds up to its first fire). The other 26 are the runs
+of the mended cases that differ, each failing on the release.
+``top_framing_wait_abort`` is compared only up to its second fire, and its
+release runs also fail on the framing count of the mended fault. Every
+release run of the other cases failed its model check only on the ID
+register and, in ``top_apb``, on the transmit window table.
 
 Checks
 ~~~~~~

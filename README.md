@@ -131,7 +131,7 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches | 104 runs (sequencer with model 3 validation and sets, channel memory with framing faults in the wait for sample time O, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight and a ramp window whose pairs enter the aperture from the left against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes, the write-after-write hold, the prompt release of held reads and bursts, and the backlog on either side of the output rule's burst term); 96 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
 | top level against the reference model | 142 cases and 14 short rated cases, 292 runs over both builds (the small build's on its coverage build with every checker, the large build's on the simulator's builds): linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, compounding reads held behind in-flight writes of the same lines on both builds, AXI latency up to 480, framing faults in the wait for sample time O and at its edges (offsets 0 and 1, one group and the most groups, fires in a group-0 cycle, a new fire or an abort in the wait), windows whose two ends differ (ramps and random windows at both aperture edges, steered, phased, convex, deep lines, acceptance cuts and transmit model 3 with ramp and random transmit windows), resets of one cycle at power-up and in mid-traffic with every checker bound, and invalid beam counts in the first descriptors after power-up from a random state; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors, RTB events mixed with release events, and short rated RTB frames, linear and phased at 60 and 30 MSPS, none with a step clamp on a weighted pair; every line word, status record, register and counter bit-exact; `top_rate_random_short_small` and the two short phased RTB frames of the small build below 98 %, and the held-read count of `top_compound_inflight` on the large build, fail as known issues | `make test` |
-| release outputs with retrospective transmit focusing off | 109 cases, 206 pairs of runs over both builds, each run on this tree's RTL and on the release RTL with the same testbench and its port record compared: no unexplained difference; 161 differ only in the ID register's minor version, 4 also where the model leaves ABORTED and OVERRUN events open, and 41 are compared only up to the first fire that the testbench, timing it against the block's progress, placed on another sample (see known issues); `top_apb` also reads the new transmit window table | `make release-compare` |
+| release outputs with retrospective transmit focusing off | 129 cases, 246 pairs of runs over both builds, each run on this tree's RTL and on the release RTL with the same testbench and its port record compared: no unexplained difference; 171 differ only in the ID register's minor version, 4 also where the model leaves ABORTED and OVERRUN events open, 45 are compared only up to the first fire that the testbench, timing it against the block's progress, placed on another sample (see known issues), and the 26 runs of the window edge and capture-wait framing cases fail on the release RTL, which has the two faults that this tree mends; `top_apb` also reads the new transmit window table | `make release-compare` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
 | transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines); every pass of every rated RTB frame spreads over at most 24 samples (widest 23) | `make run-rtb-study` |
 | RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
