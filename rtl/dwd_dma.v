@@ -390,8 +390,37 @@ module dwd_dma #(
       .old_word        (old_word)
   );
 
-  // Send queues of complete slots, one per event
-  wire              send_push = b_write && b_complete;
+  // Send queues of complete slots, one per event. A complete slot is queued
+  // a cycle after stage B, from registers of its own, which keeps the slot
+  // lookup and the hazard compare against every slot out of one cycle. The
+  // wait is safe because only a queued slot is sent or discarded, and an
+  // event with a used slot stays open.
+  reg                send_push_reg;
+  reg  [ SLOT_W-1:0] send_slot_reg;
+  reg  [        1:0] send_push_tag_reg;
+  reg  [BLOCK_W-1:0] send_block_reg;
+  reg  [        6:0] send_first_reg;
+  reg  [        6:0] send_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_push_reg <= 1'b0;
+    end else begin
+      send_push_reg <= b_write && b_complete;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_write && b_complete) begin
+      send_slot_reg     <= b_slot;
+      send_push_tag_reg <= b_tag;
+      send_block_reg    <= b_block;
+      send_first_reg    <= b_allocate ? b_word : slot_first_reg[b_slot];
+      send_last_reg     <= b_word;
+    end
+  end
+
+  wire              send_push = send_push_reg;
   wire              send_head_valid;
   wire              send_read_ok;
   wire [SLOT_W-1:0] send_head;
@@ -416,11 +445,11 @@ module dwd_dma #(
       .rst_n          (rst_n),
       .push           (send_push),
       .push_ready     (send_queue_ready),
-      .push_slot      (b_slot),
-      .push_tag       (b_tag),
-      .push_block     (b_block),
-      .push_first     (b_allocate ? b_word : slot_first_reg[b_slot]),
-      .push_last      (b_word),
+      .push_slot      (send_slot_reg),
+      .push_tag       (send_push_tag_reg),
+      .push_block     (send_block_reg),
+      .push_first     (send_first_reg),
+      .push_last      (send_last_reg),
       .slot_used      (slot_used_reg),
       .slot_tags      (slot_tags),
       .slot_blocks    (slot_blocks),
