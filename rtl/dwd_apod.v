@@ -60,7 +60,7 @@ module dwd_apod #(
   localparam integer ELEMENT_ADDR_W = CHANNEL_W + 1;
   localparam integer ITEM_W = UNIT_W + 5;
   localparam integer WAYS = 4;
-  // Items issued up to a drop leave the beam pipeline within 18 cycles and the
+  // Items issued up to a drop leave the beam pipeline within 19 cycles and the
   // pair pipelines within 13, so their tag is discarded for this long
   localparam [4:0] DISCARD_CYCLES = 5'd24;
   localparam [4:0] ROOT_BITS = 5'd16;

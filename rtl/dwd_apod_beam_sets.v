@@ -101,26 +101,55 @@ module dwd_apod_beam_sets #(
   wire [17:0] late_recip;
   wire [5:0] late_exponent;
 
-  wire [19:0] beam_origin_x = beam_rd_data[19:0];
-  wire [19:0] beam_origin_z = beam_rd_data[32+:20];
-  wire [15:0] beam_sin = beam_rd_data[64+:16];
-  wire [15:0] beam_cos = beam_rd_data[80+:16];
-  wire [15:0] beam_drift = beam_rd_data[128+:16];
+  // Input stage
+  // The beam word comes from a table read in the sequencer, so items and beam
+  // fields are registered here before the conversion products. Every
+  // pipeline below runs a cycle later.
+  reg              item_valid_reg;
+  reg [ITEM_W-1:0] item_reg;
+  reg [      16:0] item_radius_reg;
+  reg              item_present_reg;
+  reg [      19:0] beam_origin_x_reg;
+  reg [      19:0] beam_origin_z_reg;
+  reg [      15:0] beam_sin_reg;
+  reg [      15:0] beam_cos_reg;
+  reg [      19:0] beam_centre_reg;
+  reg [      15:0] beam_drift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      item_valid_reg <= 1'b0;
+    end else begin
+      item_valid_reg <= feed_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    item_reg          <= feed_item;
+    item_radius_reg   <= feed_radius;
+    item_present_reg  <= feed_present;
+    beam_origin_x_reg <= beam_rd_data[19:0];
+    beam_origin_z_reg <= beam_rd_data[32+:20];
+    beam_sin_reg      <= beam_rd_data[64+:16];
+    beam_cos_reg      <= beam_rd_data[80+:16];
+    beam_centre_reg   <= beam_rd_data[96+:20];
+    beam_drift_reg    <= beam_rd_data[128+:16];
+  end
 
   dwd_apod_beam #(
       .TAG_W(ITEM_W)
   ) beam_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(feed_valid),
-      .in_item(feed_item),
-      .in_radius(feed_radius),
-      .in_origin_x(beam_origin_x),
-      .in_origin_z(beam_origin_z),
-      .in_sin(beam_sin),
-      .in_cos(beam_cos),
-      .in_centre(beam_rd_data[96+:20]),
-      .in_drift(beam_drift),
+      .in_valid(item_valid_reg),
+      .in_item(item_reg),
+      .in_radius(item_radius_reg),
+      .in_origin_x(beam_origin_x_reg),
+      .in_origin_z(beam_origin_z_reg),
+      .in_sin(beam_sin_reg),
+      .in_cos(beam_cos_reg),
+      .in_centre(beam_centre_reg),
+      .in_drift(beam_drift_reg),
       .scale(scale),
       .min_half16(min_half16),
       .slope(slope),
@@ -159,13 +188,13 @@ module dwd_apod_beam_sets #(
       .focal_width(tx_focal_width),
       .line_spacing(tx_line_spacing),
       .growth(tx_growth),
-      .in_valid(feed_valid && tx_virtual),
-      .in_item(feed_item),
-      .in_radius(feed_radius),
-      .in_origin_x(beam_origin_x),
-      .in_origin_z(beam_origin_z),
-      .in_sin(beam_sin),
-      .in_cos(beam_cos),
+      .in_valid(item_valid_reg && tx_virtual),
+      .in_item(item_reg),
+      .in_radius(item_radius_reg),
+      .in_origin_x(beam_origin_x_reg),
+      .in_origin_z(beam_origin_z_reg),
+      .in_sin(beam_sin_reg),
+      .in_cos(beam_cos_reg),
       .win_rd_en(tx_rd_en),
       .win_rd_index(tx_rd_index),
       .win_even(tx_even),
@@ -185,10 +214,10 @@ module dwd_apod_beam_sets #(
   integer delay;
 
   always @(posedge clk) begin
-    sin_delay_reg[0] <= beam_sin;
-    cos_delay_reg[0] <= beam_cos;
-    drift_delay_reg[0] <= beam_drift;
-    present_delay_reg[0] <= feed_present;
+    sin_delay_reg[0] <= beam_sin_reg;
+    cos_delay_reg[0] <= beam_cos_reg;
+    drift_delay_reg[0] <= beam_drift_reg;
+    present_delay_reg[0] <= item_present_reg;
     virtual_delay_reg[0] <= tx_virtual;
     for (delay = 1; delay < 5; delay = delay + 1) begin
       sin_delay_reg[delay] <= sin_delay_reg[delay-1];
