@@ -130,13 +130,9 @@ module dwd_apod_beam #(
   reg signed [35:0] sum_high_slope_4_reg;
   reg signed [19:0] point_x_4_reg;
   reg signed [19:0] point_z_4_reg;
-  reg signed [35:0] drift_less_4_reg;
-  reg signed [35:0] drift_more_4_reg;
 
   wire signed [35:0] min_half = {6'd0, min_half16};
   wire signed [35:0] slope_term = {3'd0, slope_term_3_reg};
-  wire signed [35:0] drift_3_wide = {{20{drift_3_reg[15]}}, drift_3_reg};
-  wire signed [35:0] slope_wide = {20'd0, slope};
 
   always @(posedge clk) begin
     item_4_reg <= item_3_reg;
@@ -149,11 +145,6 @@ module dwd_apod_beam #(
     sum_high_slope_4_reg <= centre16_3_reg + slope_term;
     point_x_4_reg <= point_x_3_reg[34:15];
     point_z_4_reg <= point_z_3_reg[34:15];
-
-    // Drift and slope are summed a stage early, so the sums at the next
-    // output take two operands
-    drift_less_4_reg <= drift_3_wide - slope_wide;
-    drift_more_4_reg <= drift_3_wide + slope_wide;
   end
 
   // Stage 5: bounds at this output, sums at the next, exponent
@@ -169,6 +160,7 @@ module dwd_apod_beam #(
   wire signed [35:0] low_sum = (sum_low_min_4_reg < sum_low_slope_4_reg) ? sum_low_min_4_reg : sum_low_slope_4_reg;
   wire signed [35:0] high_sum = (sum_high_min_4_reg > sum_high_slope_4_reg) ? sum_high_min_4_reg : sum_high_slope_4_reg;
   wire signed [35:0] drift_wide = {{20{drift_4_reg[15]}}, drift_4_reg};
+  wire signed [35:0] slope_wide = {20'd0, slope};
   wire [32:0] half_clamped = (half16_4_reg == 33'd0) ? 33'd1 : half16_4_reg;
 
   function signed [26:0] clamp_bound;
@@ -201,9 +193,9 @@ module dwd_apod_beam #(
     low_5_reg <= clamp_bound(low_sum);
     high_5_reg <= clamp_bound(high_sum);
     sums_5_reg[0+:36] <= sum_low_min_4_reg + drift_wide;
-    sums_5_reg[36+:36] <= sum_low_slope_4_reg + drift_less_4_reg;
+    sums_5_reg[36+:36] <= sum_low_slope_4_reg + drift_wide - slope_wide;
     sums_5_reg[72+:36] <= sum_high_min_4_reg + drift_wide;
-    sums_5_reg[108+:36] <= sum_high_slope_4_reg + drift_more_4_reg;
+    sums_5_reg[108+:36] <= sum_high_slope_4_reg + drift_wide + slope_wide;
     point_x_5_reg <= point_x_4_reg;
     point_z_5_reg <= point_z_4_reg;
     half_5_reg <= half_clamped;

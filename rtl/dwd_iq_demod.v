@@ -65,6 +65,7 @@ module dwd_iq_demod #(
   localparam integer MACS = (LANES == 16) ? 4 : 8;
   localparam integer SLICES = TAPS / MACS;
   localparam integer LEVELS = (MACS == 8) ? 2 : 1;
+  localparam integer SLICE_W = (SLICES > 2) ? 2 : 1;
 
   localparam integer FIFO_DEPTH = 16;
   localparam integer F_IQ = 0;
@@ -269,6 +270,7 @@ module dwd_iq_demod #(
   wire                   job_load;
   wire                   job_killed;
   wire                   issue_last;
+  wire [    SLICE_W-1:0] issue_slice;
 
   assign before_i   = mix_start_reg[3] ? {HISTORY_W{1'b0}} : history_i_reg[mix_slot_reg[3]];
   assign before_q   = mix_start_reg[3] ? {HISTORY_W{1'b0}} : history_q_reg[mix_slot_reg[3]];
@@ -295,15 +297,8 @@ module dwd_iq_demod #(
       job_sample_reg    <= mix_sample_reg[3];
       job_line_last_reg <= mix_line_last_reg[3];
       job_gain_reg      <= mix_gain_reg[3];
-    end else begin
-      if (issue_reg) begin
-        job_i_reg    <= {{MACS * SUM_W{1'b0}}, job_i_reg[TAPS*SUM_W-1:MACS*SUM_W]};
-        job_q_reg    <= {{MACS * SUM_W{1'b0}}, job_q_reg[TAPS*SUM_W-1:MACS*SUM_W]};
-        job_coef_reg <= {{MACS * COEF_W{1'b0}}, job_coef_reg[TAPS*COEF_W-1:MACS*COEF_W]};
-      end
-      if (job_killed) begin
-        job_dead_reg <= 1'b1;
-      end
+    end else if (job_killed) begin
+      job_dead_reg <= 1'b1;
     end
   end
 
@@ -363,20 +358,21 @@ module dwd_iq_demod #(
 
   integer                          mac;
 
-  // The job's slices move down one place per issue, so the products always
-  // take the lowest slice and no slice select lies ahead of the multipliers.
-  // The products load every cycle, also while the engine is idle.
+  // The products load every cycle, also while the engine is idle and the index
+  // has run one past the last slice, so the slice is taken from the low bits.
+  assign issue_slice = issue_index_reg[SLICE_W-1:0];
+
   always @(posedge clk) begin
     for (mac = 0; mac < MACS; mac = mac + 1) begin
       product_i_reg[TAP_PRODUCT_W*mac+:TAP_PRODUCT_W] <= $signed(
-          job_coef_reg[COEF_W*mac+:COEF_W]
+          job_coef_reg[COEF_W*(MACS*issue_slice+mac)+:COEF_W]
       ) * $signed(
-          job_i_reg[SUM_W*mac+:SUM_W]
+          job_i_reg[SUM_W*(MACS*issue_slice+mac)+:SUM_W]
       );
       product_q_reg[TAP_PRODUCT_W*mac+:TAP_PRODUCT_W] <= $signed(
-          job_coef_reg[COEF_W*mac+:COEF_W]
+          job_coef_reg[COEF_W*(MACS*issue_slice+mac)+:COEF_W]
       ) * $signed(
-          job_q_reg[SUM_W*mac+:SUM_W]
+          job_q_reg[SUM_W*(MACS*issue_slice+mac)+:SUM_W]
       );
     end
   end
