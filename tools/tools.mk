@@ -27,5 +27,8 @@ SYNTH_RUN         = gatesyn tools/synth.tcl top=$(1) out=$(2) list=$(3) sdc=$(4)
                     'params=$(5)' 'defines=$(6)' 'libs=$(7)' 'lef=$(8)' 'dont_use=$(9)' \
                     flop_bits=$(10) threads=$(SYNTH_THREADS) 'stages=$(11)' 'keep=$(12)'
 
+# Whole-top setup slack in ps, signed, from the log of one synthesis run
+SYNTH_WHOLE_SLACK = tools/synth_whole_slack.py $(1)
+
 # Stock layout flow on the router, from a synthesized netlist
 PNR_RUN           = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v $(ROUTER))
