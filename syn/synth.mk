@@ -55,13 +55,32 @@ SYN_KEEP        = $(if $(SYN_HIER),$(filter-out $(SYN_TOP),$(SYN_UNITS)))
 # Inner stages guide the equivalence proof (SYN_STAGES=1 keeps them)
 SYN_STAGES_DIR  = $(if $(SYN_STAGES),$(SYN_DIR)/stages)
 
-.PHONY: synth synth-params synth-units synth-table unit-params
+# The flat top is also judged by the estimate of the whole top, which must
+# not be worse than the figure that the README states for the build (row
+# "timing, whole block"). Units are judged by their module estimates alone.
+SYN_README  ?= README.md
+SYN_JUDGED   = $(if $(SYN_HIER),,$(filter $(TOP),$(SYN_TOP)))
+SYN_JUDGE    = measured=$$($(call SYNTH_WHOLE_SLACK,$(SYN_DIR)/synth.log)); \
+               python3 syn/whole_top_judge.py --readme $(SYN_README) --build $(SYN_BUILD) \
+                 --top $(SYN_TOP) --params '$(subst -G ,,$(SYN_TOP_PARAMS))' \
+                 --summary $(SYN_DIR)/summary.txt --measured "$$measured"
+
+.PHONY: synth synth-params synth-units synth-table unit-params synth-judge
 synth: synth-params
 	@test -d "$(SYN_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(SYN_LIB_DIR)'"; exit 1; }
 	@mkdir -p $(SYN_DIR)
 	@echo "synth $(SYN_TOP) $(SYN_BUILD) $(SYN_PARAMS), log in $(SYN_DIR)/synth.log"
 	@$(call SYNTH_RUN,$(SYN_TOP),$(SYN_DIR),$(RTL_LIST),$(SYN_SDC),$(SYN_PARAMS),$(SYN_DEFINES),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),$(SYN_TECH_LEF),$(SYN_DONT_USE),$(SYN_FLOP_BITS),$(SYN_STAGES_DIR),$(SYN_KEEP)) \
 	  2> $(SYN_DIR)/synth.log || { grep -E '^(ERROR|Error)' $(SYN_DIR)/synth.log | head -20; exit 1; }
+	@whole=$$($(call SYNTH_WHOLE_SLACK,$(SYN_DIR)/synth.log)) \
+	  || { echo "synth $(SYN_TOP) $(SYN_BUILD): FAILED, no whole-top estimate read from $(SYN_DIR)/synth.log"; exit 1; }; \
+	  echo "whole_slack_ps $$whole" >> $(SYN_DIR)/summary.txt; \
+	  echo "synth $(SYN_TOP) $(SYN_BUILD): whole-top estimate $$whole ps"
+	@$(if $(SYN_JUDGED),$(SYN_JUDGE))
+
+# The whole-top judgement alone, on the run in SYN_DIR
+synth-judge:
+	@$(if $(SYN_JUDGED),$(SYN_JUDGE),echo "synth-judge: FAILED as only the flat $(TOP) is judged"; exit 1)
 
 # Parameters of SYN_TOP in its build, for the synth recipe
 synth-params:

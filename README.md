@@ -144,7 +144,7 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.94 % at 64 x 4 small; 99.21 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.76 to 100 %; lines of 1,032 outputs 99.18 % large and 99.42 % small; short events back to back and random lengths 99.54 to 100 %; below target: one event with a last tile of 2-output blocks 96.76 % (small) and one 72-output event right behind another at 256 x 8 76.49 % (see known issues); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, 99.96 to 100 % linear and 99.01 to 99.38 % phased at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small (the phased waits are channel-memory refills, mostly in the first tile); no step clamp on a weighted pair of any rated RTB frame; no sample lost in any rated event. The 46 rated runs that `make test-rate` held before the four newest short RTB frames were run on this tree one target at a time: 44 pass and the two listed misses fail. Those four were run by their own targets: phased 64 x 16 at 60 MSPS and linear 128 x 16 at 30 MSPS large reach 100 % and 99.92 %, phased 32 x 8 at 60 MSPS and 64 x 8 at 30 MSPS small 96.15 to 97.57 % (refill waits in the first tile, see known issues) | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
 | timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; `dwd_apod` and `dwd_ingest` synthesized on this tree, units that transmit focusing did not change keep their release-tree figures) | `make synth-units` |
-| timing, whole block | +44.0 ps small (flat, 2.01 M cells, worst path in the IQ demodulator); large misses by 165 ps in the whole-top estimate (flat, 4.93 M cells, from the DMA's slot information into a send queue of the write-after-write hold, the path that missed by 25 ps before the window position and framing mends; worst module estimate +0.1 ps), see known issues | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
+| timing, whole block | whole-top estimate of the flat top: small +44.0 ps, large -165 ps. The small top (2.01 M cells) has its worst path in the IQ demodulator. The large top (4.93 M cells) misses from the DMA's slot information into a send queue of the write-after-write hold, a path that missed by 25 ps before the window position and framing mends, while its worst module estimate is +0.1 ps (see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
 | layout, small build | every unit of this tree in one run, 26 units and submodules (the ingest whole, the apodization stepper at four pairs), each at the parameters of its instance in the build and with its internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
 | gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf`, `top_rtb_unit_weight`, `top_apod_window_ramp` and `top_framing_wait_swap` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
 | line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.4 % of branches, every cover point reached, in CI | `make test` |
