@@ -266,21 +266,23 @@ Hardware outline
 ----------------
 
 A block planner works out every pair of a block in ``P/4`` cycles, four pairs
-per cycle. It walks the blocks by rows, a row being the groups of one tile
-and pass, which share their beams. For each row it first steps through the
-unit beams with their three anchors (``3U`` items, one per cycle), which
-gives ``C16``, ``H16``, the reciprocal and the beam's aperture bounds, into
-one of two beam sets. Then, block by block, it streams the pairs through four
-pair pipelines, four units of one lane per cycle (units ``4k`` to ``4k+3``),
-and every block of the row reads the same beam set. Each pair pipeline reads
-the element words, converts them, forms the rotated normals and the
-acceptance terms, and evaluates the three anchors with a window read and
-interpolation each. The results go into one of eight plan slots, which are
-filled, offered and played in turn, and the header is offered when the slot
-is complete. The window table is a flop register file rather than a RAM,
-because all four pair pipelines read it every cycle (twelve positions, two
-entries each). Its even and odd entries are held apart, so the two neighbours
-of a position come from one read of each half.
+per cycle. It walks the blocks by rows, a row being the groups of one tile and
+pass, which share their beams. For each row it first steps through the unit
+beams with their three anchors (``3U`` items, one per cycle), which gives
+``C16``, ``H16``, the reciprocal and the beam's aperture bounds, into one of
+two beam sets. The beam word of each item comes from a table read in the
+sequencer, so the beam sets register the item and the word before the beam
+pipeline and the transmit weight pipeline take them. Then, block by block, it
+streams the pairs through four pair pipelines, four units of one lane per
+cycle (units ``4k`` to ``4k+3``), and every block of the row reads the same
+beam set. Each pair pipeline reads the element words, converts them, forms the
+rotated normals and the acceptance terms, and evaluates the three anchors with
+a window read and interpolation each. The results go into one of eight plan
+slots, which are filled, offered and played in turn, and the header is offered
+when the slot is complete. The window table is a flop register file rather
+than a RAM, because all four pair pipelines read it every cycle (twelve
+positions, two entries each). Its even and odd entries are held apart, so the
+two neighbours of a position come from one read of each half.
 
 The stepper copies a plan slot into its working registers at the start of a
 block. Per pair and output it adds the weight increment and compares ``A12``
@@ -309,14 +311,14 @@ halves, flat synthesis merged them back into one 36-bit ripple chain.
 
 The pairs of a block take ``P/4`` cycles (32 large, 8 small). The beam items
 of the next row (``3U`` cycles, 24 large and 12 small, and a pipeline of about
-16) run alongside the pair walks of the current row, so in rows of two or more
+17) run alongside the pair walks of the current row, so in rows of two or more
 groups a block is planned every 32 cycles in the large build and every 8 in
 the small one. A row of one group waits for its beam walk as well. Full blocks
 of 64 outputs therefore never wait for weights, and each leaves the planner
 time to spare, which it spends filling the plan slots ahead. The acceptance
 sine of an event is found bit by bit during the beam phase of its first row,
 which it never delays. Without back pressure the generator delivers one output
-per cycle from the first output on, which comes 57 cycles (small) or 93 cycles
+per cycle from the first output on, which comes 58 cycles (small) or 94 cycles
 (large) after the event is taken. The apodization testbench (``make
 run-apod_large run-apod_small``) reports both figures for its events without
 back pressure. It fails if such an event has a cycle without a weight after
@@ -397,7 +399,7 @@ header or a beat on offer and stops a running block, all in the drop cycle.
 Items already in the beam and pair pipelines carry their event tag and run
 on to the end. For 24 cycles after a drop, items of the dropped tag are not
 written into a beam set or a plan slot. The last item issued before a drop
-leaves the beam pipeline within 18 cycles and the pair pipelines within 13,
+leaves the beam pipeline within 19 cycles and the pair pipelines within 13,
 so the window covers both. Other events are not held up, and the first block
 of an event still waits until the pair pipelines are empty, as above.
 
@@ -626,8 +628,9 @@ element reads wait for the pair walk.
 
 The pipeline is 33 stages, 18 more than the beam terms take to their
 reciprocal. A model 3 set becomes ready with its last transmit weight, and
-the first weight of a model 3 event comes 75 cycles (small) or 111 cycles
-(large) after the event is taken, against 57 and 93 in the other models.
+the first weight of a model 3 event comes 76 cycles (small) or 112 cycles
+(large) after the event is taken, against 58 and 94 in the other models
+(``make run-apod_rtb_small run-apod_rtb_large``).
 In the tests below, every model 3 event without back pressure delivers one
 weight per cycle after its first, in rows of one group as well. Sets of
 models 0 to 2 never wait for the transmit pipeline, which takes no items of

@@ -477,8 +477,10 @@ are in ``known_issues.rst``.
        on the FIFO's own room, so throughput is unchanged and the first beat
        of a burst leaves one cycle later. The flat large top then met by
        +0.2 ps (the whole-top path, now into ``split_data_reg``, by
-       +95.8 ps). Retrospective transmit focusing later added a path into
-       the DMA's send queues that misses by 25 ps (see the known issues).
+       +95.8 ps). Retrospective transmit focusing later added a path from
+       stage B into the DMA's send queues, so a complete slot is queued from
+       registers of its own a cycle after stage B (see
+       ``microarchitecture.rst``).
      - ``make synth SYN_BUILD=large``, ``dma_*`` (with four new checker
        assertions on the stage), the ``top_compound_*``, ``top_iq_compound``
        and ``top_edge_compound_long`` cases, ``top_rate_32x32_60_accumulate``

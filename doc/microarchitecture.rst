@@ -1285,6 +1285,16 @@ A sum equals a block exactly when every bit agrees with the carry that the
 block implies. The last word of a block is found where the offset's low
 seven bits are the complement of the line's.
 
+Stage B does not queue a slot that its word completes. The slot, its tag,
+block and word range go into push registers (``send_push_reg`` and the
+``send_*_reg`` beside it), and the slot enters its event's send queue in the
+next cycle, which keeps the beam's slot lookup and the hazard compare against
+every slot out of the same cycle. The wait changes nothing at the ports but
+the time a burst may start. Only a queued slot is sent or discarded, and a
+complete slot is never freed by a drop, so a slot in the push registers stays
+allocated and its event stays open. A drop in the cycle that completes the
+slot, or in the next, lets the slot into the queue, where it is discarded.
+
 The read queue's head is copied into a register together with its block, tag
 and word range, and the hazard scan of that block against every slot, the
 send register and the outstanding writes is registered too. The read request
@@ -1360,13 +1370,17 @@ normal, and works out the capped width and one reciprocal of its own, which
 gives the window position and the spacing factor. One read of table 6 (two
 256 x 16 RAMs, even and odd entries) gives both neighbours of a position.
 The pipeline is 33 stages, 18 more than the beam terms, and clears items of
-a dropped tag at every stage because it outlasts the discard window.
+a dropped tag at every stage because it outlasts the discard window. Both
+pipelines take their items from registers at the input of the beam sets,
+which also hold the beam's table word, so the sequencer's table read ends at
+a flop.
 
 A model 3 beam set becomes ready with its last transmit weight, so the first
-weight of a model 3 event comes 18 cycles later (75 small, 111 large). Sets
-of models 0 to 2 never wait for it. A beam whose three anchor weights are
-zero reads as absent from the set, so its pairs are inactive. The stepper
-steps the three weights per unit like a pair weight onto ``ac_tx_weight``.
+weight of a model 3 event comes 18 cycles later (76 small, 112 large, from
+``make run-apod_rtb_small run-apod_rtb_large``). Sets of models 0 to 2 never
+wait for it. A beam whose three anchor weights are zero reads as absent from
+the set, so its pairs are inactive. The stepper steps the three weights per
+unit like a pair weight onto ``ac_tx_weight``.
 The focusing pool evaluates no transmit reciprocal (W5). ``dwd_apod`` alone
 synthesizes to 386,250 cells at +8.7 ps (small, release RTL 326,707) and
 637,310 cells at +23.3 ps (large). Table 6 stays in flops (8,192 of the
@@ -1405,21 +1419,25 @@ read-back from it when allocated, so beams of one event can write and
 accumulate side by side. The event bookkeeping no longer reads the
 compounding index.
 
-Complete slots wait in ``dwd_dma_send``, in one queue per tag, and each
-queue's head is copied into a register with its block. ``dwd_dma_hazard``
-holds the compares that used to sit in the read-back issue: an earlier event
-that has not delivered, or an earlier event's slot, send register or
-outstanding burst in the same 2 KiB block and word range. A slot's range runs
-from its first word to its line's end in the block, and a read gives the
-whole block, so reads wait exactly as before. The read head uses one copy and
-the four send heads use four, each registered, so a head starts at the
-earliest in its second cycle in the register, as a read does. The oldest
-head that may start is taken, and a dropped event's head is discarded first.
-An event waits only for earlier events and never sits behind a later one, so
-the oldest open event always drains, provided its outputs still find free
-slots (as for the compounding read). An event's bursts now count from their
-start rather than from their address acceptance, so an event no longer
-completes with its last burst still in the send register.
+Complete slots wait in ``dwd_dma_send``, in one queue per tag.
+``dwd_dma_hazard`` holds the compares that used to sit in the read-back issue:
+an earlier event that has not delivered, or an earlier event's slot, send
+register or outstanding burst in the same 2 KiB block and word range. A slot's
+range runs from its first word to its line's end in the block, and a read
+gives the whole block, so reads wait exactly as before. The read head uses one
+copy, the four send heads use four, each registered, and a fifth takes the
+hazard of a slot as it leaves the push registers, against the slot table of
+that cycle. The slot is already complete then, and a hazard never appears for
+a complete slot (see "DMA staging"), so the result is kept with the queue
+entry. An entry queued clear may start as soon as it heads its queue, two
+cycles after stage B wrote its last word, and any other head starts at the
+earliest in its second cycle at the head. The oldest head that may start is
+taken, and a dropped event's head is discarded first. An event waits only for
+earlier events and never sits behind a later one, so the oldest open event
+always drains, provided its outputs still find free slots (as for the
+compounding read). An event's bursts now count from their start rather than
+from their address acceptance, so an event no longer completes with its last
+burst still in the send register.
 
 Shared leaf modules
 -------------------
