@@ -566,7 +566,9 @@ def export(directory, seed, lanes, units, count=200, groups=2, kind="linear", wi
 
 # Testbench cases: one event per line, with the action the testbench takes
 
-ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3, "reuse": 4, "reuse_header": 5}
+ACTIONS = {"run": 0, "drop": 1, "reset": 2, "stray": 3, "reuse": 4, "reuse_header": 5,
+           "reuse_walk": 6, "reuse_walk_end": 7, "drop_walk_held": 8,
+           "reset_walk": 9}
 VARIANTS = ("", "noaccept", "zeromin", "wide", "oddbeams", "steep", "shallow", "junk",
             "rtb_random") + tuple(RTB_EVENTS)
 

@@ -10,7 +10,7 @@ module tb_apod;
   localparam integer PAIRS = LANES * UNITS;
   localparam integer CHANNELS = (LANES == 16) ? 256 : 64;
   localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
-  localparam integer EVENTS_MAX = 64;
+  localparam integer EVENTS_MAX = 128;
   localparam integer BLOCKS_MAX = 1024;
   localparam integer OUTPUTS_MAX = 8192;
   localparam integer EVENT_CYCLES_MAX = 40000;
@@ -22,10 +22,18 @@ module tb_apod;
   localparam integer ACTION_STRAY = 3;
   localparam integer ACTION_REUSE = 4;
   localparam integer ACTION_REUSE_HEADER = 5;
+  localparam integer ACTION_REUSE_WALK = 6;
+  localparam integer ACTION_REUSE_WALK_END = 7;
+  localparam integer ACTION_DROP_WALK_HELD = 8;
+  localparam integer ACTION_RESET_WALK = 9;
 
-  // After a drop whose tag the next event takes again, the generator may hold
-  // the new event off while the dropped items leave its pipelines, 18 cycles
-  // at most, plus the discard margin and a few cycles of focus readiness
+  // After a drop whose tag the next event takes again, evt_ready_apod must be
+  // back within 26 cycles of the drop. The reuse and reuse_header events must
+  // also be taken within 32 cycles of their offer, which leaves a few cycles
+  // for focus readiness. The sweeps offer so many events that random focus
+  // readiness alone would miss that bound now and then, so they check the
+  // ready only.
+  localparam integer REUSE_READY_MAX = 26;
   localparam integer REUSE_WAIT_MAX = 32;
 
   logic clk = 1'b0;
@@ -141,6 +149,7 @@ module tb_apod;
   integer blocks_expected[0:2];
   integer outputs_expected[0:2];
   logic [1:0] tag_of_slot[0:2];
+  logic bank_of_event[0:EVENTS_MAX-1];
 
   // Events whose vectors are held at once, three with +vector_slots=3 so that
   // an event can be offered while the two before it are still in flight
@@ -526,6 +535,7 @@ module tb_apod;
 
   // Cycle of the last drop whose tag the next event takes again
   longint reuse_drop_cycle = -1;
+  bit reuse_wait_checked = 1'b0;
   bit keep_tables = 1'b0;
 
   initial keep_tables = $test$plusargs("keep_tables");
@@ -546,12 +556,69 @@ module tb_apod;
     if (hdr_tag !== tag) fail($sformatf("event %0d never read its header", number));
   endtask
 
+  // Rows of the event whose header was read last
+  function automatic integer event_rows();
+    event_rows = ((header[2][13:0] + 64) / 64) * ((header[0][5:0] + UNITS - 1) / UNITS);
+  endfunction
+
+  // Beam table reads of the event's tag up to the last item of its row
+  // rows - 1. A row reads each of its UNITS beams once per anchor. Returns at
+  // the negative edge before the clock edge that takes that last read, so a
+  // drop raised there lands in the same cycle.
+  task automatic wait_row_end(input integer number, input logic [1:0] tag, input integer rows);
+    integer reads;
+    integer waited;
+    reads  = 0;
+    waited = 0;
+    forever begin
+      if (beam_rd_en && beam_rd_tag === tag) reads++;
+      if (reads == 3 * UNITS * rows || waited >= EVENT_CYCLES_MAX || !in_flight(number)) break;
+      @(negedge clk);
+      waited++;
+    end
+    if (reads != 3 * UNITS * rows)
+      $fatal(
+          1,
+          "event %0d made %0d of the %0d beam reads of its rows 0 to %0d",
+          number,
+          reads,
+          3 * UNITS * rows,
+          rows - 1
+      );
+  endtask
+
+  // One drop, in the next cycle
+  task automatic drop_event(input integer number, input logic [1:0] tag);
+    drop_valid = 1'b1;
+    drop_tag   = tag;
+    retire(number);
+    last_weight_full = 1'b0;
+    @(negedge clk);
+    drop_valid = 1'b0;
+  endtask
+
+  // Drop of an event at cycle offset at after its first row's last beam read,
+  // while the next event is held behind it and takes the beam sets that the
+  // drop frees
+  task automatic drop_behind_held(input integer number, input logic [1:0] tag, input integer at);
+    wait_row_end(number, tag, 1);
+    repeat (at) @(negedge clk);
+    if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
+    if (!(number + 1 < events && taken_cycle[number+1] >= 0 && in_flight(number + 1)))
+      fail($sformatf("event %0d dropped with no event held behind it", number));
+    $display("event %0d dropped %0d cycles after the last beam read of row 0, event %0d held",
+             number, at, number + 1);
+    drop_event(number, tag);
+  endtask
+
   // Offer one event, then drop, reset or go on as the plan says
   task automatic run_event(input integer number, input logic [1:0] tag, input integer action,
                            input integer at);
     integer waited;
     longint offer_cycle;
+    longint ready_cycle;
     integer slot;
+    integer rows;
     slot = number % vector_slots;
     tag_of_slot[slot] = tag;
     blocks_seen[number] = 0;
@@ -563,21 +630,32 @@ module tb_apod;
 
     @(negedge clk);
     pending.push_back(number);
+    taken_cycle[number] = -1;
     offer_cycle = cycle;
     evt_valid = 1'b1;
     evt_tag = tag;
     waited = 0;
+    ready_cycle = -1;
     do begin
       @(posedge clk);
       waited++;
+      if (evt_ready_apod && ready_cycle < 0) ready_cycle = cycle;
     end while (!(evt_ready_apod && evt_ready_focus) && waited < EVENT_CYCLES_MAX);
     if (!(evt_ready_apod && evt_ready_focus)) $fatal(1, "event %0d never taken", number);
     taken_cycle[number] = cycle;
     if (reuse_drop_cycle >= 0) begin
-      $display("event %0d offered %0d cycles after the drop of the same tag and taken %0d later",
-               number, offer_cycle - reuse_drop_cycle, cycle - offer_cycle);
-      if (cycle - offer_cycle > REUSE_WAIT_MAX)
+      $display(
+          "event %0d offered %0d cycles after the drop of the same tag, ready %0d and taken %0d cycles after the drop",
+          number, offer_cycle - reuse_drop_cycle, ready_cycle - reuse_drop_cycle,
+          cycle - reuse_drop_cycle);
+      if (cycle - offer_cycle > REUSE_WAIT_MAX && reuse_wait_checked)
         fail($sformatf("event %0d waited %0d cycles for its tag", number, cycle - offer_cycle));
+      if (ready_cycle - reuse_drop_cycle > REUSE_READY_MAX)
+        fail($sformatf(
+             "event %0d: apod ready %0d cycles after the drop of its tag",
+             number,
+             ready_cycle - reuse_drop_cycle
+             ));
       reuse_drop_cycle = -1;
     end
     full_idle[number]  = 0;
@@ -590,22 +668,40 @@ module tb_apod;
     // pair side still works on the previous event
     if (action == ACTION_REUSE_HEADER) wait_header(number, tag);
 
+    // Drops and resets timed from a row's last beam read
+    if (action == ACTION_REUSE_WALK || action == ACTION_REUSE_WALK_END || action == ACTION_RESET_WALK)
+    begin
+      rows = action == ACTION_REUSE_WALK_END ? event_rows() : 1;
+      wait_row_end(number, tag, rows);
+      repeat (at) @(negedge clk);
+      if (action != ACTION_RESET_WALK)
+        $display(
+            "event %0d dropped %0d cycles after the last beam read of row %0d", number, at, rows - 1
+        );
+    end
+
+    // The next event is offered at once and the drop follows on its own
+    if (action == ACTION_DROP_WALK_HELD) begin
+      fork
+        drop_behind_held(number, tag, at);
+      join_none
+    end
+
     case (action)
-      ACTION_DROP, ACTION_REUSE, ACTION_REUSE_HEADER: begin
-        wait_cycles_or_done(number, at);
+      ACTION_DROP, ACTION_REUSE, ACTION_REUSE_HEADER, ACTION_REUSE_WALK, ACTION_REUSE_WALK_END: begin
+        if (action != ACTION_REUSE_WALK && action != ACTION_REUSE_WALK_END)
+          wait_cycles_or_done(number, at);
         if (dut.pair_busy && dut.pair_tag !== tag)
           $display("event %0d dropped while the pair side works on the previous event", number);
         if (!in_flight(number)) fail($sformatf("event %0d ended before its drop", number));
         $display("event %0d dropped after %0d of %0d blocks, %0d of %0d outputs", number,
                  blocks_seen[number], blocks_expected[slot], outputs_seen[number],
                  outputs_expected[slot]);
-        drop_valid = 1'b1;
-        drop_tag   = tag;
-        retire(number);
-        last_weight_full = 1'b0;
-        @(negedge clk);
-        drop_valid = 1'b0;
-        if (action != ACTION_DROP) reuse_drop_cycle = cycle;
+        drop_event(number, tag);
+        if (action != ACTION_DROP) begin
+          reuse_drop_cycle   = cycle;
+          reuse_wait_checked = action == ACTION_REUSE || action == ACTION_REUSE_HEADER;
+        end
       end
       ACTION_RESET: begin
         wait_cycles_or_done(number, at);
@@ -617,6 +713,17 @@ module tb_apod;
         pending.delete();
         last_weight_full = 1'b0;
         repeat (2 + $urandom_range(3)) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      ACTION_RESET_WALK: begin
+        // A reset of a single cycle, which is legal at any time
+        if (!in_flight(number)) fail($sformatf("event %0d ended before its reset", number));
+        $display("event %0d reset for one cycle %0d cycles after the last beam read of row 0",
+                 number, at);
+        rst_n = 1'b0;
+        pending.delete();
+        last_weight_full = 1'b0;
+        @(negedge clk);
         rst_n = 1'b1;
       end
       ACTION_STRAY: begin
@@ -661,7 +768,6 @@ module tb_apod;
   initial begin
     logic [1:0] tag;
     logic bank;
-    logic last_bank;
     integer action;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     for (int entry = 0; entry < 4 * EVENTS_MAX; entry++) plan[entry] = 'x;
@@ -672,26 +778,29 @@ module tb_apod;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    tag = 2'd0;
-    last_bank = 1'b0;
+    tag   = 2'd0;
     for (int number = 0; number < events; number++) begin
-      // The slot of two events back, and the bank of the last event, must be free
+      // The vector slot of the event that used it last must be free, and so
+      // must the bank, from every event still in flight on it
       if (number >= vector_slots) wait_retired(number - vector_slots);
       read_event(number);
       bank = header[0][`DWD_CTL_BANK];
+      bank_of_event[number] = bank;
       // The event after a drop that gives its tag back is offered at once, as
       // is any event with +keep_tables whose tables a bank already holds
       if (!((reuse_drop_cycle >= 0 || keep_tables) && tables_loaded(bank))) begin
-        if (number >= 1 && bank == last_bank) wait_retired(number - 1);
+        for (int earlier = number - vector_slots + 1; earlier < number; earlier++) begin
+          if (earlier >= 0 && bank_of_event[earlier] == bank) wait_retired(earlier);
+        end
         load_tables(bank, LANES * header[0][`DWD_CTL_GROUPS]);
       end
       header_ready_percent = plan[4*number+2];
       weight_ready_percent = plan[4*number+3];
       action = plan[4*number];
       run_event(number, tag, action, plan[4*number+1]);
-      last_bank = bank;
       // A dropped tag can be handed out again at once
-      if (action != ACTION_REUSE && action != ACTION_REUSE_HEADER) tag = tag + 2'd1;
+      if (!(action inside {ACTION_REUSE, ACTION_REUSE_HEADER, ACTION_REUSE_WALK, ACTION_REUSE_WALK_END}))
+        tag = tag + 2'd1;
     end
     for (int number = events - 2; number < events; number++) if (number >= 0) wait_retired(number);
 

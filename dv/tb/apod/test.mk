@@ -67,3 +67,38 @@ UNIT_TESTS += apod_runs_rtb_large apod_runs_rtb_small
 
 run-apod_runs_rtb_%:
 	$(call APOD_RUN,apod_runs_rtb_$*,$*,,dv/tests/cases/apod_runs_rtb.case)
+
+# Drops at every cycle offset from 0 to 28 after the last beam read of a row,
+# the first row or the event's last, each followed at once by an event with
+# other beams on the same tag, in models 0 to 2 and in transmit model 3. The
+# held sweeps drop with the next event already held, which then starts on the
+# freed beam sets while the dropped items are still in the pipelines.
+UNIT_TESTS += apod_sweep_large apod_sweep_small apod_sweep_end_large apod_sweep_end_small \
+  apod_sweep_rtb_large apod_sweep_rtb_small apod_sweep_rtb_end_large apod_sweep_rtb_end_small \
+  apod_sweep_held_large apod_sweep_held_small apod_sweep_held_rtb_large apod_sweep_held_rtb_small
+
+APOD_SWEEP_ARGS := +keep_tables +vector_slots=3
+
+run-apod_sweep_%:
+	$(call APOD_RUN,apod_sweep_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep.case)
+
+run-apod_sweep_end_%:
+	$(call APOD_RUN,apod_sweep_end_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep_end.case)
+
+run-apod_sweep_rtb_%:
+	$(call APOD_RUN,apod_sweep_rtb_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep_rtb.case)
+
+run-apod_sweep_rtb_end_%:
+	$(call APOD_RUN,apod_sweep_rtb_end_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep_rtb_end.case)
+
+run-apod_sweep_held_%:
+	$(call APOD_RUN,apod_sweep_held_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep_held.case)
+
+run-apod_sweep_held_rtb_%:
+	$(call APOD_RUN,apod_sweep_held_rtb_$*,$*,$(APOD_SWEEP_ARGS),dv/tests/cases/apod_sweep_held_rtb.case)
+
+# Resets of one cycle during and after the first beam walk of an event
+UNIT_TESTS += apod_reset_walk_large apod_reset_walk_small
+
+run-apod_reset_walk_%:
+	$(call APOD_RUN,apod_reset_walk_$*,$*,,dv/tests/cases/apod_reset_walk.case)
