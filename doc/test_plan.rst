@@ -60,7 +60,12 @@ Tests
        apodization study's integer model. ``apod_overlap_*`` and
        ``apod_abandon_*`` drop an event while the next one is planned
        behind it. ``apod_reuse_*`` offers the next event on a dropped tag
-       in the cycle after the drop and bounds its wait. ``apod_short_*`` and
+       in the cycle after the drop and bounds its wait. ``apod_sweep_*``
+       drops an event 0 to 28 cycles after the last beam read of its first
+       or last row, in models 0 to 2 and in model 3, and the next event
+       either takes the tag at once with other beams or is already held
+       behind the drop. ``apod_reset_walk_*`` resets the unit for one cycle
+       during and after a beam walk. ``apod_short_*`` and
        ``apod_runs_*`` stream runs of short blocks with the consumer always
        ready and fail on any cycle without a weight.
    * - ``window_random_*``, ``window_utilization_*``, ``window_overrun_*``,
