@@ -8,7 +8,7 @@ module tb_dma #(
   localparam integer BEAM_W = (UNITS == 8) ? 5 : 4;
   localparam integer BEAMS_MAX = UNITS * 4;
   localparam integer EVENTS = 6;
-  localparam integer EVENTS_MAX = 8;
+  localparam integer EVENTS_MAX = 128;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -298,6 +298,26 @@ module tb_dma #(
   int done_count = 0;
   int done_seen[4];
   int tag_uses[4];
+
+  // Per event: line addresses at the hand-off, place among its tag's events,
+  // and what the ports showed of it (-1 where nothing happened)
+  longint unsigned event_line[EVENTS_MAX][BEAMS_MAX];
+  int event_use[EVENTS_MAX];
+  int tag_event[4];
+  int accepted_count = 0;
+  int event_last_taken[EVENTS_MAX];
+  int event_drop_cycle[EVENTS_MAX];
+  int event_done_cycle[EVENTS_MAX];
+  int event_done_reports[EVENTS_MAX];
+  int unit_taken[UNITS];
+  bit drop_sent[EVENTS_MAX];
+
+  // Values each event handed over, by event and byte address, dropped or not
+  int unsigned staged[longint unsigned];
+
+  function automatic longint unsigned staged_key(input int ev, input longint unsigned address);
+    return (longint'(ev) << 48) | address;
+  endfunction
   int drains_left;
 
   // Stage one output of one beam and record what frame memory must hold
@@ -318,17 +338,32 @@ module tb_dma #(
     ot_line_last[unit] <= (m == outputs - 1);
     ot_data[64*unit+:64] <= {q_value, i_value};
     @(posedge clk);
-    while (!ot_ready[unit]) @(posedge clk);
+    while (!ot_ready[unit]) begin
+      // A beat of a dropped event not taken by the drop cycle is withdrawn,
+      // as the units clear the tag's work in that cycle
+      if (drop_sent[ev] || (drop_valid && drop_tag == events[ev].tag)) begin
+        ot_valid[unit] <= 1'b0;
+        return;
+      end
+      @(posedge clk);
+    end
     ot_valid[unit] <= 1'b0;
-    if (events[ev].dropped) return;
     address = line_table[events[ev].tag][beam] + (events[ev].iq ? 8 * m : 4 * m);
+    staged[staged_key(ev, address)] = i_value;
+    if (events[ev].iq) staged[staged_key(ev, address+4)] = q_value;
+    if (events[ev].dropped) return;
     // Units may deliver two events interleaved, and memory must end in event
     // order. A sum cannot be put back in order, so accumulating outputs must
     // come after every earlier event's.
     if (last_writer.exists(address) && last_writer[address] > ev) begin
       if (beam_accumulate[ev][beam])
-        $fatal(1, "event %0d accumulates at %h after event %0d wrote it", ev, address,
-               last_writer[address]);
+        $fatal(
+            1,
+            "event %0d accumulates at %h after event %0d wrote it",
+            ev,
+            address,
+            last_writer[address]
+        );
       return;
     end
     last_writer[address] = ev;
@@ -377,9 +412,11 @@ module tb_dma #(
   // A stuck drain fails the test instead of hanging it
   localparam int DRAIN_LIMIT = 200000;
 
-  task automatic drain_event(input int ev, input int first, input int last);
-    drains_left = UNITS;
-    for (int u = 0; u < UNITS; u++) begin
+  // Outputs first to last - 1 of an event on units 0 to unit_count - 1, in
+  // parallel
+  task automatic drain_units(input int ev, input int unit_count, input int first, input int last);
+    drains_left = unit_count;
+    for (int u = 0; u < unit_count; u++) begin
       automatic int unit = u;
       fork
         begin
@@ -389,6 +426,10 @@ module tb_dma #(
       join_none
     end
     wait_drained(ev);
+  endtask
+
+  task automatic drain_event(input int ev, input int first, input int last);
+    drain_units(ev, UNITS, first, last);
   endtask
 
   task automatic wait_drained(input int ev);
@@ -404,6 +445,10 @@ module tb_dma #(
   // Header words used by the DMA, then the hand-off
   task automatic accept_event(input int ev);
     int tag = events[ev].tag;
+    event_use[ev]  = tag_uses[tag];
+    tag_event[tag] = ev;
+    for (int b = 0; b < BEAMS_MAX; b++) event_line[ev][b] = line_table[tag][b];
+    accepted_count = ev + 1;
     tag_uses[tag]++;
     hdr_table[tag] = '0;
     hdr_table[tag][5:0] = events[ev].beams;
@@ -457,6 +502,7 @@ module tb_dma #(
     drop_tag   <= events[ev].tag;
     @(posedge clk);
     drop_valid <= 1'b0;
+    drop_sent[ev] = 1'b1;
   endtask
 
   task automatic wait_done(input int count, input int limit);
@@ -470,6 +516,7 @@ module tb_dma #(
   always @(posedge clk) begin
     if (lines_done) begin
       $display("tag %0d done at cycle %0d", lines_done_tag, cycle);
+      note_done(lines_done_tag);
       done_count++;
       done_seen[lines_done_tag]++;
       if (lines_done_err) begin
@@ -1000,6 +1047,841 @@ module tb_dma #(
   end
 
   // ---------------------------------------------------------------
+  // Port log: bursts, reads, outputs taken, drops and completions
+  // ---------------------------------------------------------------
+  typedef struct {
+    longint unsigned address;
+    int beats;
+    int issue;
+    int accepted;
+    int response;
+    longint unsigned word_address[$];
+    int unsigned word_value[$];
+  } write_record_t;
+  typedef struct {
+    longint unsigned address;
+    int beats;
+    int issue;
+  } read_record_t;
+  write_record_t write_log[$];
+  read_record_t read_log[$];
+  bit port_watch = 1'b0;
+  // A request address from the cycle it is first shown until it is taken
+  typedef struct {
+    int cycle;
+    longint unsigned address;
+    int len;
+  } shown_t;
+  shown_t write_shown = '{-1, 0, 0};
+  shown_t read_shown = '{-1, 0, 0};
+  int data_record = 0;
+  int data_beat = 0;
+  int response_record = 0;
+  // Cycle in which each output was taken, by event and byte address
+  int taken_at[longint unsigned];
+
+  function automatic longint unsigned line_bytes(input int ev);
+    int d = events[ev].decimation;
+    if (events[ev].iq) return 8 * ((events[ev].count + d - 1) / d);
+    return 4 * events[ev].count;
+  endfunction
+
+  // An address once shown stays unchanged until taken. Gives the cycle it
+  // was first shown in the cycle it is taken, else -1.
+  task automatic watch_request(input string channel, input bit valid, input bit ready,
+                               input longint unsigned address, input int len, ref shown_t shown,
+                               output int issued);
+    issued = -1;
+    if (valid) begin
+      if (shown.cycle < 0) shown = '{cycle, address, len};
+      else if (address != shown.address || len != shown.len) begin
+        $error("%s address changed from %h while waiting, cycle %0d", channel, shown.address,
+               cycle);
+        errors++;
+      end
+      if (ready) begin
+        issued = shown.cycle;
+        shown.cycle = -1;
+      end
+    end else if (shown.cycle >= 0) begin
+      $error("%s address %h withdrawn at cycle %0d", channel, shown.address, cycle);
+      errors++;
+      shown.cycle = -1;
+    end
+  endtask
+
+  // A completion belongs to the oldest event of its tag not yet reported
+  task automatic note_done(input int tag);
+    int found = -1;
+    for (int ev = 0; ev < accepted_count; ev++)
+      if (events[ev].tag == tag && event_use[ev] == done_seen[tag]) found = ev;
+    if (found < 0) begin
+      if (port_watch) begin
+        $error("completion on tag %0d at cycle %0d with no open event", tag, cycle);
+        errors++;
+      end
+    end else begin
+      event_done_reports[found]++;
+      event_done_cycle[found] = cycle;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    int issued;
+    if (rst_n && port_watch) begin
+      watch_request("write", wq_valid, wq_ready, wq_addr, wq_len, write_shown, issued);
+      if (issued >= 0) begin
+        write_record_t record;
+        record.address = wq_addr;
+        record.beats = wq_len + 1;
+        record.issue = issued;
+        record.accepted = cycle;
+        record.response = -1;
+        write_log.push_back(record);
+      end
+
+      if (wd_valid && wd_ready && data_record < write_log.size()) begin
+        for (int k = 0; k < 4; k++) begin
+          if (wd_strb[4*k+:4] == 4'hf) begin
+            write_log[data_record].word_address.push_back(
+                write_log[data_record].address + 16 * data_beat + 4 * k);
+            write_log[data_record].word_value.push_back(wd_data[32*k+:32]);
+          end
+        end
+        data_beat++;
+        if (wd_last) begin
+          data_record++;
+          data_beat = 0;
+        end
+      end
+
+      if (wb_valid && response_record < write_log.size()) begin
+        write_log[response_record].response = cycle;
+        response_record++;
+      end
+
+      watch_request("read", rq_valid, rq_ready, rq_addr, rq_len, read_shown, issued);
+      if (issued >= 0) begin
+        read_record_t record;
+        record.address = rq_addr;
+        record.beats   = rq_len + 1;
+        record.issue   = issued;
+        read_log.push_back(record);
+      end
+
+      for (int u = 0; u < UNITS; u++) begin
+        if (ot_valid[u] && ot_ready[u]) begin
+          automatic int ev = tag_event[ot_tag[2*u+:2]];
+          automatic int beam = ot_beam[BEAM_W*u+:BEAM_W];
+          automatic
+          longint unsigned
+          address = event_line[ev][beam] + (events[ev].iq ? 8 : 4) * ot_sample[14*u+:14];
+          event_last_taken[ev] = cycle;
+          unit_taken[u] = cycle;
+          taken_at[staged_key(ev, address)] = cycle;
+        end
+      end
+
+      if (drop_valid) event_drop_cycle[tag_event[drop_tag]] = cycle;
+    end
+  end
+
+  // Burst checks against the events' own lines and the ordering rules of the
+  // interface. The owner of a write is the event whose handed-over values it
+  // carries. An accumulated write carries sums, so it goes to the oldest
+  // accumulating event with the same segment that has no burst yet.
+  localparam int COMPLETION_SLACK = 24;
+
+  function automatic int beam_of(input int ev, input longint unsigned address);
+    for (int b = 0; b < events[ev].beams; b++)
+    if (address >= event_line[ev][b] && address < event_line[ev][b] + line_bytes(ev)) return b;
+    return -1;
+  endfunction
+
+  function automatic longint unsigned segment_start(input int ev, input int b,
+                                                    input longint unsigned address);
+    longint unsigned block = address & ~longint'(2047);
+    return (event_line[ev][b] > block) ? event_line[ev][b] : block;
+  endfunction
+
+  function automatic longint unsigned segment_stop(input int ev, input int b,
+                                                   input longint unsigned address);
+    longint unsigned block_end = (address & ~longint'(2047)) + 2048;
+    longint unsigned line_end = event_line[ev][b] + line_bytes(ev);
+    return (line_end < block_end) ? line_end : block_end;
+  endfunction
+
+  function automatic int segment_beats(input longint unsigned start, input longint unsigned stop);
+    return int'(((stop - 1) >> 4) - (start >> 4) + 1);
+  endfunction
+
+  function automatic int segment_index(input int ev, input int b, input longint unsigned address);
+    return int'((address >> 11) - (event_line[ev][b] >> 11));
+  endfunction
+
+  function automatic longint unsigned segment_key(input int ev, input int b, input int index);
+    return (longint'(ev) << 16) | (longint'(b) << 8) | longint'(index);
+  endfunction
+
+  // Cycle in which an earlier event counts as delivered: its last output
+  // taken, or its drop if that came first
+  function automatic int delivered_cycle(input int ev);
+    if (event_drop_cycle[ev] >= 0 &&
+        (event_last_taken[ev] < 0 || event_drop_cycle[ev] < event_last_taken[ev]))
+      return event_drop_cycle[ev];
+    return event_last_taken[ev];
+  endfunction
+
+  // A request of an event is shown only after every earlier event delivered
+  task automatic check_delivered(input string kind, input int owner, input longint unsigned address,
+                                 input int issue);
+    for (int ev = 0; ev < owner; ev++) begin
+      if (delivered_cycle(ev) >= 0 && issue <= delivered_cycle(ev)) begin
+        $error("event %0d %s %h shown at cycle %0d before event %0d delivered (cycle %0d)", owner,
+               kind, address, issue, ev, delivered_cycle(ev));
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic int segment_count(input int ev, input int b);
+    return int'(((event_line[ev][b] + line_bytes(ev) - 1) >> 11) - (event_line[ev][b] >> 11)) + 1;
+  endfunction
+
+  // Cycle in which the last output of a burst's words was taken
+  function automatic int completed_cycle(input int ev, input int index);
+    int done = -1;
+    foreach (write_log[index].word_address[k]) begin
+      longint unsigned key = staged_key(ev, write_log[index].word_address[k]);
+      if (taken_at.exists(key) && taken_at[key] > done) done = taken_at[key];
+    end
+    return done;
+  endfunction
+
+  function automatic int data_owner(input int index);
+    for (int ev = 0; ev < accepted_count; ev++) begin
+      automatic bit match = 1'b1;
+      foreach (write_log[index].word_address[k]) begin
+        automatic longint unsigned key = staged_key(ev, write_log[index].word_address[k]);
+        if (!staged.exists(key) || staged[key] != write_log[index].word_value[k]) begin
+          match = 1'b0;
+          break;
+        end
+      end
+      if (match) return ev;
+    end
+    return -1;
+  endfunction
+
+  int write_owner[$];
+  int write_beam[$];
+  int write_segment[$];
+  int segment_writes[longint unsigned];
+  int segment_reads[longint unsigned];
+
+  task automatic check_write_bursts();
+    int last_index[longint unsigned];
+    write_owner.delete();
+    write_beam.delete();
+    write_segment.delete();
+    segment_writes.delete();
+    foreach (write_log[i]) begin
+      automatic int owner = -1;
+      automatic int b = -1;
+      automatic int index = -1;
+      automatic longint unsigned first;
+      automatic longint unsigned start;
+      automatic longint unsigned stop;
+      if (write_log[i].response < 0) begin
+        $error("write burst %h had no response", write_log[i].address);
+        errors++;
+      end
+      if (write_log[i].word_address.size() == 0) begin
+        $error("write burst %h of %0d beats has no strobes", write_log[i].address,
+               write_log[i].beats);
+        errors++;
+        write_owner.push_back(-1);
+        write_beam.push_back(-1);
+        write_segment.push_back(-1);
+        continue;
+      end
+      first = write_log[i].word_address[0];
+      owner = data_owner(i);
+      if (owner < 0) begin
+        for (int ev = 0; ev < accepted_count && owner < 0; ev++) begin
+          automatic int beam = beam_of(ev, first);
+          if (beam >= 0 && beam_accumulate[ev][beam] && !segment_writes.exists(
+                  segment_key(ev, beam, segment_index(ev, beam, first))
+              ) && segment_start(
+                  ev, beam, first
+              ) == first)
+            owner = ev;
+        end
+      end
+      if (owner >= 0) b = beam_of(owner, first);
+      if (owner < 0) begin
+        $error("write burst %h of %0d beats at cycle %0d carries no event's values",
+               write_log[i].address, write_log[i].beats, write_log[i].issue);
+        errors++;
+      end else if (b < 0) begin
+        $error(
+            "write burst %h of %0d beats at cycle %0d carries event %0d's values outside its lines",
+            write_log[i].address, write_log[i].beats, write_log[i].issue, owner);
+        errors++;
+        owner = -1;
+      end else begin
+        index = segment_index(owner, b, first);
+        start = segment_start(owner, b, first);
+        stop  = segment_stop(owner, b, first);
+        if (write_log[i].address != (start & ~longint'(15)) || write_log[i].beats != segment_beats(
+                start, stop
+            ) || first != start || write_log[i].word_address.size() != (stop - start) / 4 ||
+                write_log[i].word_address[$] != stop - 4) begin
+          $error(
+              "event %0d beam %0d segment %0d: burst %h of %0d beats writes %h to %h, expected %h of %0d beats writing %h to %h",
+              owner, b, index, write_log[i].address, write_log[i].beats, first,
+              write_log[i].word_address[$] + 4, start & ~longint'(15), segment_beats(start, stop),
+              start, stop);
+          errors++;
+        end
+        if (segment_writes.exists(segment_key(owner, b, index))) begin
+          $error("event %0d beam %0d segment %0d written twice", owner, b, index);
+          errors++;
+          segment_writes[segment_key(owner, b, index)]++;
+        end else segment_writes[segment_key(owner, b, index)] = 1;
+        // Bursts of one beam's line in address order
+        if (last_index.exists(
+                segment_key(owner, b, 0)
+            ) && last_index[segment_key(
+                owner, b, 0
+            )] >= index) begin
+          $error("event %0d beam %0d: segment %0d issued after segment %0d", owner, b, index,
+                 last_index[segment_key(owner, b, 0)]);
+          errors++;
+        end
+        last_index[segment_key(owner, b, 0)] = index;
+      end
+      write_owner.push_back(owner);
+      write_beam.push_back(b);
+      write_segment.push_back(index);
+    end
+  endtask
+
+  // Each live event's segments written exactly once, a dropped event's at
+  // most once and only if its burst had started at the drop
+  task automatic check_segments_written();
+    for (int ev = 0; ev < accepted_count; ev++) begin
+      for (int b = 0; b < events[ev].beams; b++) begin
+        int segments = segment_count(ev, b);
+        for (int index = 0; index < segments; index++) begin
+          int count = segment_writes.exists(
+              segment_key(ev, b, index)
+          ) ? segment_writes[segment_key(
+              ev, b, index
+          )] : 0;
+          if (!events[ev].dropped && count != 1) begin
+            $error("event %0d beam %0d segment %0d written %0d times", ev, b, index, count);
+            errors++;
+          end
+        end
+      end
+    end
+    foreach (write_log[i]) begin
+      automatic int owner = write_owner[i];
+      if (owner >= 0 && events[owner].dropped) begin
+        if (event_drop_cycle[owner] < 0) begin
+          $error("event %0d was never dropped at the port", owner);
+          errors++;
+        end else if (write_log[i].issue > event_drop_cycle[owner] + 1) begin
+          $error(
+              "event %0d beam %0d segment %0d: burst shown at cycle %0d, %0d cycles after its drop",
+              owner, write_beam[i], write_segment[i], write_log[i].issue,
+              write_log[i].issue - event_drop_cycle[owner]);
+          errors++;
+        end else
+          $display(
+              "event %0d beam %0d segment %0d: burst shown at cycle %0d, its drop at %0d",
+              owner,
+              write_beam[i],
+              write_segment[i],
+              write_log[i].issue,
+              event_drop_cycle[owner]
+          );
+      end
+    end
+  endtask
+
+  // Write after write, delivery before issue, completion after responses
+  task automatic check_write_order();
+    for (int y = 0; y < write_log.size(); y++) begin
+      int later = write_owner[y];
+      if (later < 0) continue;
+      check_delivered("burst", later, write_log[y].address, write_log[y].issue);
+      for (int x = 0; x < write_log.size(); x++) begin
+        longint unsigned x_first, x_last, y_first, y_last;
+        if (write_owner[x] < 0 || write_owner[x] >= later) continue;
+        x_first = write_log[x].word_address[0];
+        x_last  = write_log[x].word_address[$];
+        y_first = write_log[y].word_address[0];
+        y_last  = write_log[y].word_address[$];
+        if (x_first <= y_last && y_first <= x_last && write_log[y].issue <= write_log[x].response) begin
+          $error(
+              "event %0d burst %h shown at cycle %0d, before the response (cycle %0d) of event %0d's write of the same words",
+              later, write_log[y].address, write_log[y].issue, write_log[x].response,
+              write_owner[x]);
+          errors++;
+        end
+      end
+      // Bursts of one event in the order their segments are complete, given
+      // some slack for the packing and the pick among units
+      for (int x = 0; x < write_log.size(); x++) begin
+        int x_done;
+        int y_done;
+        if (write_owner[x] != later || x == y) continue;
+        x_done = completed_cycle(later, x);
+        y_done = completed_cycle(later, y);
+        if (x_done >= 0 && y_done >= 0 && x_done + COMPLETION_SLACK < y_done &&
+            write_log[x].issue > write_log[y].issue) begin
+          $error("event %0d: burst %h complete at cycle %0d shown after burst %h complete at %0d",
+                 later, write_log[x].address, x_done, write_log[y].address, y_done);
+          errors++;
+        end
+      end
+    end
+    for (int ev = 0; ev < accepted_count; ev++) begin
+      if (event_done_reports[ev] != 1) begin
+        $error("event %0d on tag %0d reported complete %0d times", ev, events[ev].tag,
+               event_done_reports[ev]);
+        errors++;
+      end
+    end
+    foreach (write_log[i]) begin
+      automatic int owner = write_owner[i];
+      if (owner >= 0 && event_done_reports[owner] > 0 &&
+          event_done_cycle[owner] <= write_log[i].response) begin
+        $error(
+            "event %0d reported complete at cycle %0d before its burst %h had its response (cycle %0d)",
+            owner, event_done_cycle[owner], write_log[i].address, write_log[i].response);
+        errors++;
+      end
+    end
+  endtask
+
+  // Each accumulating segment read once with its burst's address and length,
+  // after every earlier event delivered and wrote its block
+  task automatic check_reads();
+    segment_reads.delete();
+    foreach (read_log[r]) begin
+      automatic int owner = -1;
+      automatic int b = -1;
+      automatic int index = -1;
+      for (int ev = 0; ev < accepted_count && owner < 0; ev++) begin
+        for (int beam = 0; beam < events[ev].beams && owner < 0; beam++) begin
+          longint unsigned line = event_line[ev][beam];
+          longint unsigned start;
+          longint unsigned stop;
+          if (!beam_accumulate[ev][beam]) continue;
+          if (read_log[r].address + 16 <= line || read_log[r].address >= line + line_bytes(ev))
+            continue;
+          start =
+              segment_start(ev, beam, (read_log[r].address < line) ? line : read_log[r].address);
+          stop = segment_stop(ev, beam, start);
+          index = segment_index(ev, beam, start);
+          if (read_log[r].address == (start & ~longint'(15)) && read_log[r].beats == segment_beats(
+                  start, stop
+              ) && !segment_reads.exists(
+                  segment_key(ev, beam, index)
+              )) begin
+            owner = ev;
+            b = beam;
+          end
+        end
+      end
+      if (owner < 0) begin
+        $error("read %h of %0d beats at cycle %0d is no accumulating segment", read_log[r].address,
+               read_log[r].beats, read_log[r].issue);
+        errors++;
+        continue;
+      end
+      segment_reads[segment_key(owner, b, index)] = 1;
+      check_delivered("read", owner, read_log[r].address, read_log[r].issue);
+      foreach (write_log[x]) begin
+        if (write_owner[x] < 0 || write_owner[x] >= owner) continue;
+        if ((write_log[x].address >> 11) == (read_log[r].address >> 11) &&
+            read_log[r].issue <= write_log[x].response) begin
+          $error(
+              "event %0d read %h shown at cycle %0d, before the response (cycle %0d) of event %0d's write to its block",
+              owner, read_log[r].address, read_log[r].issue, write_log[x].response, write_owner[x]);
+          errors++;
+        end
+      end
+    end
+    for (int ev = 0; ev < accepted_count; ev++) begin
+      if (events[ev].dropped) continue;
+      for (int b = 0; b < events[ev].beams; b++) begin
+        int segments = segment_count(ev, b);
+        if (!beam_accumulate[ev][b]) continue;
+        for (int index = 0; index < segments; index++) begin
+          if (!segment_reads.exists(segment_key(ev, b, index))) begin
+            $error("event %0d beam %0d segment %0d never read", ev, b, index);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_ports();
+    if (write_shown.cycle >= 0 || read_shown.cycle >= 0 || data_record != write_log.size() ||
+        response_record != write_log.size()) begin
+      $error("bus not idle at the end: %0d bursts, %0d with data, %0d answered", write_log.size(),
+             data_record, response_record);
+      errors++;
+    end
+    check_write_bursts();
+    check_segments_written();
+    check_write_order();
+    check_reads();
+    $display("port checks: %0d write bursts, %0d reads, %0d events, %0d errors", write_log.size(),
+             read_log.size(), accepted_count, errors);
+  endtask
+
+  // ---------------------------------------------------------------
+  // Cases around the completion of a segment
+  // ---------------------------------------------------------------
+
+  // The last output of an event on one unit, with its drop in the cycle that
+  // output is taken (after = 0) or that many cycles later
+  task automatic last_output_with_drop(input int unit, input int ev, input int beam,
+                                       input int after);
+    int m = events[ev].count - 1;
+    if (after == 0) begin
+      fork
+        drive_output(unit, ev, beam, m, events[ev].count);
+        drop_event(ev);
+      join
+    end else begin
+      drive_output(unit, ev, beam, m, events[ev].count);
+      repeat (after - 1) @(posedge clk);
+      drop_event(ev);
+    end
+    repeat (2) @(posedge clk);
+    if (event_drop_cycle[ev] - unit_taken[unit] != after) begin
+      $error("event %0d: drop at cycle %0d, last output taken at %0d, wanted %0d cycles apart", ev,
+             event_drop_cycle[ev], unit_taken[unit], after);
+      errors++;
+    end
+  endtask
+
+  // A tag that is never free ends a sweep, whose checks then still run
+  function automatic bit tag_free(input int tag);
+    return done_seen[tag] >= tag_uses[tag];
+  endfunction
+
+  task automatic wait_round_tag(input int tag, output bit free);
+    int watchdog = 0;
+    while (!tag_free(
+        tag
+    ) && watchdog < 40000) begin
+      @(posedge clk);
+      watchdog++;
+    end
+    free = tag_free(tag);
+    if (!free) begin
+      $error("tag %0d not free after 40000 cycles, sweep ended", tag);
+      errors++;
+    end
+  endtask
+
+  // One event written (A, tag 0), then an event on tag 1 (B) dropped around
+  // the completion of its last segment, then the next event on tag 1 (C).
+  // With held set, B writes A's words, so A's outstanding writes hold every
+  // burst of B and none may reach memory. Otherwise B's lines are its own and
+  // a burst may go out only if it started by the drop. With together set,
+  // every unit's last output is offered in one cycle and the drop comes that
+  // many cycles after the offer instead.
+  task automatic drop_round(input int first_ev, input int round, input bit held, input bit together,
+                            input int after, output bit ran);
+    int a = first_ev;
+    int b = first_ev + 1;
+    int c = first_ev + 2;
+    int beams = together ? UNITS : 2;
+    longint unsigned region = 40'h10_d000_0000 + 40'h40000 * round;
+    set_event(a, 0, beams, 48, 0, 1, 0);
+    set_event(b, 1, beams, 48, 0, 1, 0);
+    set_event(c, 1, beams, 48, 0, 1, 0);
+    wait_round_tag(0, ran);
+    if (ran) wait_round_tag(1, ran);
+    if (!ran) return;
+    // Beam 0 crosses a 2 KiB boundary 16 outputs in, so B has two segments there
+    for (int beam = 0; beam < beams; beam++) begin
+      line_table[0][beam] = region + 40'h1000 * beam + ((beam == 0) ? 40'h800 - 64 : 40'h100 + 16 * beam);
+      line_table[1][beam] = held ? line_table[0][beam] : line_table[0][beam] + 40'h10000;
+    end
+    accept_event(a);
+    drain_units(a, beams, 0, 48);
+    repeat (20) @(posedge clk);
+
+    // B's bookkeeping drops it from the start, so its values never enter
+    // the expected memory
+    events[b].dropped = 1'b1;
+    accept_event(b);
+    if (!together) begin
+      drains_left = 2;
+      fork
+        begin
+          drain_unit(0, b, 0, 48);
+          drains_left--;
+        end
+        begin
+          drain_unit(1, b, 0, 47);
+          drains_left--;
+        end
+      join_none
+      wait_drained(b);
+      repeat (20) @(posedge clk);
+      last_output_with_drop(1, b, 1, after);
+      $display("round %0d, %s: drop %0d cycles after the last output", round,
+               held ? "held behind A" : "own lines", after);
+    end else begin
+      int last = -1;
+      drain_units(b, beams, 0, 47);
+      repeat (20) @(posedge clk);
+      fork
+        begin
+          drain_units(b, beams, 47, 48);
+        end
+        begin
+          repeat (after) @(posedge clk);
+          drop_event(b);
+        end
+      join
+      repeat (2) @(posedge clk);
+      for (int u = 0; u < UNITS; u++) if (unit_taken[u] > last) last = unit_taken[u];
+      $display(
+          "round %0d: drop %0d cycles after the last outputs were offered, %0d after the last was taken",
+          round, after, event_drop_cycle[b] - last);
+    end
+
+    // C may take tag 1 once B is reported complete
+    wait_round_tag(1, ran);
+    if (!ran) return;
+    for (int beam = 0; beam < beams; beam++)
+      line_table[1][beam] = region + 40'h20000 + 40'h1000 * beam + 40'h800 - 32 * (beam + 1);
+    accept_event(c);
+    drain_units(c, beams, 0, 48);
+  endtask
+
+  // Held and free rounds with the last output on one unit, or held rounds
+  // with every unit's last output in one cycle
+  task automatic case_drop_sweep(input bit together);
+    int ev = 0;
+    int round = 0;
+    bit ran = 1'b1;
+    full_rate = 1'b1;
+    fixed_latency = 1'b1;
+    port_watch = 1'b1;
+    for (int variant = 0; variant < 2 && ran; variant++) begin
+      if (together && variant == 1) break;
+      for (int after = 0; after <= 6 && ran; after++) begin
+        drop_round(ev, round, variant == 0, together, after, ran);
+        ev += 3;
+        round++;
+      end
+    end
+    if (ran) expect_done(ev, 40000);
+    repeat (20) @(posedge clk);
+    check_ports();
+  endtask
+
+  // Two events write the same words. The later event's segment completes
+  // while the earlier event's burst of those words is about to start,
+  // waits for its address or is outstanding, so the later burst must wait
+  // for the earlier write's response. The earlier event has one beam on
+  // unit 0. The later one has two, and its beam 1 on unit 1 writes the
+  // shared words, starting skew cycles after the earlier line.
+  typedef struct {
+    int earlier;
+    int later;
+    int skew;
+    bit stalled;
+    int completed;
+  } hold_probe_t;
+  hold_probe_t hold_probes[$];
+
+  task automatic hold_round(input int first_ev, input int round, input int skew, input bit stalled,
+                            output bit ran);
+    int early = first_ev;
+    int late = first_ev + 1;
+    int offsets[3] = '{0, 16, -16};
+    bit early_done = 1'b0;
+    bit late_done = 1'b0;
+    hold_probe_t probe;
+    longint unsigned region = 40'h10_e000_0000 + 40'h8000 * round;
+    set_event(early, 0, 1, 16, 0, 1, 0);
+    set_event(late, 1, 2, 16, 0, 1, 0);
+    wait_round_tag(0, ran);
+    if (ran) wait_round_tag(1, ran);
+    if (!ran) return;
+    line_table[0][0] = region + 40'h100;
+    line_table[1][0] = region + 40'h2000 + 40'h100;
+    line_table[1][1] = region + 40'h100 + longint'(offsets[round%3]);
+    accept_event(early);
+    accept_event(late);
+    write_stall = stalled;
+    drains_left = 2;
+    fork
+      begin
+        if (skew < 0) repeat (-skew) @(posedge clk);
+        drain_unit(0, early, 0, 16);
+        early_done = 1'b1;
+        drain_unit(0, late, 0, 16);
+        drains_left--;
+      end
+      begin
+        if (skew > 0) repeat (skew) @(posedge clk);
+        drain_unit(1, late, 0, 16);
+        late_done = 1'b1;
+        drains_left--;
+      end
+    join_none
+    if (stalled) begin
+      while (!(early_done && late_done)) @(posedge clk);
+      repeat (12) @(posedge clk);
+      write_stall = 1'b0;
+    end
+    wait_drained(late);
+    repeat (2) @(posedge clk);
+    probe.earlier = early;
+    probe.later = late;
+    probe.skew = skew;
+    probe.stalled = stalled;
+    probe.completed = -1;
+    for (int m = 0; m < 16; m++) begin
+      longint unsigned key = staged_key(late, event_line[late][1] + 4 * m);
+      if (taken_at.exists(key) && taken_at[key] > probe.completed) probe.completed = taken_at[key];
+    end
+    hold_probes.push_back(probe);
+  endtask
+
+  task automatic case_hold_sweep();
+    int ev = 0;
+    int round = 0;
+    int phases[5] = '{0, 0, 0, 0, 0};
+    string names[5] = '{
+        "still open",
+        "about to start",
+        "waiting for its address",
+        "outstanding",
+        "answered"
+    };
+    bit ran = 1'b1;
+    full_rate = 1'b1;
+    fixed_latency = 1'b1;
+    port_watch = 1'b1;
+    for (int skew = -3; skew <= 18 && ran; skew++) begin
+      hold_round(ev, round, skew, 1'b0, ran);
+      ev += 2;
+      round++;
+    end
+    for (int skew = -3; skew <= 10 && ran; skew++) begin
+      hold_round(ev, round, skew, 1'b1, ran);
+      ev += 2;
+      round++;
+    end
+    if (ran) expect_done(ev, 40000);
+    repeat (20) @(posedge clk);
+    check_ports();
+
+    // Where the earlier burst of the shared words was when the later segment
+    // completed, from the port log
+    foreach (hold_probes[p]) begin
+      int phase = -1;
+      int later_issue = -1;
+      int earlier_response = -1;
+      foreach (write_log[i]) begin
+        if (write_owner[i] == hold_probes[p].earlier) begin
+          int c = hold_probes[p].completed;
+          earlier_response = write_log[i].response;
+          if (event_last_taken[hold_probes[p].earlier] >= c) phase = 0;
+          else if (write_log[i].issue > c) phase = 1;
+          else if (write_log[i].accepted > c) phase = 2;
+          else if (write_log[i].response >= c) phase = 3;
+          else phase = 4;
+        end
+        if (write_owner[i] == hold_probes[p].later && write_beam[i] == 1)
+          later_issue = write_log[i].issue;
+      end
+      if (phase < 0 || later_issue < 0) begin
+        $error("round %0d: a burst of the shared words is missing", p);
+        errors++;
+        continue;
+      end
+      phases[phase]++;
+      $display(
+          "skew %0d%s: earlier burst %s when the later segment completed (cycle %0d), later burst shown %0d cycles after the earlier response",
+          hold_probes[p].skew, hold_probes[p].stalled ? " stalled" : "", names[phase],
+          hold_probes[p].completed, later_issue - earlier_response);
+    end
+    for (int phase = 1; phase <= 3; phase++) begin
+      $display("%0d rounds with the earlier burst %s", phases[phase], names[phase]);
+      if (phases[phase] == 0) begin
+        $error("no round with the earlier burst %s", names[phase]);
+        errors++;
+      end
+    end
+  endtask
+
+  localparam int WORD_EVENTS = 10;
+  longint unsigned event_place[WORD_EVENTS][BEAMS_MAX];
+
+  // Segments of one 16-byte word or one value on every beam, so that
+  // segments complete in consecutive cycles. Lines start one word before a
+  // 2 KiB boundary and end one word or one value past it, or are one value,
+  // one IQ pair or one word long, at either half of a 32-byte word.
+  // Accumulating events add onto three of the line sets.
+  task automatic case_one_word_segments();
+    longint unsigned region = 40'h10_f000_0000;
+    bit ran = 1'b1;
+    full_rate  = 1'b1;
+    port_watch = 1'b1;
+    set_event(0, 0, BEAMS_MAX, 5, 0, 1, 0);
+    set_event(1, 1, BEAMS_MAX, 1, 0, 1, 0);
+    set_event(2, 2, BEAMS_MAX, 3, 1, 1, 0);
+    set_event(3, 3, BEAMS_MAX, 5, 0, 1, 1);
+    set_event(4, 0, BEAMS_MAX, 4, 0, 1, 0);
+    set_event(5, 1, BEAMS_MAX, 3, 1, 1, 1);
+    set_event(6, 2, BEAMS_MAX, 4, 0, 1, 0);
+    set_event(7, 3, BEAMS_MAX, 1, 0, 1, 0);
+    set_event(8, 0, BEAMS_MAX, 1, 1, 1, 0);
+    set_event(9, 1, BEAMS_MAX, 1, 0, 1, 1);
+    for (int ev = 0; ev < WORD_EVENTS; ev++) begin
+      for (int b = 0; b < BEAMS_MAX; b++) begin
+        longint unsigned place = region + 40'h100000 * ev + 40'h1000 * b;
+        case (ev)
+          0, 3: place = region + 40'h1000 * b + 40'h800 - 16;
+          1, 7, 9: place = region + 40'h100000 + 40'h1000 * b + 16 * b;
+          2, 5: place = region + 40'h200000 + 40'h1000 * b + 40'h800 - 16;
+          4: place = place + 40'h800 - 16;
+          6, 8: place = place + 16 * b;
+          default: ;
+        endcase
+        event_place[ev][b] = place;
+      end
+    end
+    for (int ev = 0; ev < WORD_EVENTS && ran; ev++) begin
+      wait_round_tag(events[ev].tag, ran);
+      if (!ran) break;
+      for (int b = 0; b < BEAMS_MAX; b++) line_table[events[ev].tag][b] = event_place[ev][b];
+      accept_event(ev);
+      drain_event(ev, 0, events[ev].count);
+    end
+    if (ran) expect_done(WORD_EVENTS, 40000);
+    repeat (20) @(posedge clk);
+    check_ports();
+  endtask
+
+  // ---------------------------------------------------------------
   // Checks against the reference
   // ---------------------------------------------------------------
   task automatic check_memory();
@@ -1053,6 +1935,13 @@ module tb_dma #(
     evt_accept_tag = 2'd0;
     drop_valid = 1'b0;
     drop_tag = 2'd0;
+    for (int ev = 0; ev < EVENTS_MAX; ev++) begin
+      event_last_taken[ev]   = -1;
+      event_drop_cycle[ev]   = -1;
+      event_done_cycle[ev]   = -1;
+      event_done_reports[ev] = 0;
+    end
+    for (int u = 0; u < UNITS; u++) unit_taken[u] = -1;
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -1071,6 +1960,10 @@ module tb_dma #(
       "partial_overlap": case_partial_overlap();
       "drop_chain": case_drop_chain();
       "prompt_release": case_prompt_release();
+      "drop_sweep": case_drop_sweep(1'b0);
+      "drop_together": case_drop_sweep(1'b1);
+      "hold_sweep": case_hold_sweep();
+      "one_word_segments": case_one_word_segments();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

@@ -1,9 +1,10 @@
 # Output DMA testbench: both builds, short and long bus latency, checkers bound
 
 RTL_DIR     ?= rtl
+# Emptied, the testbench runs on its own checks alone
+DMA_CHECKERS ?= dv/checkers/dwd_fifo_checker.sv dv/checkers/dwd_dma_checker.sv
 DMA_SOURCES  = $(addprefix $(RTL_DIR)/,dwd_dma_pack.v dwd_dma_hazard.v dwd_dma_order.v dwd_dma_send.v dwd_dma_events.v dwd_dma.v dwd_dma_stage.v dwd_add_select.v \
-  dwd_dma_bank.v dwd_dma_queue.v dwd_fifo.v dwd_ram_sp.v) dv/checkers/dwd_fifo_checker.sv \
-  dv/checkers/dwd_dma_checker.sv dv/tb/dma/tb_dma.sv
+  dwd_dma_bank.v dwd_dma_queue.v dwd_fifo.v dwd_ram_sp.v) $(DMA_CHECKERS) dv/tb/dma/tb_dma.sv
 
 UNIT_TESTS += dma_large dma_small dma_large_slow
 
@@ -98,3 +99,21 @@ UNIT_TESTS += dma_prompt_release_large dma_prompt_release_small
 
 run-dma_prompt_release_%:
 	$(call run_test,dma_prompt_release_$*,$(call DMA_SIM,$*,480) +case=prompt_release)
+
+# Around the completion of a segment, checked at the ports: drops swept over
+# the cycles after an event's last output, a later event's bursts held behind
+# an earlier write of the same words, and segments of one word or one value
+UNIT_TESTS += dma_drop_sweep_large dma_drop_sweep_small dma_drop_together_large dma_drop_together_small \
+  dma_hold_sweep_large dma_hold_sweep_small dma_one_word_segments_large dma_one_word_segments_small
+
+run-dma_drop_sweep_%:
+	$(call run_test,dma_drop_sweep_$*,$(call DMA_SIM,$*,480) +case=drop_sweep)
+
+run-dma_drop_together_%:
+	$(call run_test,dma_drop_together_$*,$(call DMA_SIM,$*,480) +case=drop_together)
+
+run-dma_hold_sweep_%:
+	$(call run_test,dma_hold_sweep_$*,$(call DMA_SIM,$*,64) +case=hold_sweep)
+
+run-dma_one_word_segments_%:
+	$(call run_test,dma_one_word_segments_$*,$(call DMA_SIM,$*,64) +case=one_word_segments)
