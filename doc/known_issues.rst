@@ -58,28 +58,26 @@ that shows it, where there is one.
        outputs (large) and 1,111 (small) against bounds of 20 and 81. Rated
        scans with dense blocks (``top_rate_sector_*``,
        ``top_rate_apex_crossing_*``) meet 98 %.
-   * - The flat large top misses 480 MHz by 165 ps (``make synth
-       SYN_BUILD=large``)
-     - With retrospective transmit focusing the flat large top first missed
-       by 176.3 ps, because synthesis built the DMA stage's 32-bit
-       compounding add as a ripple chain. The add is now a carry-select add
-       (``dwd_add_select``). The second run, the last attempt at the target,
-       missed by 25 ps in the estimate of the whole top, from
-       ``u_dma.b_info_reg`` into the storage of a DMA send queue, which the
-       write-after-write hold added: the slot information fans out to four
-       queues of 64 entries (32 small). That is the best figure. On this
-       tree, whose DMA is unchanged, the same path misses by 165 ps. The
-       worst module estimate keeps +0.1 ps, and ``make synth`` judges its
-       result by the module estimates, so it passes while the estimate of
-       the whole top misses. The flat small top meets by +44.0 ps, and
-       ``dwd_dma`` alone meets by +7.7 ps (large). Registering the queue
-       entry a cycle earlier was not tried.
+   * - The flat small top meets 480 MHz by only +10 ps (``make synth
+       SYN_TOP=dwd_top SYN_BUILD=small``)
+     - The whole-top estimate of the flat small top is +10 ps, from the
+       header's slope register into the bound sums of the apodization beam
+       pipeline, against +44 ps on the tree without the DMA's push registers
+       and the beam sets' input registers, which the large top needs to meet
+       480 MHz. Summing drift and slope a stage earlier raised the small top
+       to +40 ps but moved the large top to a 43 ps miss, and shifting the IQ
+       demodulator's slices in place of its slice select then left the large
+       top 25 ps short and the small top 1 ps short. Each change moved the
+       worst whole-top path to logic it did not touch, so neither is kept.
+       The flat large top meets by +54 ps.
    * - Thin timing margins (``make synth-units``, ``make synth``)
      - Several units meet 480 MHz alone by less than 10 ps: ``dwd_focus``
        (+0.3 ps large, +0.6 small), ``dwd_beam_unit`` (+1.9 large, +0.2
        small), ``dwd_window_bank`` small (+0.5), ``dwd_regs`` large (+0.5),
-       ``dwd_dma`` large (+7.7), ``dwd_seq`` large (+8.7) and ``dwd_ingest``
-       large (+9.9), in ``syn/README.rst``.
+       ``dwd_dma`` (+5.7 large, +8.9 small), ``dwd_seq`` large (+8.7) and
+       ``dwd_ingest`` large (+9.9), in ``syn/README.rst``. Synthesis spends
+       the spare time of every path on area, so a change in one unit moves
+       the worst path of a flat top by tens of ps either way.
    * - Abort in the cycles before a fetch's request
      - Whether an event is live at an abort is judged at the top level from the
        descriptor request on the bus. An abort in the cycles between a
@@ -119,12 +117,13 @@ that shows it, where there is one.
        the listed ``top_compound_inflight_large``. ``make
        test-top-checked-large`` runs the same cases on the simulator's build
        with every checker.
-   * - The release comparison covers 45 of 246 runs only in part (``make
+   * - The release comparison covers 54 of 246 runs only in part (``make
        release-compare``)
      - The testbench times some fires against the block's progress. This
        tree's RTL has other cycle timing than the release (two more drain
-       cycles per event, among others), and the random back pressure then
-       draws differently, so in 45 runs a fire falls on another sample and
+       cycles per event, a cycle more in the apodization beam pipeline and
+       before a burst may start, among others), and the random back pressure
+       then draws differently, so in 54 runs a fire falls on another sample and
        from there the two runs capture different data. Those runs are
        compared only up to that fire, which for ``top_apb`` is its first.
        Lines and status records of ABORTED and OVERRUN events, and the
@@ -219,6 +218,15 @@ that shows it, where there is one.
        event comes 18 cycles later. Back-to-back model 3 events of a few
        groups were measured only by the rated RTB frames and their short
        versions.
+   * - Transmit model flag read beside the beam sets' input registers
+     - The beam sets register every beam item before the beam and transmit
+       weight pipelines, but take the event's transmit model flag
+       (``tx_virtual``) unregistered, a cycle after the item was fed. This
+       is sound because the flag changes only in an event's header cycle,
+       when no item of the walk sits in the input registers (the walk is
+       idle then, or was stopped by a drop whose items are discarded). A
+       change to the walk that feeds items into that cycle would break it.
+       Found by reading the RTL. No test aims at it.
    * - The beam units' drain is two cycles longer
      - Every event's outputs leave the beam unit two cycles later than in
        release 1.0, because the drain weight multiply is always in the path,
@@ -248,6 +256,20 @@ that shows it, where there is one.
        DMA checker's concurrent assertions in every ``dma_*`` test, in the
        small build's top-level runs of ``make test`` and in the large
        build's runs with every checker.
+   * - ``dma_drop_together_large``, ``dma_drop_together_small``: a dropped
+       event's last words taken by the next event on its tag (``make
+       run-dma_drop_together_small``)
+     - When an event is dropped in the cycle in which every unit's last
+       output is taken (up to 3 cycles later on the large build), the DMA
+       reports ``lines_done`` for it while words of it are still on their
+       way into staging. An event accepted on the same tag right after that
+       takes those words as its own: one burst writes the dropped event's
+       samples into the new event's line, its line count runs past its
+       beams, and it never completes. The DMA testbench accepts the next
+       event at once. At the top level a tag comes back only after the
+       dropped event's status write, far later, and no top-level case has
+       shown it. The fault is not new with the push registers (the tree
+       before them fails the same way).
    * - DMA progress under a full staging pool
      - A write waits only for earlier events, so the oldest open event is
        never held, but it still needs free staging slots to deliver its

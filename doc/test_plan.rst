@@ -95,7 +95,15 @@ Tests
        waited for, or if a later plain event's bursts on other blocks wait
        behind an earlier event's stalled reads. ``dma_backlog_*`` fire
        events back to back on either side of the output rule's burst term
-       (W4 below).
+       (W4 below). The testbench also checks its bursts and reads at the
+       ports against the ordering rules of ``interface.rst``.
+       ``dma_drop_sweep_*`` drops an event 0 to 6 cycles after its last
+       output is taken and reuses its tag at once, ``dma_drop_together_*``
+       does the same with every unit's last output taken in one cycle,
+       ``dma_hold_sweep_*`` completes a later event's segment while the
+       earlier burst of the same words is about to start, waits for its
+       address or is outstanding, and ``dma_one_word_segments_*`` writes and
+       accumulates segments of one word.
    * - ``formal`` (DMA send queues)
      - The write-after-write hold of the send queues, proved by induction at
        two slots under the rules that the rest of the DMA keeps, and a burst
@@ -809,8 +817,8 @@ faults of the release that this tree mends, the window position beyond the
 left aperture edge and framing in the wait for sample time O. Their runs may
 differ only where the release run fails its model check and this tree's run
 passes. Of the 246 pairs of runs (129 cases, 120 on the large build and 126
-on the small one), 171 differed only in the ID register's minor version, 4
-also in open records, and 45 were compared only up to such a fire
+on the small one), 163 differed only in the ID register's minor version, 3
+also in open records, and 54 were compared only up to such a fire
 (``top_apb`` on both builds up to its first fire). The other 26 are the runs
 of the mended cases that differ, each failing on the release.
 ``top_framing_wait_abort`` is compared only up to its second fire, and its

@@ -129,9 +129,9 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | --- | --- | --- |
 | lint, both builds | Verilator `-Wall` and slang clean, waivers with reasons in `lint/verilator.vlt` | `make lint` |
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches | 104 runs (sequencer with model 3 validation and sets, channel memory with framing faults in the wait for sample time O, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight and a ramp window whose pairs enter the aperture from the left against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes, the write-after-write hold, the prompt release of held reads and bursts, and the backlog on either side of the output rule's burst term); 96 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*` and `focus-near-most-*` fail as known issues | `make test` |
+| unit testbenches | 126 runs (sequencer with model 3 validation and sets, channel memory with framing faults in the wait for sample time O, focusing with drops, stalls, the study's densest near block and transmit model 3 against the study's bit-exact model, span converter, evaluation pipeline against the integer arithmetic, apodization with the transmit weight, a ramp window whose pairs enter the aperture from the left, drops swept over the cycles after a beam walk and one-cycle resets, against a Python model, window bank, tile accumulator with the drain weight, DMA with per-line modes, the write-after-write hold, the prompt release of held reads and bursts, the backlog on either side of the output rule's burst term, drops swept around a segment's completion, bursts held in each phase of an earlier write and one-word segments, checked at the ports); 116 pass, `apod_runs_*`, `apod_runs_rtb_*`, `focus-behind-*`, `focus-near-most-*` and `dma_drop_together_*` fail as known issues | `make test` |
 | top level against the reference model | 142 cases and 14 short rated cases, 292 runs over both builds (the small build's on its coverage build with every checker, the large build's on the simulator's builds): linear, phased and convex arrays, virtual-apex and 45-degree scans from the skin, plane, focused and diverging transmits, 10 to 60 MSPS, 1,350 to 1,700 m/s, f-number 0.5 to 4, lines up to 16,384 outputs, random envelope draws, the named corner cases and range edges, aborts timed against a descriptor fetch, a status write (also swept from 100 cycles before to the first AWVALID of one queued behind line writes under AW back pressure) and the next event's hold pass (where each drop lands checked) with the tag coming straight back, fires timed against a descriptor's last beat, compounding after a dropped event, compounding reads held behind in-flight writes of the same lines on both builds, AXI latency up to 480, framing faults in the wait for sample time O and at its edges (offsets 0 and 1, one group and the most groups, fires in a group-0 cycle, a new fire or an abort in the wait), windows whose two ends differ (ramps and random windows at both aperture edges, steered, phased, convex, deep lines, acceptance cuts and transmit model 3 with ramp and random transmit windows), resets of one cycle at power-up and in mid-traffic with every checker bound, and invalid beam counts in the first descriptors after power-up from a random state; retrospective transmit focusing: lines through the focal zone with no step clamp on a weighted pair, two passes with beams out of the mask and no SPREAD, frames with a MISSED, an overrun and an abort, interleaved sets with a failure in each, short accumulating lines then a write-mode frame, bank swaps with PSLVERR, IQ with decimation, phased sectors, RTB events mixed with release events, and short rated RTB frames, linear and phased at 60 and 30 MSPS, none with a step clamp on a weighted pair; every line word, status record, register and counter bit-exact; `top_rate_random_short_small` and the two short phased RTB frames of the small build below 98 %, and the held-read count of `top_compound_inflight` on the large build, fail as known issues | `make test` |
-| release outputs with retrospective transmit focusing off | 129 cases, 246 pairs of runs over both builds, each run on this tree's RTL and on the release RTL with the same testbench and its port record compared: no unexplained difference; 171 differ only in the ID register's minor version, 4 also where the model leaves ABORTED and OVERRUN events open, 45 are compared only up to the first fire that the testbench, timing it against the block's progress, placed on another sample (see known issues), and the 26 runs of the window edge and capture-wait framing cases fail on the release RTL, which has the two faults that this tree mends; `top_apb` also reads the new transmit window table | `make release-compare` |
+| release outputs with retrospective transmit focusing off | 129 cases, 246 pairs of runs over both builds, each run on this tree's RTL and on the release RTL with the same testbench and its port record compared: no unexplained difference; 163 differ only in the ID register's minor version, 3 also where the model leaves ABORTED and OVERRUN events open, 54 are compared only up to the first fire that the testbench, timing it against the block's progress, placed on another sample (see known issues), and the 26 runs of the window edge and capture-wait framing cases fail on the release RTL, which has the two faults that this tree mends; `top_apb` also reads the new transmit window table | `make release-compare` |
 | delays equal to exact geometry rounded to 1/16 sample | 99.985 % over 17 geometries (each at least 99.958 %), none off by more than one step; every line from n0 = 0 to 130 at least 99.958 % | `make run-focus-study` |
 | transmit model 3 delays equal to exact geometry rounded to 1/16 sample | 99.983 % over 14 geometries of retrospective transmit focusing (linear, phased and convex, focus 10 to 60 mm, lines out to the edge of the event, 1,350 and 1,700 m/s; each at least 99.962 %), none off by more than one step, no step clamp on a counted pair; the departure from an ideal virtual source is reported (1 to 7 wavelengths for the outermost lines); every pass of every rated RTB frame spreads over at most 24 samples (widest 23) | `make run-rtb-study` |
 | RF lines against a double-precision delay-and-sum with the same quantized delays, weights and coefficients | -81.5 to -93.2 dB on all 8 phantom cases (linear, phased and convex arrays), lines bit-exact with the model | `make phantom-top` |
@@ -143,10 +143,10 @@ layout estimate at the ASAP7 slow corner at 2.083 ns.
 | mutants | 54 rows: 30 drawn across the units (six of them redrawn after the lines of earlier rows went), 13 drawn on the lines that retrospective transmit focusing added or changed, and 11 placed on the DMA fixes, the drop rule, the span converter, the planner's look-ahead and the status record's take (one of them moved with its term into the DMA's hazard module); 49 killed, 3 proved equivalent, 2 waived with their reasons, every row run on this tree | `make mutants` |
 | lane utilization at rated points, three events back to back from the skin, f-number 0.5, target 98 % | 100 % at 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large and at 16 x 16, 32 x 8 (60 MSPS) small, 99.94 % at 64 x 4 small; 99.21 % at 32 x 32 (60 MSPS, RF and accumulate); phased sectors and virtual-apex scans 99.76 to 100 %; lines of 1,032 outputs 99.18 % large and 99.42 % small; short events back to back and random lengths 99.54 to 100 %; below target: one event with a last tile of 2-output blocks 96.76 % (small) and one 72-output event right behind another at 256 x 8 76.49 % (see known issues); retrospective transmit focusing, frames of each event's lines sliding by one line per event under random latency up to 480: 100 % at 128 x 16 (30 MSPS) and 64 x 16 (60 MSPS) large, linear and phased, 99.96 to 100 % linear and 99.01 to 99.38 % phased at 32 x 8 (60 MSPS) and 64 x 8 (30 MSPS) small (the phased waits are channel-memory refills, mostly in the first tile); no step clamp on a weighted pair of any rated RTB frame; no sample lost in any rated event. The 46 rated runs that `make test-rate` held before the four newest short RTB frames were run on this tree one target at a time: 44 pass and the two listed misses fail. Those four were run by their own targets: phased 64 x 16 at 60 MSPS and linear 128 x 16 at 30 MSPS large reach 100 % and 99.92 %, phased 32 x 8 at 60 MSPS and 64 x 8 at 30 MSPS small 96.15 to 97.57 % (refill waits in the first tile, see known issues) | `make test-rate` |
 | shortest line length at which each named rated point meets 98 % | 64 outputs for all six: 128 x 8, 64 x 16 (60 MSPS) and 256 x 8 (30 MSPS) large, 64 x 4, 32 x 8 and 16 x 16 in RF (60 MSPS) small | `make test-rate-sweep` |
-| timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; `dwd_apod` and `dwd_ingest` synthesized on this tree, units that transmit focusing did not change keep their release-tree figures) | `make synth-units` |
-| timing, whole block | whole-top estimate of the flat top: small +44.0 ps, large -165 ps. The small top (2.01 M cells) has its worst path in the IQ demodulator. The large top (4.93 M cells) misses from the DMA's slot information into a send queue of the write-after-write hold, a path that missed by 25 ps before the window position and framing mends, while its worst module estimate is +0.1 ps (see known issues) | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
-| layout, small build | every unit of this tree in one run, 26 units and submodules (the ingest whole, the apodization stepper at four pairs), each at the parameters of its instance in the build and with its internal ports timed from one of its own flops: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL | `make pnr-units PNR_BUILD=small` |
-| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf`, `top_rtb_unit_weight`, `top_apod_window_ramp` and `top_framing_wait_swap` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
+| timing, units alone | met in both builds; thinnest `dwd_beam_unit` +0.2 ps small and +1.9 ps large, `dwd_focus` +0.3 ps large and +0.6 ps small, `dwd_window_bank` +0.5 ps small, `dwd_regs` +0.5 ps large (`syn/README.rst`; `dwd_apod` and `dwd_dma` synthesized on this tree, units whose RTL did not change keep the figures of the tree they were last synthesized on) | `make synth-units` |
+| timing, whole block | whole-top estimate of the flat top: small +10 ps, large +54 ps. The small top (2.00 M cells) has its worst path in the apodization beam pipeline, below the +44 ps of the tree before the DMA's push registers (see known issues). The large top (4.97 M cells) has its worst whole-top path in the same pipeline and a worst module estimate of +0.2 ps. `make synth` fails on the flat top when its whole-top estimate is below this row's figure | `make synth SYN_TOP=dwd_top SYN_BUILD=small`, `make synth SYN_BUILD=large` |
+| layout, small build | every unit in one run, 26 units and submodules (the ingest whole, the apodization stepper at four pairs), each at the parameters of its instance in the build and with its internal ports timed from one of its own flops, and `dwd_dma` and `dwd_apod_beam_sets` laid out again on this tree: every net routed, no router DRC violation, setup and hold met at WC and BC (thinnest +45.2 ps setup in `dwd_apod_tables`, +8.6 ps hold in `dwd_chmem`), every routed netlist proved equal to its RTL. No ECO or metal-change script exists in the tree or its history | `make pnr-units PNR_BUILD=small` |
+| gate level, small flat netlist | on this tree's netlist: leaves reset from X with every control output known, ID reads 0x44570101, and `top_plane_rf`, `top_compound_inflight` and `top_apod_window_ramp` (`GATE_CASE`) bit-exact | `make gate-reset gate-top` |
 | line and branch coverage of the small build, target 90 % | 99.8 % of lines and 99.4 % of branches, every cover point reached, in CI | `make test` |
 | line and branch coverage of both builds, target 90 % | large 99.8 % of lines and 99.5 % of branches, small 99.8 % and 99.4 %, both builds together 99.8 % and 99.6 % (the generated sine table included, five exclusions, each checked against the text of its line), every cover point reached on both builds, every large case with every checker bound (292 runs, 288 pass and the 4 listed known failures fail; 14.5 minutes with `-j8` on 8 cores, 6,290 s of processor time) | `make coverage` |
 
