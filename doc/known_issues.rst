@@ -249,9 +249,10 @@ that shows it, where there is one.
        proof passes at 4 slots outside ``make formal``. The slot table, the
        event bookkeeping and the outstanding write table are free inputs
        under rules that the rest of the DMA keeps. The DMA checker checks
-       some of those rules in simulation, but not that a slot keeps its
-       fields while allocated, is queued once, or that a new outstanding
-       write comes from the send register. The hold on compounding reads is
+       most of those rules in simulation, among them that a slot is queued
+       once, complete and with the fields of the slot table, but not that a
+       slot keeps its fields for the whole time it is allocated, or that a
+       new outstanding write comes from the send register. The hold on compounding reads is
        not proved. The hold and the queue invariants are also checked by the
        DMA checker's concurrent assertions in every ``dma_*`` test, in the
        small build's top-level runs of ``make test`` and in the large

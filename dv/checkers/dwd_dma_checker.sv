@@ -86,8 +86,13 @@ module dwd_dma_checker #(
     input logic [                         3:0] event_queued,
     input logic [                     7*64-1:0] slot_lasts,
     input logic                                send_push,
+    input logic                                send_push_ready,
     input logic [                         1:0] send_push_tag,
     input logic [                         5:0] send_push_slot,
+    input logic [                        28:0] send_push_block,
+    input logic [                         6:0] send_push_first,
+    input logic [                         6:0] send_push_last,
+    input logic [                        63:0] slot_complete,
     input logic                                send_push_clear,
     input logic [                         3:0] send_pops,
     input logic [                         3:0] recheck_valid,
@@ -407,15 +412,34 @@ module dwd_dma_checker #(
   // for, which is what lets a burst start on a hazard a cycle old.
   logic [6:0] send_entries[4][$];
 
+  // Slots that left their queue, to a burst or a discard, and are still
+  // allocated. They are marked here, before the pop, because another block
+  // would race the pop for the queue's front.
+  logic [63:0] slot_sent;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int queue = 0; queue < 4; queue++) send_entries[queue].delete();
+      slot_sent <= '0;
     end else begin
+      slot_sent <= slot_sent & slot_used;
       for (int queue = 0; queue < 4; queue++) begin
-        if (send_pops[queue] && (send_entries[queue].size() > 0)) void'(send_entries[queue].pop_front());
+        if (send_pops[queue] && (send_entries[queue].size() > 0)) begin
+          slot_sent[send_entries[queue][0][5:0]] <= 1'b1;
+          void'(send_entries[queue].pop_front());
+        end
         if (send_push && (send_push_tag == 2'(queue))) send_entries[queue].push_back({send_push_clear, send_push_slot});
       end
     end
+  end
+
+  logic [63:0] slot_queued;
+
+  always_comb begin
+    slot_queued = '0;
+    for (int queue = 0; queue < 4; queue++)
+      for (int position = 0; position < send_entries[queue].size(); position++)
+        slot_queued[send_entries[queue][position][5:0]] = 1'b1;
   end
 
   function automatic logic slot_waits(input int slot);
@@ -454,6 +478,84 @@ module dwd_dma_checker #(
   recheck_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !clear_head_waits)
   else $error("a send queue head whose hazard was registered clear has an earlier write to wait for");
+
+  // Pushes from the register after stage B, as the proof of the send queues
+  // assumes them. The slot table already holds the slot's last word when its
+  // push leaves the register, and still holds it a cycle later.
+  no_push_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_last |-> !send_push)
+  else $error("slot %0d queued in the first cycle after a reset", $sampled(send_push_slot));
+
+  push_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> send_push_ready)
+  else $error("slot %0d of tag %0d refused by the send queues", $sampled(send_push_slot), $sampled(send_push_tag));
+
+  push_slot_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> slot_used[send_push_slot])
+  else $error("slot %0d queued while it is free", $sampled(send_push_slot));
+
+  push_slot_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> slot_complete[send_push_slot])
+  else $error("slot %0d queued before its last word was staged", $sampled(send_push_slot));
+
+  push_of_open_event :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> event_live[send_push_tag])
+  else $error("slot %0d queued for closed tag %0d", $sampled(send_push_slot), $sampled(send_push_tag));
+
+  push_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> !slot_queued[send_push_slot])
+  else $error("slot %0d queued while it still waits in a send queue", $sampled(send_push_slot));
+
+  push_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> !slot_sent[send_push_slot])
+  else $error("slot %0d queued again after it left its send queue", $sampled(send_push_slot));
+
+  push_matches_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_push |-> (slot_tags[2*send_push_slot+:2] == send_push_tag) &&
+      (slot_blocks[29*send_push_slot+:29] == send_push_block) &&
+      (slot_firsts[7*send_push_slot+:7] == send_push_first) &&
+      (slot_lasts[7*send_push_slot+:7] == send_push_last))
+  else
+    $error(
+        "slot %0d queued as tag %0d, block %h, words %0d to %0d, table holds tag %0d, block %h, words %0d to %0d",
+        $sampled(send_push_slot),
+        $sampled(send_push_tag),
+        $sampled(send_push_block),
+        $sampled(send_push_first),
+        $sampled(send_push_last),
+        $sampled(slot_tags[2*send_push_slot+:2]),
+        $sampled(slot_blocks[29*send_push_slot+:29]),
+        $sampled(slot_firsts[7*send_push_slot+:7]),
+        $sampled(slot_lasts[7*send_push_slot+:7])
+    );
+
+  pushed_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      send_push |=> slot_used[$past(send_push_slot)] &&
+      (slot_tags[2*$past(send_push_slot)+:2] == $past(send_push_tag)) &&
+      (slot_blocks[29*$past(send_push_slot)+:29] == $past(send_push_block)) &&
+      (slot_firsts[7*$past(send_push_slot)+:7] == $past(send_push_first)) &&
+      (slot_lasts[7*$past(send_push_slot)+:7] == $past(send_push_last)))
+  else $error("slot %0d changed or freed in the cycle after its push", $past(send_push_slot));
+
+  // A queued slot stays allocated and keeps its last word
+  function automatic logic [63:0] lasts_moved(input logic [7*64-1:0] lasts, input logic [7*64-1:0] previous);
+    for (int slot = 0; slot < 64; slot++) lasts_moved[slot] = lasts[7*slot+:7] != previous[7*slot+:7];
+  endfunction
+
+  queued_slot_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_queued & ~slot_used) == '0)
+  else $error("freed slots %h still wait in a send queue", $sampled(slot_queued & ~slot_used));
+
+  queued_slot_last_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(reset_last))
+      (slot_queued & $past(slot_queued) & lasts_moved(slot_lasts, $past(slot_lasts))) == '0)
+  else
+    $error(
+        "queued slots %h took another last word",
+        $sampled(slot_queued) & $past(slot_queued) & lasts_moved($sampled(slot_lasts), $past(slot_lasts))
+    );
 
   // one completion per accepted event
   logic [3:0] event_open;
@@ -598,8 +700,13 @@ bind dwd_dma dwd_dma_checker #(
     .event_queued(u_send.queue_valid),
     .slot_lasts((7 * 64)'(slot_lasts)),
     .send_push(send_push),
+    .send_push_ready(send_queue_ready),
     .send_push_tag(send_push_tag_reg),
     .send_push_slot(6'(send_slot_reg)),
+    .send_push_block(send_block_reg),
+    .send_push_first(send_first_reg),
+    .send_push_last(send_last_reg),
+    .slot_complete(64'(slot_complete_reg)),
     .send_push_clear(u_send.push_clear),
     .send_pops(u_send.queue_pop),
     .recheck_valid(u_send.recheck_valid_reg),
