@@ -271,6 +271,13 @@ that shows it, where there is one.
        dropped event's status write, far later, and no top-level case has
        shown it. The fault is not new with the push registers (the tree
        before them fails the same way).
+   * - No DMA test drops an event while its complete slot is queued or sent
+     - A planted fault that lets a drop free complete slots passed all 37
+       earlier DMA unit tests, with every checker bound. The DMA checker's
+       assertion that a queued slot stays allocated does fire on a slot
+       freed while queued, but no stimulus puts a drop there. The new
+       ``dma_drop_sweep_*`` drops fall up to 6 cycles after the last output
+       and were not run against that fault.
    * - DMA progress under a full staging pool
      - A write waits only for earlier events, so the oldest open event is
        never held, but it still needs free staging slots to deliver its

@@ -102,9 +102,9 @@ both builds on their coverage builds with every checker (see
 and `make mutants` applies the deliberate test bugs of
 `dv/mutants/mutants.tsv` one by one and runs each against its tests.
 On this tree `.ci/run` passed on a clean clone with an empty home folder in
-12.0 minutes on 8 cores (lint and elaboration 53 s, `make test` 422 s, `make
-formal` 100 s, `make mutants` 144 s), with about 4,200 s of processor time:
-434 tests, 422 pass and the 12 known failures fail, 23 of 23 proofs and 54
+12.3 minutes on 8 cores (lint and elaboration 46 s, `make test` 452 s, `make
+formal` 101 s, `make mutants` 140 s), with about 4,400 s of processor time:
+456 tests, 442 pass and the 14 known failures fail, 23 of 23 proofs and 54
 mutant rows as in the table below. It was not run pinned to 2 cores on this
 tree; the tree before the window position and framing mends took 32.4
 minutes there.
